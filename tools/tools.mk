@@ -1,0 +1,17 @@
+# Tool commands of the flow; everything that names a tool stays in this folder.
+
+# SIMULATION
+SIM_VERILATE ?= poppy verilate
+SIM_RUN ?= poppy sim
+
+# OPEN TOOLS
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+RUMUR ?= rumur
+
+# SYNTHESIS AND ELABORATION CHECKS
+SYNTH ?= gatesyn
+ELAB_CHECK = $(SYNTH) lint --rules chip --no-latches
+EQUIV ?= eqcheck
+PNR ?= laypnr
