@@ -1,0 +1,43 @@
+# Horntail-DCOH build, lint, test and elaboration.
+
+include tools/tools.mk
+
+BUILDS := large small
+BUILD_DIR := build
+TOP := hdc_top
+JOBS ?= $(shell nproc)
+
+TESTS :=
+KNOWN_FAILURES := dv/known_failures.txt
+
+.PHONY: all lint test elab model clean
+
+all: lint test elab
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f rtl/hdc_$*.f
+	$(SLANG) -q --top $(TOP) -f rtl/hdc_$*.f
+
+# ELABORATION CHECK
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD_DIR)/elab-$*
+	$(ELAB_CHECK) --top $(TOP) -f rtl/hdc_$*.f > $(BUILD_DIR)/elab-$*/check.txt 2>&1 || (cat $(BUILD_DIR)/elab-$*/check.txt; exit 1)
+	@tail -n 3 $(BUILD_DIR)/elab-$*/check.txt
+
+# TESTS
+# Each dv area adds its test names to TESTS and a rule test-NAME that exits non-zero on failure.
+include $(sort $(wildcard dv/*/rules.mk))
+
+test:
+	python3 dv/run_tests.py --jobs $(JOBS) --known $(KNOWN_FAILURES) $(TESTS)
+
+# PROTOCOL MODELS, outside CI
+include $(wildcard model/rules.mk)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,2 @@
+-f rtl/hdc.f
+-GBUILD=0

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Waiver reasons are given beside each line.
