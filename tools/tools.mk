@@ -15,3 +15,13 @@ SYNTH ?= gatesyn
 ELAB_CHECK = $(SYNTH) lint --rules chip --no-latches
 EQUIV ?= eqcheck
 PNR ?= laypnr
+
+# Every tool the CI targets call
+CI_TOOLS := poppy gatesyn verilator slang
+
+.PHONY: check-tools
+check-tools:
+	@for tool in $(CI_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@echo "tools present: $(CI_TOOLS)"
