@@ -41,3 +41,14 @@ include $(wildcard model/rules.mk)
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# MUTANTS
+# Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy of the tree.
+MUTANT_UNITS ?=
+
+mutants:
+	python3 dv/mutants/mutate.py run --jobs $(JOBS) --units $(MUTANT_UNITS)
+
+mutant-build-check:
+	$(SLANG) -q --ignore-unknown-modules -I rtl/lib rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv \
+	  $(wildcard rtl/lib/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard rtl/lib/*.sv rtl/*/*.sv))

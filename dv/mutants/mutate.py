@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, and run them against their tests."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = os.path.join("dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
+
+# Fault operators, tried in this order on a drawn line; the first that applies is used.
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("true-to-false", r"1'b1", "1'b0"),
+    ("false-to-true", r"1'b0", "1'b1"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("plus-to-minus", r"\+ *1\b", "- 1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~(?=[\w(])", ""),
+    ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
+    ("bitor-to-bitand", r"(?<![|])\|(?![|])", "&"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|count|ptr|full|empty|grant|gnt|pending|busy|hit|match|"
+    r"credit|free|lock|replay|park|stall|advance)\w*", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|"
+                  r"typedef|function|endfunction|package|endpackage|\)|\(|end\b|begin\b)")
+ASSERTION = re.compile(r"HDC_ASSERT|HDC_COVER|assert|\$error|\$fatal|\$display")
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        rows = [row for row in csv.DictReader(
+            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL.\n")
+        handle.write("# Rows are drawn by dv/mutants/mutate.py draw and never edited by hand.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def candidate_lines(files):
+    lines = []
+    for path in files:
+        with open(path) as handle:
+            in_block_comment = False
+            for number, text in enumerate(handle, start=1):
+                stripped = text.strip()
+                if "/*" in stripped:
+                    in_block_comment = True
+                if in_block_comment:
+                    if "*/" in stripped:
+                        in_block_comment = False
+                    continue
+                if not stripped or SKIP.match(stripped) or ASSERTION.search(stripped):
+                    continue
+                code = stripped.split("//", 1)[0]
+                if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                    kind = "control" if CONTROL_WORDS.search(code) else "data"
+                    lines.append((path, number, text.rstrip("\n"), kind))
+    return lines
+
+
+def shuffled(items, seed):
+    """Order the candidates with shuf, seeded so a draw can be repeated."""
+    text = "\n".join(str(index) for index in range(len(items)))
+    seed_file = os.path.join("build", "mutants", f"seed-{seed}")
+    os.makedirs(os.path.dirname(seed_file), exist_ok=True)
+    with open(seed_file, "wb") as handle:
+        handle.write(random.Random(seed).randbytes(1 << 16))
+    order = subprocess.run(["shuf", f"--random-source={seed_file}"], input=text,
+                           capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(index)] for index in order]
+
+
+def mutate_text(text):
+    code, sep, comment = text.partition("//")
+    for kind, pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new_code = code[:match.start()] + replacement + code[match.end():]
+            return kind, new_code + sep + comment
+    return None, None
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    files = sorted(f for pattern in args.files for f in sorted(_glob(pattern)))
+    if not files:
+        print(f"no RTL files match {args.files}")
+        return 1
+    candidates = [c for c in candidate_lines(files) if (c[0], str(c[1])) not in taken]
+    wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    added = 0
+    for path, number, text, kind in shuffled(candidates, args.seed):
+        if wanted[kind] == 0:
+            continue
+        operator, new = mutate_text(text)
+        if operator is None:
+            continue
+        rows.append({"id": str(next_id), "unit": args.unit, "file": path, "line": str(number),
+                     "kind": kind, "old": text.strip(), "new": new.strip(),
+                     "test": args.test, "note": ""})
+        next_id += 1
+        wanted[kind] -= 1
+        added += 1
+        if not any(wanted.values()):
+            break
+    write_table(rows)
+    print(f"added {added} rows for {args.unit}")
+    return 0 if added == args.count else 1
+
+
+def _glob(pattern):
+    import glob
+    return glob.glob(pattern, recursive=True)
+
+
+def apply_to_copy(row, root):
+    if os.path.exists(root):
+        shutil.rmtree(root)
+    os.makedirs(root)
+    for item in os.listdir("."):
+        if item in ("build", ".git"):
+            continue
+        source = os.path.join(".", item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(root, item))
+        else:
+            shutil.copy2(source, os.path.join(root, item))
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return None
+
+
+def run_one(row, timeout):
+    root = os.path.abspath(os.path.join("build", "mutants", "m" + row["id"]))
+    problem = apply_to_copy(row, root)
+    if problem:
+        return row, problem
+    log_path = os.path.join(root, "mutant.txt")
+    with open(log_path, "w") as log:
+        build = subprocess.run(["make", "--no-print-directory", "mutant-build-check",
+                                f"MUTANT_FILE={row['file']}"],
+                               cwd=root, stdout=log, stderr=subprocess.STDOUT)
+        if build.returncode != 0:
+            return row, "does not build"
+        try:
+            result = subprocess.run(["make", "--no-print-directory", "test-" + row["test"]],
+                                    cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return row, "survived (wall-clock time-out, no kill)"
+    if result.returncode != 0:
+        return row, "killed"
+    return row, "survived"
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    if not rows:
+        print("no mutants to run")
+        return 1
+    survivors = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(lambda r: run_one(r, args.timeout), rows):
+            waived = row["note"].startswith("waived")
+            print(f"mutant {row['id']:>3} {row['unit']:10} {row['file']}:{row['line']} "
+                  f"{row['test']}: {outcome}{' (' + row['note'] + ')' if row['note'] else ''}",
+                  flush=True)
+            if outcome != "killed" and not waived:
+                survivors += 1
+    print(f"{len(rows) - survivors} passed, {survivors} failed")
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--files", nargs="+", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", nargs="*", default=[])
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
