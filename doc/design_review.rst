@@ -1,0 +1,220 @@
+Design review
+=============
+
+The architecture was reviewed before any design work, against the
+requirements alone. Every finding below was worked through as a concrete
+case, and the architecture and the interface specification carry every fix.
+Rows 14 to 19 came from a second pass over the plan, and their outcome is
+stated as a rule in the interface specification. The last column names the
+test or run that must show the fault cannot happen. Every one of them is
+planned and none has run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A partial write locks an M line at stage 5, while a snoop-invalidate
+       one cycle behind did its tracker lookup before the lock existed. The
+       snoop takes the old data and invalidates the line, and the write then
+       makes a second owner or is lost. Two writes from two ports to one M
+       line one cycle apart fail the same way.
+     - High
+     - Every stage-5 action that changes what a lookup sees (tag write,
+       tracker or victim allocation, lock release, parking) replays younger
+       operations to the same set in stages 2 to 4, or bypasses into them.
+     - Bank test ``bank_write_snoop_same_line`` and top-level tests
+       ``top_write_snoop_m_line`` and ``top_two_port_partial_writes``
+       (planned)
+   * - 2
+     - A partial write misses and sends RdOwn. The host sends GO, a
+       snoop-invalidate, then data. The install writes the fill without the
+       write, the parked snoop takes the line, and the write is lost or makes
+       a second writer.
+     - High
+     - The fill and the write data are merged in a line buffer, and the
+       install pass performs the write.
+     - Top-level test ``top_snoop_after_go_write_miss`` (planned)
+   * - 3
+     - With 13 wait-buffer entries used and every tracker of the bank busy,
+       four port requests admitted in four cycles all need an entry at stage
+       5. The fourth finds the buffer full, and its ID hangs. Replays and
+       self-snoops overflow it the same way.
+     - High
+     - Every operation that can park reserves an entry at stage 1. A
+       released entry keeps its slot until it passes stage 5. Entries are
+       kept for self-snoops and maintenance.
+     - Bank test ``bank_wait_buffer_full`` with every line in one bank and
+       every tracker busy, and an assertion that the buffer never overflows
+       (planned)
+   * - 4
+     - A tracker installs a line in cycle *c*. A read of the line entering
+       stage 1 in *c* + 1 still matches the tracker and parks against it, but
+       the tracker's waiters were already released, so in a quiet bank the
+       read waits forever.
+     - High
+     - A tracker stops matching lookups in the cycle its last pass writes the
+       tag row (rule HP-T-03).
+     - Bank test ``bank_read_after_install`` (planned)
+   * - 5
+     - A device-bias M line is evicted and its HBM write queued. A host read
+       of the line misses and reads HBM ahead of the write, and a host
+       partial write is overwritten by the later victim write.
+     - High
+     - A self-snoop to a line in the victim buffer waits until the entry
+       retires. A flip's flush ends only when its victims have retired.
+     - Top-level test ``top_host_access_after_evict`` with long HBM write
+       latency (planned)
+   * - 6
+     - An M line has a double-bit error in granule 5. A 4-byte write to
+       granule 0 writes the tag, finds the error in the data stages and
+       re-encodes every granule, so granule 5 holds garbage that decodes
+       clean and the line has no poison.
+     - High
+     - A partial write hit reads the old line in its lookup pass. A dirty
+       line is written poisoned with the bad granule left uncorrectable. A
+       clean line is invalidated and the write replays as a miss, and the
+       invalidation acts only if the line is still present and clean.
+     - Top-level test ``top_partial_write_data_error`` on an M and an E line,
+       then reads and a snoop of the line (planned)
+   * - 7
+     - In a device-to-host flip, a read of the page that passed the ingress
+       before Hold waits in a bank input queue. Drain sees only trackers and
+       the pipeline, the flush passes the line, and the read then installs E
+       under device bias after the bit has changed. Two owners follow.
+     - High
+     - Drain waits for every device operation on the page accepted before
+       Hold, wherever it is. A snapshot of outstanding slots at Hold is
+       enough.
+     - Top-level test ``top_flip_drain_input_queue`` (planned)
+   * - 8
+     - Every tracker of a bank waits for GO on ownership requests of
+       host-bias lines, and the host must first write a line back over the
+       host memory port. Every host-memory tracker holds a device-bias read
+       of that bank whose self-snoop waits for a bank tracker. Nothing
+       retires.
+     - High
+     - Two trackers and two wait-buffer entries per bank are kept for
+       self-snoops. The host memory port has separate read and write
+       channels, and a quarter of the host-memory trackers are kept for
+       writes.
+     - Large-build stress test ``top_stress_host_bias_ownership`` (planned)
+   * - 9
+     - Fills wait in a four-entry buffer per bank. A credit cannot name a
+       bank, so only four credits are safe, and the 9-cycle credit loop
+       limits fills to 44% of the link (15% if entries are claimed at
+       request time).
+     - High
+     - One receive pool in the host link interface (32 entries, small 16),
+       one data credit per freed entry. Data moves to a bank line buffer only
+       when its tracker has GO.
+     - Bandwidth test ``top_bw_stream_reads``, data before and after GO
+       (planned)
+   * - 10
+     - Stage 5 holds the first-invalid search, a masked pseudo-LRU walk, a
+       16:1 state mux, the victim-buffer check and the write enables, about
+       20 cell levels or 2.0 ns against 1.6 ns.
+     - High
+     - The victim way is chosen in stage 4 beside the compare, and each bank
+       holds one victim-buffer entry granted in advance.
+     - Timing of the large build under ``make synth``, stage-5 paths listed
+       (planned)
+   * - 11
+     - Two or four ports stream the same missing lines. Merged reads park in
+       the wait buffer for about 225 cycles each, so 16 entries cap the bank
+       at 16 misses and the link at 19% to 56%.
+     - Medium
+     - A tracker merges up to three later reads of its line, and the install
+       delivers the line to each.
+     - Bandwidth test ``top_bw_shared_lines`` with two and four ports
+       (planned)
+   * - 12
+     - The crossbar hop and the bank input queue had no cycle in the read-hit
+       budget. Registering the hop gives 12 of 12 cycles, with no margin.
+     - Medium
+     - The data SRAM read and the syndrome share a stage, which gives 11 of
+       12 with the hop registered.
+     - Latency test ``top_read_hit_latency`` (planned)
+   * - 13
+     - In a host-to-device flip the host, after answering the last ownership
+       request, reads a line of the page again. The read is served under host
+       bias with keep = 1, the bit then changes, and the host holds a
+       device-bias line.
+     - High
+     - Superseded by row 14. Host reads of the page from Hold on complete
+       with keep = 0, and step 4 waits for earlier reads.
+     - Top-level test ``top_flip_to_device_host_reads``, the reference model
+       checking that the host holds no device-bias line (planned)
+   * - 14
+     - The fix of row 13 held host reads of the page until the bit changed.
+       A home agent that keeps a read of a line open does not answer a
+       RdOwnNoData of the same line, so the flip's step 4 waits for the host,
+       the host waits for its read, and the read waits for step 5.
+     - High
+     - Host reads are never held. From Hold to the end of Switch they are
+       looked up under the bit as it stands and complete with keep = 0, and
+       step 4 starts only when every read of the page accepted before Hold
+       has completed (rules BI-E-02 and BI-E-04).
+     - Host-port model under ``make model``, and top-level test
+       ``top_flip_to_device_host_reads`` (planned)
+   * - 15
+     - A snoop or eviction of a device memory line needs its bias. Looking it
+       up in the bias cache at that point can miss and read HBM, which puts
+       an HBM round trip into the snoop path against a 16-cycle target, and
+       queues snoops behind device misses for the four bias-table reads.
+     - Medium
+     - The bias is stored in the tag word at install (tag, state, poison,
+       bias, and 7 check bits, rows of 688 bits large and 360 small), and in
+       trackers and victim entries. Snoops and evictions use the stored bit
+       (rule BI-L-02).
+     - Host-port model under ``make model``, and top-level test
+       ``top_snoop_device_bias_line`` (planned)
+   * - 16
+     - In a host-to-device flip, a host write of the page looked up under host
+       bias is still on its way to HBM when Switch releases a held device
+       read of the line. The read misses under device bias and fills from HBM
+       before the write lands.
+     - High
+     - Switch releases the held device requests only after every host write
+       to the page looked up under the old bit has been acknowledged by HBM
+       (rule BI-T-04).
+     - Host-port model under ``make model``, and top-level test
+       ``top_flip_host_write_in_flight`` with long HBM write latency (planned)
+   * - 17
+     - A read released from the wait buffer gives its entry back at stage 5,
+       and the data stages then find an uncorrectable error in a clean line.
+       The read must replay, but the buffer is full of port requests and the
+       read has nowhere to go.
+     - High
+     - An operation that reads the data array keeps its wait-buffer entry
+       until the data correct stage shows that no replay is needed.
+     - Bank-pipeline model under ``make model``, and bank test
+       ``bank_replay_data_error_full_wait`` (planned)
+   * - 18
+     - A single-bit upset in the poison bit of a reorder-buffer or victim
+       entry clears the poison of a poisoned line, which then leaves
+       unmarked. An upset in a byte-mask bit of the write line buffer writes
+       a byte the master did not strobe, silently.
+     - High
+     - SECDED covers the byte masks and poison bits in the write line buffer,
+       and an uncorrectable mask error poisons the line. The other line RAMs
+       keep the poison bit in three voted copies.
+     - Top-level test ``top_line_ram_poison_upsets`` with bit flips in the
+       RAM models (planned)
+   * - 19
+     - Every tracker of a bank waits for GO on a RdOwnNoData whose answer
+       needs a host write-back over the host memory port. Every host-memory
+       tracker kept for writes holds a host write to a device-bias line of
+       that bank, and its self-snoop queues in arrival order behind port
+       requests to the same line that wait for a tracker. The write-back
+       finds no host-memory tracker, and nothing retires.
+     - High
+     - A host self-snoop passes parked port requests to its line that hold no
+       tracker (rule BI-E-08).
+     - Bank-pipeline model under ``make model``, and the stress test of
+       row 8 (planned)
