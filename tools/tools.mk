@@ -12,7 +12,7 @@ RUMUR ?= rumur
 
 # SYNTHESIS AND ELABORATION CHECKS
 SYNTH ?= gatesyn
-ELAB_CHECK = $(SYNTH) lint --rules chip --no-latches
+ELAB_CHECK = $(SYNTH) lint --rules chip --no-latches --ours dv/lib/asap7_macro_models.sv
 EQUIV ?= eqcheck
 PNR ?= laypnr
 
