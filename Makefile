@@ -44,7 +44,9 @@ clean:
 
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy of the tree.
-MUTANT_UNITS ?=
+# Units whose own tests pass; their mutants run in CI.
+CI_MUTANT_UNITS := secded ram flow regs
+MUTANT_UNITS ?= $(CI_MUTANT_UNITS)
 
 mutants:
 	python3 dv/mutants/mutate.py run --jobs $(JOBS) --units $(MUTANT_UNITS)

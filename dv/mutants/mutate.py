@@ -36,6 +36,7 @@ CONTROL_WORDS = re.compile(
     r"credit|free|lock|replay|park|stall|advance)\w*", re.IGNORECASE)
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|"
                   r"typedef|function|endfunction|package|endpackage|\)|\(|end\b|begin\b)")
+SYNTHESIS_DEFINES = ("SYNTHESIS", "HDC_RAM_ARRAYS")
 ASSERTION = re.compile(r"HDC_ASSERT|HDC_COVER|assert|\$error|\$fatal|\$display")
 
 
@@ -63,8 +64,21 @@ def candidate_lines(files):
     for path in files:
         with open(path) as handle:
             in_block_comment = False
+            simulation_only = []  # stack of flags: inside a branch that synthesis skips
             for number, text in enumerate(handle, start=1):
                 stripped = text.strip()
+                directive = re.match(r"`(ifdef|ifndef|else|endif)\b\s*(\w*)", stripped)
+                if directive:
+                    word, name = directive.groups()
+                    if word in ("ifdef", "ifndef"):
+                        simulation_only.append((word == "ifndef") == (name in SYNTHESIS_DEFINES))
+                    elif word == "else" and simulation_only:
+                        simulation_only[-1] = not simulation_only[-1]
+                    elif word == "endif" and simulation_only:
+                        simulation_only.pop()
+                    continue
+                if any(simulation_only):
+                    continue
                 if "/*" in stripped:
                     in_block_comment = True
                 if in_block_comment:
