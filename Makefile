@@ -52,5 +52,5 @@ mutants:
 	python3 dv/mutants/mutate.py run --jobs $(JOBS) --units $(MUTANT_UNITS)
 
 mutant-build-check:
-	$(SLANG) -q --ignore-unknown-modules -I rtl/lib rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv \
-	  $(wildcard rtl/lib/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard rtl/lib/*.sv rtl/*/*.sv))
+	$(SLANG) -q --top $(TOP) -f rtl/hdc_large.f
+	$(SLANG) -q --top $(TOP) -f rtl/hdc_small.f

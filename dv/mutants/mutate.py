@@ -152,17 +152,12 @@ def _glob(pattern):
 
 
 def apply_to_copy(row, root):
+    """Copy the committed tree, so a mutant runs against what CI sees."""
     if os.path.exists(root):
         shutil.rmtree(root)
     os.makedirs(root)
-    for item in os.listdir("."):
-        if item in ("build", ".git"):
-            continue
-        source = os.path.join(".", item)
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(root, item))
-        else:
-            shutil.copy2(source, os.path.join(root, item))
+    archive = subprocess.run(["git", "archive", "HEAD"], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", root], input=archive, check=True)
     path = os.path.join(root, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
