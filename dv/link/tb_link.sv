@@ -1,0 +1,676 @@
+// Host link interface testbench: credits, D2H arbitration, routing and the receive pool.
+
+module tb_link;
+  import hdc_pkg::*;
+
+  parameter hdc_cfg_pkg::hdc_build_e BUILD = hdc_cfg_pkg::BUILD_LARGE;
+  parameter int unsigned CYCLES = 20000;
+
+  localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(BUILD);
+  localparam int unsigned BANKS = CFG.banks;
+  localparam int unsigned POOL = CFG.rx_pool_entries;
+  localparam int unsigned RSP_CREDITS = CFG.h2d_rsp_credits;
+  localparam int unsigned POOL_LATENCY = 2;  // pool read handshake to data
+  localparam int unsigned SOURCES = BANKS + 1;  // bank request sources, then the victim buffer
+  localparam int unsigned WATCHDOG = CYCLES + 5000;
+
+  import "DPI-C" function int hdc_ram_flip_request(
+    input string path_suffix,
+    input int row,
+    input int bit_index
+  );
+
+  // DUT PORTS
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  logic                         enable = 1'b0;
+  logic                         contain = 1'b0;
+
+  logic                         d2h_req_valid;
+  logic       [            2:0] d2h_req_op;
+  logic       [  REQ_TAG_W-1:0] d2h_req_tag;
+  logic       [LINE_ADDR_W-1:0] d2h_req_addr;
+  logic                         d2h_req_credit = 1'b0;
+  logic                         d2h_rsp_valid;
+  logic       [            2:0] d2h_rsp_op;
+  logic       [  SNP_TAG_W-1:0] d2h_rsp_tag;
+  logic                         d2h_rsp_credit = 1'b0;
+  logic                         d2h_data_valid;
+  logic                         d2h_data_kind;
+  logic       [  REQ_TAG_W-1:0] d2h_data_tag;
+  logic                         d2h_data_poison;
+  logic       [  LINE_BITS-1:0] d2h_data_data;
+  logic                         d2h_data_credit = 1'b0;
+  logic                         h2d_snp_valid = 1'b0;
+  logic                         h2d_snp_credit;
+  logic                         h2d_rsp_valid = 1'b0;
+  logic       [            2:0] h2d_rsp_op = '0;
+  logic       [  REQ_TAG_W-1:0] h2d_rsp_tag = '0;
+  logic                         h2d_rsp_credit;
+  logic                         h2d_data_valid = 1'b0;
+  logic       [  REQ_TAG_W-1:0] h2d_data_tag = '0;
+  logic                         h2d_data_poison = 1'b0;
+  logic       [  LINE_BITS-1:0] h2d_data_data = '0;
+  logic                         h2d_data_credit;
+
+  logic       [      BANKS-1:0] bank_req_valid = '0;
+  logic       [      BANKS-1:0] bank_req_ready;
+  d2h_req_t   [      BANKS-1:0] bank_req = '0;
+  logic       [      BANKS-1:0] bank_rsp_valid;
+  h2d_rsp_t   [      BANKS-1:0] bank_rsp;
+  logic       [      BANKS-1:0] note_valid;
+  rx_note_t   [      BANKS-1:0] note;
+  logic       [      BANKS-1:0] pool_rd_valid = '0;
+  logic       [      BANKS-1:0] pool_rd_ready;
+  pool_rd_t   [      BANKS-1:0] pool_rd = '0;
+  logic       [      BANKS-1:0] pool_data_valid;
+  pool_data_t [      BANKS-1:0] pool_data;
+
+  logic                         vb_req_valid = 1'b0;
+  logic                         vb_req_ready;
+  d2h_req_t                     vb_req = '0;
+  logic                         vb_rsp_valid;
+  h2d_rsp_t                     vb_rsp;
+  logic                         vb_data_valid = 1'b0;
+  logic                         vb_data_ready;
+  d2h_data_t                    vb_data = '0;
+  err_event_t                   err;
+
+  hdc_link #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .enable_i              (enable),
+      .contain_i             (contain),
+      .host_d2h_req_valid_o  (d2h_req_valid),
+      .host_d2h_req_op_o     (d2h_req_op),
+      .host_d2h_req_tag_o    (d2h_req_tag),
+      .host_d2h_req_addr_o   (d2h_req_addr),
+      .host_d2h_req_credit_i (d2h_req_credit),
+      .host_d2h_rsp_valid_o  (d2h_rsp_valid),
+      .host_d2h_rsp_op_o     (d2h_rsp_op),
+      .host_d2h_rsp_tag_o    (d2h_rsp_tag),
+      .host_d2h_rsp_credit_i (d2h_rsp_credit),
+      .host_d2h_data_valid_o (d2h_data_valid),
+      .host_d2h_data_kind_o  (d2h_data_kind),
+      .host_d2h_data_tag_o   (d2h_data_tag),
+      .host_d2h_data_poison_o(d2h_data_poison),
+      .host_d2h_data_data_o  (d2h_data_data),
+      .host_d2h_data_credit_i(d2h_data_credit),
+      .host_h2d_snp_valid_i  (h2d_snp_valid),
+      .host_h2d_snp_op_i     (2'b00),
+      .host_h2d_snp_tag_i    ('0),
+      .host_h2d_snp_addr_i   ('0),
+      .host_h2d_snp_credit_o (h2d_snp_credit),
+      .host_h2d_rsp_valid_i  (h2d_rsp_valid),
+      .host_h2d_rsp_op_i     (h2d_rsp_op),
+      .host_h2d_rsp_tag_i    (h2d_rsp_tag),
+      .host_h2d_rsp_credit_o (h2d_rsp_credit),
+      .host_h2d_data_valid_i (h2d_data_valid),
+      .host_h2d_data_tag_i   (h2d_data_tag),
+      .host_h2d_data_poison_i(h2d_data_poison),
+      .host_h2d_data_data_i  (h2d_data_data),
+      .host_h2d_data_credit_o(h2d_data_credit),
+      .bank_req_valid_i      (bank_req_valid),
+      .bank_req_ready_o      (bank_req_ready),
+      .bank_req_i            (bank_req),
+      .bank_rsp_valid_o      (bank_rsp_valid),
+      .bank_rsp_o            (bank_rsp),
+      .bank_rx_note_valid_o  (note_valid),
+      .bank_rx_note_o        (note),
+      .bank_pool_rd_valid_i  (pool_rd_valid),
+      .bank_pool_rd_ready_o  (pool_rd_ready),
+      .bank_pool_rd_i        (pool_rd),
+      .bank_pool_data_valid_o(pool_data_valid),
+      .bank_pool_data_o      (pool_data),
+      .vb_req_valid_i        (vb_req_valid),
+      .vb_req_ready_o        (vb_req_ready),
+      .vb_req_i              (vb_req),
+      .vb_rsp_valid_o        (vb_rsp_valid),
+      .vb_rsp_o              (vb_rsp),
+      .vb_data_valid_i       (vb_data_valid),
+      .vb_data_ready_o       (vb_data_ready),
+      .vb_data_i             (vb_data),
+      .err_o                 (err)
+  );
+
+  always #1 clk = !clk;
+
+  // SCOREBOARD
+  int unsigned failures = 0;
+  int unsigned checks = 0;
+  longint unsigned cycle = 0;
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      if (failures <= 20) $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic line_data_t random_line();
+    line_data_t line;
+    for (int word = 0; word < LINE_BITS / 32; word++) line[word*32+:32] = $urandom;
+    return line;
+  endfunction
+
+  // Host side credit counts, from the pulses seen
+  int host_snp_credits = 0;
+  int host_rsp_credits = 0;
+  int host_data_credits = 0;
+  int d2h_req_credits = 0;  // given to the device and not yet used
+  int d2h_data_credits = 0;
+  int d2h_rsp_credits = 0;
+  int initial_data_pulses = 0;
+  int initial_rsp_pulses = 0;
+  int data_pulse_gaps = 0;
+  int rsp_pulse_gaps = 0;
+  bit data_initial_done = 0;
+  bit rsp_initial_done = 0;
+
+  // D2H request streams, one per source, and what the host must see
+  int unsigned source_sent[SOURCES];
+  d2h_req_t expected_req[$];
+  int unsigned req_seen = 0;
+  d2h_data_t expected_data[$];
+  int unsigned data_seen = 0;
+  int unsigned data_offered = 0;
+
+  // H2D responses, each due at its owner one cycle later
+  typedef struct {
+    h2d_rsp_t rsp;
+    longint unsigned due;
+  } rsp_due_t;
+  rsp_due_t rsp_due[$];
+  int unsigned rsp_sent = 0;
+  int unsigned rsp_routed = 0;
+
+  // H2D data and receive pool
+  typedef struct {
+    req_tag_t tag;
+    logic poison;
+    line_data_t data;
+  } host_line_t;
+  host_line_t landing[$];  // in arrival order, until its note
+  host_line_t pool_line[int];  // by entry, from the note to the read
+  int pool_entries_held = 0;
+  bit [REQ_TAG_W-1:0] tag_busy[bit [REQ_TAG_W-1:0]];
+  int unsigned lines_sent = 0;
+  int unsigned lines_read = 0;
+
+  typedef struct {
+    int entry;
+    int bank;
+    lb_idx_t lb;
+    longint unsigned due;
+    host_line_t line;
+    logic expect_poison;
+    int expect_error;  // 0 none, 1 correctable, 2 uncorrectable
+    int bad_granule;  // left out of the compare, or -1
+  } pool_read_t;
+  pool_read_t pool_reads[$];
+  int notes_by_bank[BANKS][$];  // entries each bank may read
+  int unsigned errors_expected[3];
+  int unsigned errors_seen[3];
+
+  // Flips requested per pool entry before its read: 0 none, 1 single data bit, 2 double data
+  // bits in one granule, 3 one poison copy
+  int flip_kind[int];
+  int flip_granule[int];
+
+  // PHASES
+  bit host_active = 0;  // host sends H2D messages
+  bit sources_active = 0;
+  int d2h_credit_rate = 50;  // percent chance of a credit pulse a cycle
+  int read_rate = 30;  // percent chance a bank starts a pool read
+
+  // MAIN LOOP
+  bit error_due;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      // CREDITS TO THE HOST
+      if (h2d_snp_credit) host_snp_credits++;
+      if (h2d_rsp_credit) begin
+        host_rsp_credits++;
+        if (!rsp_initial_done) initial_rsp_pulses++;
+      end else if (enable && !rsp_initial_done && initial_rsp_pulses > 0) begin
+        rsp_pulse_gaps++;
+      end
+      if (h2d_data_credit) begin
+        host_data_credits++;
+        if (!data_initial_done) initial_data_pulses++;
+      end else if (enable && !data_initial_done && initial_data_pulses > 0) begin
+        data_pulse_gaps++;
+      end
+      if (initial_rsp_pulses == int'(RSP_CREDITS)) rsp_initial_done = 1;
+      if (initial_data_pulses == int'(POOL)) data_initial_done = 1;
+      check(enable || !(h2d_snp_credit || h2d_rsp_credit || h2d_data_credit),
+            "credit pulse before enable");
+      check(host_snp_credits == 0, "snoop credit given with no snoop engine");
+      check(host_data_credits + pool_entries_held <= int'(POOL), $sformatf(
+            "data credits %0d with %0d entries held exceed the pool",
+            host_data_credits,
+            pool_entries_held
+            ));
+
+      // D2H MESSAGES SEEN BY THE HOST
+      if (d2h_req_valid) begin
+        d2h_req_credits--;
+        check(d2h_req_credits >= 0, "request sent without a credit");
+        check(expected_req.size() > 0, "request nobody offered");
+        if (expected_req.size() > 0) begin
+          int found;
+          found = -1;
+          foreach (expected_req[index]) begin
+            if (found < 0 && expected_req[index].addr == d2h_req_addr &&
+                expected_req[index].tag == d2h_req_tag &&
+                expected_req[index].op == d2h_req_op_e'(d2h_req_op)) begin
+              found = index;
+            end
+          end
+          check(found >= 0, $sformatf(
+                "request tag %h addr %h not expected", d2h_req_tag, d2h_req_addr));
+          if (found >= 0) begin
+            // Requests of one source leave in the order offered
+            foreach (expected_req[index]) begin
+              if (index < found) begin
+                check(expected_req[index].addr[LINE_ADDR_W-1-:8] != d2h_req_addr[LINE_ADDR_W-1-:8],
+                      "requests of one source out of order");
+              end
+            end
+            expected_req.delete(found);
+          end
+        end
+        req_seen++;
+      end
+      if (d2h_rsp_valid) check(0, "snoop response with no snoop engine");
+      if (d2h_data_valid) begin
+        d2h_data_credits--;
+        check(d2h_data_credits >= 0, "data sent without a credit");
+        check(expected_data.size() > 0, "data nobody offered");
+        if (expected_data.size() > 0) begin
+          d2h_data_t want;
+          want = expected_data.pop_front();
+          check(
+              d2h_data_kind == want.kind && d2h_data_tag == want.tag && d2h_data_data == want.data,
+              "D2H data differs from the offer");
+          check(d2h_data_poison == want.poison, $sformatf(
+                "D2H data poison %0b, expected %0b", d2h_data_poison, want.poison));
+        end
+        data_seen++;
+      end
+
+      // D2H HANDSHAKES AT THE SOURCES
+      for (int bank = 0; bank < int'(BANKS); bank++) begin
+        if (bank_req_valid[bank] && bank_req_ready[bank]) begin
+          expected_req.push_back(bank_req[bank]);
+          bank_req_valid[bank] <= 1'b0;
+        end
+      end
+      if (vb_req_valid && vb_req_ready) begin
+        expected_req.push_back(vb_req);
+        vb_req_valid <= 1'b0;
+      end
+      if (vb_data_valid && vb_data_ready) begin
+        d2h_data_t sent;
+        sent = vb_data;
+        sent.poison = vb_data.poison || contain;
+        expected_data.push_back(sent);
+        vb_data_valid <= 1'b0;
+      end
+
+      // NEW D2H OFFERS
+      if (sources_active) begin
+        for (int source = 0; source < int'(SOURCES); source++) begin
+          bit busy;
+          bit handshake;
+          busy = (source < int'(BANKS)) ? bank_req_valid[source] : vb_req_valid;
+          handshake = (source < int'(BANKS)) ? (bank_req_valid[source] && bank_req_ready[source])
+              : (vb_req_valid && vb_req_ready);
+          if ((!busy || handshake) && ($urandom_range(99) < 40)) begin
+            d2h_req_t offer;
+            offer.op = (source < int'(BANKS)) ? d2h_req_op_e'($urandom_range(3)) :
+                d2h_req_op_e'($urandom_range(5, 4));
+            offer.tag = (source < int'(BANKS)) ? {1'b0, 3'(source), 5'($urandom)} :
+                {1'b1, 3'b000, 5'($urandom)};
+            offer.addr = {8'(source), 2'b00, 32'(source_sent[source]++)};
+            if (source < int'(BANKS)) begin
+              bank_req[source] <= offer;
+              bank_req_valid[source] <= 1'b1;
+            end else begin
+              vb_req <= offer;
+              vb_req_valid <= 1'b1;
+            end
+          end
+        end
+        if ((!vb_data_valid || vb_data_ready) && ($urandom_range(99) < 30)) begin
+          d2h_data_t offer;
+          offer.kind = D2H_DATA_EVICT;
+          offer.tag = {1'b1, 3'b000, 5'($urandom)};
+          offer.poison = ($urandom_range(9) == 0);
+          offer.data = random_line();
+          vb_data <= offer;
+          vb_data_valid <= 1'b1;
+          data_offered++;
+        end
+      end
+
+      // D2H CREDITS FROM THE HOST
+      // The host keeps the device's unused credits under the limit of the specification.
+      d2h_req_credit  <= 1'b0;
+      d2h_data_credit <= 1'b0;
+      d2h_rsp_credit  <= 1'b0;
+      if ($urandom_range(99) < d2h_credit_rate && d2h_req_credits < 200) begin
+        d2h_req_credit <= 1'b1;
+        d2h_req_credits++;
+      end
+      if ($urandom_range(99) < d2h_credit_rate && d2h_data_credits < 200) begin
+        d2h_data_credit <= 1'b1;
+        d2h_data_credits++;
+      end
+      if ($urandom_range(99) < 5 && d2h_rsp_credits < 8) begin
+        d2h_rsp_credit <= 1'b1;
+        d2h_rsp_credits++;
+      end
+
+      // H2D RESPONSES ARRIVE AT THEIR OWNERS
+      for (int bank = 0; bank < int'(BANKS); bank++) begin
+        if (bank_rsp_valid[bank]) begin
+          check(rsp_due.size() > 0 && rsp_due[0].due == cycle, "bank response at the wrong time");
+          if (rsp_due.size() > 0) begin
+            check(
+                rsp_due[0].rsp.tag[8] == 1'b0 && rsp_due[0].rsp.tag[7:5] == 3'(bank) &&
+                  bank_rsp[bank] == rsp_due[0].rsp,
+                "response routed to the wrong bank");
+            void'(rsp_due.pop_front());
+            rsp_routed++;
+          end
+        end
+      end
+      if (vb_rsp_valid) begin
+        check(rsp_due.size() > 0 && rsp_due[0].due == cycle, "victim response at the wrong time");
+        if (rsp_due.size() > 0) begin
+          check(rsp_due[0].rsp.tag[8] == 1'b1 && vb_rsp == rsp_due[0].rsp,
+                "response routed to the wrong owner");
+          void'(rsp_due.pop_front());
+          rsp_routed++;
+        end
+      end
+      check(rsp_due.size() == 0 || rsp_due[0].due >= cycle, "response never arrived");
+      check(host_rsp_credits + int'(rsp_due.size()) <= int'(RSP_CREDITS) || !rsp_initial_done,
+            $sformatf(
+            "response credits %0d with %0d in flight exceed the slots",
+            host_rsp_credits,
+            rsp_due.size()
+            ));
+
+      // NOTES
+      for (int bank = 0; bank < int'(BANKS); bank++) begin
+        if (note_valid[bank]) begin
+          check(landing.size() > 0, "note without host data");
+          if (landing.size() > 0) begin
+            host_line_t line;
+            line = landing.pop_front();
+            check(
+                line.tag[7:5] == 3'(bank) && note[bank].trk == line.tag[4:0] &&
+                  note[bank].poison == line.poison,
+                "note differs from the host data");
+            check(!pool_line.exists(int'(note[bank].entry)), "pool entry allocated twice");
+            check(int'(note[bank].entry) < int'(POOL), "pool entry out of range");
+            pool_line[int'(note[bank].entry)] = line;
+            notes_by_bank[bank].push_back(int'(note[bank].entry));
+          end
+        end
+      end
+
+      // POOL READS AND DATA
+      error_due = 0;
+      for (int bank = 0; bank < int'(BANKS); bank++) begin
+        if (pool_data_valid[bank]) begin
+          check(pool_reads.size() > 0 && pool_reads[0].due == cycle && pool_reads[0].bank == bank,
+                "pool data at the wrong time or bank");
+          if (pool_reads.size() > 0) begin
+            pool_read_t read;
+            read = pool_reads.pop_front();
+            check(pool_data[bank].lb == read.lb, "pool data line buffer differs");
+            begin
+              line_data_t seen_data;
+              seen_data = pool_data[bank].data;
+              if (read.bad_granule >= 0) begin
+                seen_data[read.bad_granule*64+:64] = read.line.data[read.bad_granule*64+:64];
+              end
+              check(seen_data == read.line.data, $sformatf(
+                    "pool data differs for entry %0d", read.entry));
+            end
+            check(pool_data[bank].poison == read.expect_poison, $sformatf(
+                  "pool poison %0b, expected %0b", pool_data[bank].poison, read.expect_poison));
+            if (read.expect_error != 0) begin
+              check(
+                  err.valid && err.src == ESRC_RX_POOL && err.unit == 4'(bank) &&
+                    err.cls == ((read.expect_error == 2) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE),
+                  "pool error not reported as expected");
+              errors_seen[read.expect_error]++;
+              error_due = 1;
+            end
+            lines_read++;
+          end
+        end
+      end
+      check(err.valid == error_due, "error report without a flipped line, or missing");
+      check(pool_reads.size() == 0 || pool_reads[0].due >= cycle, "pool data never came");
+
+      for (int bank = 0; bank < int'(BANKS); bank++) begin
+        if (pool_rd_valid[bank] && pool_rd_ready[bank]) begin
+          pool_read_t read;
+          int entry;
+          entry = int'(pool_rd[bank].entry);
+          read.entry = entry;
+          read.bank = bank;
+          read.lb = pool_rd[bank].lb;
+          read.due = cycle + POOL_LATENCY;
+          read.line = pool_line[entry];
+          read.expect_poison = pool_line[entry].poison;
+          read.expect_error = 0;
+          read.bad_granule = -1;
+          if (flip_kind.exists(entry)) begin
+            case (flip_kind[entry])
+              1: read.expect_error = 1;
+              2: begin
+                read.expect_error  = 2;
+                read.expect_poison = 1'b1;
+              end
+              3: read.expect_error = 1;
+              default: ;
+            endcase
+            // An uncorrectable granule is compared only through the poison bit
+            if (flip_kind[entry] == 2) read.bad_granule = flip_granule[entry];
+            flip_kind.delete(entry);
+          end
+          pool_reads.push_back(read);
+          pool_line.delete(entry);
+          pool_entries_held--;
+          tag_busy.delete(read.line.tag);
+          pool_rd_valid[bank] <= 1'b0;
+        end
+      end
+
+      for (int bank = 0; bank < int'(BANKS); bank++) begin
+        bit busy;
+        busy = pool_rd_valid[bank] && !pool_rd_ready[bank];
+        if (!busy && notes_by_bank[bank].size() > 0 && $urandom_range(99) < read_rate) begin
+          int pick;
+          pool_rd_t request;
+          pick = $urandom_range(notes_by_bank[bank].size() - 1);
+          request.entry = pool_idx_t'(notes_by_bank[bank][pick]);
+          request.lb = lb_idx_t'($urandom);
+          notes_by_bank[bank].delete(pick);
+          pool_rd[bank] <= request;
+          pool_rd_valid[bank] <= 1'b1;
+        end
+      end
+
+      // H2D MESSAGES FROM THE HOST
+      h2d_rsp_valid  <= 1'b0;
+      h2d_data_valid <= 1'b0;
+      if (host_active && host_rsp_credits > 0 && $urandom_range(99) < 50) begin
+        rsp_due_t item;
+        host_rsp_credits--;
+        item.rsp.op = h2d_rsp_op_e'($urandom_range(5));
+        if ($urandom_range(3) == 0) begin
+          item.rsp.tag = {1'b1, 3'b000, 5'($urandom)};
+        end else begin
+          item.rsp.tag = {1'b0, 3'($urandom_range(BANKS - 1)), 5'($urandom)};
+        end
+        item.due = cycle + 2;
+        rsp_due.push_back(item);
+        h2d_rsp_valid <= 1'b1;
+        h2d_rsp_op <= 3'(item.rsp.op);
+        h2d_rsp_tag <= item.rsp.tag;
+        rsp_sent++;
+      end
+      if (host_active && host_data_credits > 0 && $urandom_range(99) < 60) begin
+        host_line_t line;
+        int tries;
+        tries = 0;
+        do begin
+          line.tag = {1'b0, 3'($urandom_range(BANKS - 1)), 5'($urandom)};
+          tries++;
+        end while (tag_busy.exists(
+            line.tag
+        ) && tries < 50);
+        if (!tag_busy.exists(line.tag)) begin
+          host_data_credits--;
+          tag_busy[line.tag] = 1'b1;
+          line.poison = ($urandom_range(7) == 0);
+          line.data = random_line();
+          landing.push_back(line);
+          pool_entries_held++;
+          h2d_data_valid <= 1'b1;
+          h2d_data_tag <= line.tag;
+          h2d_data_poison <= line.poison;
+          h2d_data_data <= line.data;
+          lines_sent++;
+        end
+      end
+    end
+  end
+
+  // Flips land in entries whose note has been seen and whose read has not started
+  task automatic inject_flips(input int count);
+    int done;
+    done = 0;
+    for (int attempt = 0; attempt < 200 && done < count; attempt++) begin
+      int entry;
+      int kind;
+      int granule;
+      int bit_a;
+      @(negedge clk);
+      if (pool_line.num() == 0) continue;
+      entry = -1;
+      foreach (pool_line[key]) begin
+        if (entry < 0 && !flip_kind.exists(key) && $urandom_range(3) == 0) entry = key;
+      end
+      if (entry < 0) continue;
+      // Only entries the banks have not started reading
+      foreach (pool_rd_valid[bank]) begin
+        if (pool_rd_valid[bank] && int'(pool_rd[bank].entry) == entry) entry = -1;
+      end
+      if (entry < 0) continue;
+      kind = $urandom_range(1, 3);
+      granule = $urandom_range(GRANULES - 1);
+      bit_a = granule * 64 + $urandom_range(62);
+      case (kind)
+        1: check(hdc_ram_flip_request("u_pool_ram", entry, bit_a) == 0, "flip refused");
+        2: begin
+          check(hdc_ram_flip_request("u_pool_ram", entry, bit_a) == 0, "flip refused");
+          check(hdc_ram_flip_request("u_pool_ram", entry, bit_a + 1) == 0, "flip refused");
+        end
+        default: begin
+          check(hdc_ram_flip_request(
+                "u_pool_ram", entry, LINE_BITS + LINE_CHECK_BITS + $urandom_range(2)) == 0,
+                "flip refused");
+        end
+      endcase
+      flip_kind[entry] = kind;
+      flip_granule[entry] = granule;
+      errors_expected[(kind==2)?2 : 1]++;
+      done++;
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin : sequence_main
+    int enable_delay;
+    enable_delay = $urandom_range(5, 40);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // No credit may be given before enable
+    repeat (enable_delay) @(posedge clk);
+    enable <= 1'b1;
+    repeat (POOL + 10) @(posedge clk);
+    check(data_initial_done && host_data_credits == int'(POOL), $sformatf(
+          "%0d initial data credits, expected %0d", host_data_credits, POOL));
+    check(rsp_initial_done && host_rsp_credits == int'(RSP_CREDITS), $sformatf(
+          "%0d initial response credits, expected %0d", host_rsp_credits, RSP_CREDITS));
+    check(data_pulse_gaps == 0 && rsp_pulse_gaps == 0, "initial credits not one per cycle");
+
+    // Random traffic in phases: credit stalls, slow bank reads, containment
+    host_active = 1;
+    sources_active = 1;
+    for (int phase = 0; phase < 8; phase++) begin
+      d2h_credit_rate = (phase % 3 == 1) ? 0 : ((phase % 3 == 2) ? 10 : 60);
+      read_rate = (phase % 4 == 3) ? 2 : 40;
+      contain <= (phase == 5);
+      repeat (CYCLES / 16) @(posedge clk);
+      inject_flips(4);
+      repeat (CYCLES / 16) @(posedge clk);
+    end
+
+    // Drain and count what the host holds
+    host_active = 0;
+    sources_active = 0;
+    d2h_credit_rate = 60;
+    read_rate = 100;
+    repeat (400) @(posedge clk);
+    contain <= 1'b0;
+    check(expected_req.size() == 0, $sformatf("%0d requests never sent", expected_req.size()));
+    check(expected_data.size() == 0, "offered data never sent");
+    check(rsp_due.size() == 0, "responses not routed");
+    check(pool_line.num() == 0 && landing.size() == 0, "pool lines never read");
+    check(host_rsp_credits == int'(RSP_CREDITS), $sformatf(
+          "host holds %0d response credits at the end", host_rsp_credits));
+    check(host_data_credits == int'(POOL), $sformatf(
+          "host holds %0d data credits at the end", host_data_credits));
+    check(errors_seen[1] == errors_expected[1] && errors_seen[2] == errors_expected[2], $sformatf(
+          "errors seen %0d/%0d, expected %0d/%0d",
+          errors_seen[1],
+          errors_seen[2],
+          errors_expected[1],
+          errors_expected[2]
+          ));
+    check(lines_read > 200 && req_seen > 1000 && data_seen > 200 && rsp_routed > 200,
+          "too little traffic to mean anything");
+    check(errors_expected[1] > 0 && errors_expected[2] > 0, "no flips landed");
+
+    $display("tb_link %s: %0d lines, %0d requests, %0d data, %0d responses, %0d/%0d errors",
+             (BUILD == hdc_cfg_pkg::BUILD_SMALL) ? "small" : "large", lines_read, req_seen,
+             data_seen, rsp_routed, errors_seen[1], errors_seen[2]);
+    $display("tb_link: %0d checks, %0d failures", checks, failures);
+    if (failures != 0 || checks == 0) $error("tb_link: FAIL");
+    else $display("tb_link: PASS");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin : watchdog
+    repeat (WATCHDOG) @(posedge clk);
+    $error("tb_link: watchdog expired at cycle %0d", cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,458 @@
+// Device memory interface: AXI4 master to the HBM controller.
+
+`include "hdc_assert.svh"
+
+module hdc_dmi
+  import hdc_pkg::*;
+#(
+    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
+    localparam int unsigned BANKS = CFG.banks
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic contain_i,
+
+    // Bank fills, read only
+    input  logic        [BANKS-1:0] bank_rd_valid_i,
+    output logic        [BANKS-1:0] bank_rd_ready_o,
+    input  hbm_rd_req_t [BANKS-1:0] bank_rd_i,
+    output logic        [BANKS-1:0] bank_rsp_valid_o,
+    input  logic        [BANKS-1:0] bank_rsp_ready_i,
+    output hbm_rd_rsp_t [BANKS-1:0] bank_rsp_o,
+
+    // Victim write-back, write only
+    input  logic        vb_wr_valid_i,
+    output logic        vb_wr_ready_o,
+    input  hbm_wr_req_t vb_wr_i,
+    output logic        vb_wr_rsp_valid_o,
+    output hbm_wr_rsp_t vb_wr_rsp_o,
+
+    // Bias table
+    input  logic        bias_rd_valid_i,
+    output logic        bias_rd_ready_o,
+    input  hbm_rd_req_t bias_rd_i,
+    output logic        bias_rd_rsp_valid_o,
+    output hbm_rd_rsp_t bias_rd_rsp_o,
+    input  logic        bias_wr_valid_i,
+    output logic        bias_wr_ready_o,
+    input  hbm_wr_req_t bias_wr_i,
+    output logic        bias_wr_rsp_valid_o,
+    output hbm_wr_rsp_t bias_wr_rsp_o,
+
+    // Host memory engine
+    input  logic        hm_rd_valid_i,
+    output logic        hm_rd_ready_o,
+    input  hbm_rd_req_t hm_rd_i,
+    output logic        hm_rd_rsp_valid_o,
+    input  logic        hm_rd_rsp_ready_i,
+    output hbm_rd_rsp_t hm_rd_rsp_o,
+    input  logic        hm_wr_valid_i,
+    output logic        hm_wr_ready_o,
+    input  hbm_wr_req_t hm_wr_i,
+    output logic        hm_wr_rsp_valid_o,
+    output hbm_wr_rsp_t hm_wr_rsp_o,
+
+    // AXI4 master
+    output logic                  hbm_awvalid_o,
+    input  logic                  hbm_awready_i,
+    output logic [  HBM_ID_W-1:0] hbm_awid_o,
+    output logic [AXI_ADDR_W-1:0] hbm_awaddr_o,
+    output logic [           7:0] hbm_awlen_o,
+    output logic [           2:0] hbm_awsize_o,
+    output logic [           1:0] hbm_awburst_o,
+    output logic                  hbm_wvalid_o,
+    input  logic                  hbm_wready_i,
+    output logic [ LINE_BITS-1:0] hbm_wdata_o,
+    output logic [LINE_BYTES-1:0] hbm_wstrb_o,
+    output logic                  hbm_wlast_o,
+    output logic [  GRANULES-1:0] hbm_wuser_o,
+    input  logic                  hbm_bvalid_i,
+    output logic                  hbm_bready_o,
+    input  logic [  HBM_ID_W-1:0] hbm_bid_i,
+    input  logic [           1:0] hbm_bresp_i,
+    output logic                  hbm_arvalid_o,
+    input  logic                  hbm_arready_i,
+    output logic [  HBM_ID_W-1:0] hbm_arid_o,
+    output logic [AXI_ADDR_W-1:0] hbm_araddr_o,
+    output logic [           7:0] hbm_arlen_o,
+    output logic [           2:0] hbm_arsize_o,
+    output logic [           1:0] hbm_arburst_o,
+    input  logic                  hbm_rvalid_i,
+    output logic                  hbm_rready_o,
+    input  logic [  HBM_ID_W-1:0] hbm_rid_i,
+    input  logic [ LINE_BITS-1:0] hbm_rdata_i,
+    input  logic [           1:0] hbm_rresp_i,
+    input  logic                  hbm_rlast_i,
+    input  logic [  GRANULES-1:0] hbm_ruser_i
+);
+
+  localparam int unsigned READERS = BANKS + 2;  // banks, bias, host memory engine
+  localparam int unsigned READER_BIAS = BANKS;
+  localparam int unsigned READER_HM = BANKS + 1;
+  localparam int unsigned WRITERS = 3;
+  localparam int unsigned WRITER_VB = 0;
+  localparam int unsigned WRITER_BIAS = 1;
+  localparam int unsigned WRITER_HM = 2;
+  localparam int unsigned W_DEPTH = 4;  // write data queued behind accepted AW
+  localparam int unsigned R_DEPTH = 2;
+
+  localparam logic [7:0] AXI_LEN_ONE = 8'd0;
+  localparam logic [2:0] AXI_SIZE_LINE = 3'd6;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+
+  typedef struct packed {
+    logic [GRANULES-1:0]   user;
+    logic [LINE_BYTES-1:0] strb;
+    line_data_t            data;
+  } w_beat_t;
+
+  typedef struct packed {
+    hbm_id_t id;
+    logic poison;
+    line_data_t data;
+  } r_beat_t;
+
+  typedef struct packed {
+    hbm_id_t id;
+    line_addr_t addr;
+  } a_req_t;
+
+  function automatic hbm_id_t axi_id(hbm_client_e client, hbm_local_id_t local_id);
+    return {client, local_id};
+  endfunction
+
+  // READ ADDRESS
+  logic   [READERS-1:0] rd_valid;
+  logic   [READERS-1:0] rd_grant;
+  a_req_t [READERS-1:0] rd_req;
+  a_req_t               rd_winner;
+  logic                 ar_valid_q;
+  a_req_t               ar_q;
+  logic                 ar_load;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_rd
+    assign rd_valid[bank] = bank_rd_valid_i[bank];
+    assign rd_req[bank].id = axi_id(
+        HBM_CLIENT_BANK, {BANK_W'(bank), bank_rd_i[bank].id[TRK_IDX_W-1:0]}
+    );
+    assign rd_req[bank].addr = bank_rd_i[bank].addr;
+  end
+
+  assign rd_valid[READER_BIAS] = bias_rd_valid_i;
+  assign rd_req[READER_BIAS].id = axi_id(HBM_CLIENT_BIAS, bias_rd_i.id);
+  assign rd_req[READER_BIAS].addr = bias_rd_i.addr;
+  assign rd_valid[READER_HM] = hm_rd_valid_i;
+  assign rd_req[READER_HM].id = axi_id(HBM_CLIENT_HOSTMEM, hm_rd_i.id);
+  assign rd_req[READER_HM].addr = hm_rd_i.addr;
+
+  assign ar_load = (|rd_valid) && (!ar_valid_q || hbm_arready_i);
+
+  hdc_rr_arb #(
+      .N(READERS)
+  ) u_ar_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_valid),
+      .gnt_o    (rd_grant),
+      .advance_i(ar_load)
+  );
+
+  always_comb begin
+    rd_winner = '0;
+    for (int unsigned reader = 0; reader < READERS; reader++) begin
+      if (rd_grant[reader]) rd_winner = rd_winner | rd_req[reader];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+      ar_q <= rd_winner;
+    end else if (hbm_arready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  assign bank_rd_ready_o = rd_grant[BANKS-1:0] & {BANKS{ar_load}};
+  assign bias_rd_ready_o = rd_grant[READER_BIAS] && ar_load;
+  assign hm_rd_ready_o = rd_grant[READER_HM] && ar_load;
+
+  assign hbm_arvalid_o = ar_valid_q;
+  assign hbm_arid_o = ar_q.id;
+  assign hbm_araddr_o = {ar_q.addr, LINE_OFFSET_W'(0)};
+  assign hbm_arlen_o = AXI_LEN_ONE;
+  assign hbm_arsize_o = AXI_SIZE_LINE;
+  assign hbm_arburst_o = AXI_BURST_INCR;
+
+  // WRITE ADDRESS AND DATA
+  // W beats leave in AW order through one queue, so each beat follows its own AW.
+  logic        [          WRITERS-1:0] wr_valid;
+  logic        [          WRITERS-1:0] wr_grant;
+  hbm_wr_req_t [          WRITERS-1:0] wr_req;
+  hbm_client_e [          WRITERS-1:0] wr_client;
+  hbm_wr_req_t                         wr_winner;
+  hbm_client_e                         wr_winner_client;
+  logic                                aw_valid_q;
+  a_req_t                              aw_q;
+  logic                                wr_load;
+  logic                                w_ready;
+  w_beat_t                             w_in;
+  w_beat_t                             w_out;
+  logic        [$clog2(W_DEPTH+1)-1:0] w_count;
+
+  assign wr_valid = {hm_wr_valid_i, bias_wr_valid_i, vb_wr_valid_i};
+  assign wr_req = {hm_wr_i, bias_wr_i, vb_wr_i};
+  assign wr_client[WRITER_VB] = HBM_CLIENT_VICTIM;
+  assign wr_client[WRITER_BIAS] = HBM_CLIENT_BIAS;
+  assign wr_client[WRITER_HM] = HBM_CLIENT_HOSTMEM;
+
+  assign wr_load = (|wr_valid) && (!aw_valid_q || hbm_awready_i) && w_ready;
+
+  hdc_rr_arb #(
+      .N(WRITERS)
+  ) u_aw_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (wr_valid),
+      .gnt_o    (wr_grant),
+      .advance_i(wr_load)
+  );
+
+  always_comb begin
+    wr_winner = '0;
+    wr_winner_client = HBM_CLIENT_BANK;
+    for (int unsigned writer = 0; writer < WRITERS; writer++) begin
+      if (wr_grant[writer]) begin
+        wr_winner = wr_winner | wr_req[writer];
+        wr_winner_client = hbm_client_e'(wr_winner_client | wr_client[writer]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_q <= '0;
+    end else if (wr_load) begin
+      aw_valid_q <= 1'b1;
+      aw_q.id <= axi_id(wr_winner_client, wr_winner.id);
+      aw_q.addr <= wr_winner.addr;
+    end else if (hbm_awready_i) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  assign vb_wr_ready_o = wr_grant[WRITER_VB] && wr_load;
+  assign bias_wr_ready_o = wr_grant[WRITER_BIAS] && wr_load;
+  assign hm_wr_ready_o = wr_grant[WRITER_HM] && wr_load;
+
+  assign w_in.user = {GRANULES{wr_winner.poison || contain_i}};
+  assign w_in.strb = wr_winner.mask;
+  assign w_in.data = wr_winner.data;
+
+  hdc_fifo #(
+      .T    (w_beat_t),
+      .DEPTH(W_DEPTH)
+  ) u_w_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wr_load),
+      .in_ready_o (w_ready),
+      .in_data_i  (w_in),
+      .out_valid_o(hbm_wvalid_o),
+      .out_ready_i(hbm_wready_i),
+      .out_data_o (w_out),
+      .count_o    (w_count)
+  );
+
+  assign hbm_awvalid_o = aw_valid_q;
+  assign hbm_awid_o = aw_q.id;
+  assign hbm_awaddr_o = {aw_q.addr, LINE_OFFSET_W'(0)};
+  assign hbm_awlen_o = AXI_LEN_ONE;
+  assign hbm_awsize_o = AXI_SIZE_LINE;
+  assign hbm_awburst_o = AXI_BURST_INCR;
+  assign hbm_wdata_o = w_out.data;
+  assign hbm_wstrb_o = w_out.strb;
+  assign hbm_wuser_o = w_out.user;
+  assign hbm_wlast_o = 1'b1;
+
+  // READY OUT OF RESET
+  // RREADY and BREADY stay low while the block is in reset, as every ready output does.
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // READ DATA
+  // R is queued before it is routed, so RREADY comes from a register and not from a client.
+  r_beat_t                             r_in;
+  r_beat_t                             r_head;
+  logic                                r_head_valid;
+  logic                                r_ready;
+  logic                                r_head_ready;
+  logic        [$clog2(R_DEPTH+1)-1:0] r_count;
+  hbm_client_e                         r_client;
+  bank_id_t                            r_bank;
+
+  assign r_in.id = hbm_rid_i;
+  assign r_in.poison = (|hbm_ruser_i) || hbm_rresp_i[1];
+  assign r_in.data = hbm_rdata_i;
+
+  hdc_fifo #(
+      .T    (r_beat_t),
+      .DEPTH(R_DEPTH)
+  ) u_r_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (hbm_rvalid_i && active_q),
+      .in_ready_o (r_ready),
+      .in_data_i  (r_in),
+      .out_valid_o(r_head_valid),
+      .out_ready_i(r_head_ready),
+      .out_data_o (r_head),
+      .count_o    (r_count)
+  );
+
+  assign hbm_rready_o = r_ready && active_q;
+  assign r_client = hbm_client_e'(r_head.id[HBM_LOCAL_ID_W+:HBM_CLIENT_W]);
+  assign r_bank = r_head.id[TRK_IDX_W+:BANK_W];
+
+  always_comb begin
+    r_head_ready = 1'b0;
+    case (r_client)
+      HBM_CLIENT_BANK: begin
+        for (int unsigned bank = 0; bank < BANKS; bank++) begin
+          if (r_bank == bank_id_t'(bank)) r_head_ready = bank_rsp_ready_i[bank];
+        end
+      end
+      HBM_CLIENT_BIAS: r_head_ready = 1'b1;
+      HBM_CLIENT_HOSTMEM: r_head_ready = hm_rd_rsp_ready_i;
+      default: r_head_ready = 1'b1;
+    endcase
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_rsp
+    assign bank_rsp_valid_o[bank] = r_head_valid && (r_client == HBM_CLIENT_BANK) &&
+                                    (r_bank == bank_id_t'(bank));
+    assign bank_rsp_o[bank].id = hbm_local_id_t'(r_head.id[TRK_IDX_W-1:0]);
+    assign bank_rsp_o[bank].poison = r_head.poison;
+    assign bank_rsp_o[bank].data = r_head.data;
+  end
+
+  assign bias_rd_rsp_valid_o = r_head_valid && (r_client == HBM_CLIENT_BIAS);
+  assign bias_rd_rsp_o.id = r_head.id[HBM_LOCAL_ID_W-1:0];
+  assign bias_rd_rsp_o.poison = r_head.poison;
+  assign bias_rd_rsp_o.data = r_head.data;
+  assign hm_rd_rsp_valid_o = r_head_valid && (r_client == HBM_CLIENT_HOSTMEM);
+  assign hm_rd_rsp_o.id = r_head.id[HBM_LOCAL_ID_W-1:0];
+  assign hm_rd_rsp_o.poison = r_head.poison;
+  assign hm_rd_rsp_o.data = r_head.data;
+
+  // WRITE RESPONSES
+  logic        b_valid_q;
+  hbm_id_t     b_id_q;
+  logic        b_error_q;
+  hbm_client_e b_client;
+  hbm_wr_rsp_t b_rsp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_id_q    <= '0;
+      b_error_q <= 1'b0;
+    end else begin
+      b_valid_q <= hbm_bvalid_i && hbm_bready_o;
+      if (hbm_bvalid_i && hbm_bready_o) begin
+        b_id_q    <= hbm_bid_i;
+        b_error_q <= hbm_bresp_i[1];
+      end
+    end
+  end
+
+  assign hbm_bready_o = active_q;
+  assign b_client = hbm_client_e'(b_id_q[HBM_LOCAL_ID_W+:HBM_CLIENT_W]);
+  assign b_rsp.id = b_id_q[HBM_LOCAL_ID_W-1:0];
+  assign b_rsp.error = b_error_q;
+
+  assign vb_wr_rsp_valid_o = b_valid_q && (b_client == HBM_CLIENT_VICTIM);
+  assign vb_wr_rsp_o = b_rsp;
+  assign bias_wr_rsp_valid_o = b_valid_q && (b_client == HBM_CLIENT_BIAS);
+  assign bias_wr_rsp_o = b_rsp;
+  assign hm_wr_rsp_valid_o = b_valid_q && (b_client == HBM_CLIENT_HOSTMEM);
+  assign hm_wr_rsp_o = b_rsp;
+
+  // Only the error bit of RRESP and BRESP matters, because EXOKAY is never asked for
+  logic unused_status;
+  assign unused_status = ^{w_count, r_count, hbm_rresp_i[0], hbm_bresp_i[0]};
+
+  // CHECKS
+`ifndef SYNTHESIS
+  localparam int unsigned IDS = 1 << HBM_ID_W;
+
+  logic [IDS-1:0] reads_open_q;
+  logic [IDS-1:0] writes_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_open_q  <= '0;
+      writes_open_q <= '0;
+    end else begin
+      if (hbm_arvalid_o && hbm_arready_i) reads_open_q[hbm_arid_o] <= 1'b1;
+      if (hbm_rvalid_i && hbm_rready_o) reads_open_q[hbm_rid_i] <= 1'b0;
+      if (hbm_awvalid_o && hbm_awready_i) writes_open_q[hbm_awid_o] <= 1'b1;
+      if (hbm_bvalid_i && hbm_bready_o) writes_open_q[hbm_bid_i] <= 1'b0;
+    end
+  end
+
+  // One transaction per ID on each channel, and no response without a request
+  `HDC_ASSERT_NEVER(read_id_reused_a, hbm_arvalid_o && hbm_arready_i && reads_open_q[hbm_arid_o])
+  `HDC_ASSERT_NEVER(write_id_reused_a, hbm_awvalid_o && hbm_awready_i && writes_open_q[hbm_awid_o])
+  `HDC_ASSERT_NEVER(read_rsp_unknown_id_a, hbm_rvalid_i && hbm_rready_o && !reads_open_q[hbm_rid_i])
+  `HDC_ASSERT_NEVER(write_rsp_unknown_id_a, hbm_bvalid_i && !writes_open_q[hbm_bid_i])
+  `HDC_ASSERT_NEVER(read_single_beat_a, hbm_rvalid_i && !hbm_rlast_i)
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_checks
+    `HDC_ASSERT_NEVER(
+        bank_tracker_range_a,
+        bank_rd_valid_i[bank] && (bank_rd_i[bank].id[HBM_LOCAL_ID_W-1:TRK_IDX_W] != '0))
+    `HDC_ASSERT_STABLE(bank_rd_stable_a, bank_rd_valid_i[bank], bank_rd_ready_o[bank],
+                       bank_rd_i[bank])
+    `HDC_ASSERT_STABLE(bank_rsp_stable_a, bank_rsp_valid_o[bank], bank_rsp_ready_i[bank],
+                       bank_rsp_o[bank])
+  end
+
+  `HDC_ASSERT(ar_one_grant_a, $onehot0(rd_grant))
+  `HDC_ASSERT(aw_one_grant_a, $onehot0(wr_grant))
+  `HDC_ASSERT_STABLE(vb_wr_stable_a, vb_wr_valid_i, vb_wr_ready_o, vb_wr_i)
+  `HDC_ASSERT_STABLE(bias_rd_stable_a, bias_rd_valid_i, bias_rd_ready_o, bias_rd_i)
+  `HDC_ASSERT_STABLE(bias_wr_stable_a, bias_wr_valid_i, bias_wr_ready_o, bias_wr_i)
+  `HDC_ASSERT_STABLE(hm_rd_stable_a, hm_rd_valid_i, hm_rd_ready_o, hm_rd_i)
+  `HDC_ASSERT_STABLE(hm_wr_stable_a, hm_wr_valid_i, hm_wr_ready_o, hm_wr_i)
+  `HDC_ASSERT_STABLE(hm_rsp_stable_a, hm_rd_rsp_valid_o, hm_rd_rsp_ready_i, hm_rd_rsp_o)
+  `HDC_ASSERT_STABLE(ar_stable_a, hbm_arvalid_o, hbm_arready_i, {hbm_arid_o, hbm_araddr_o})
+  `HDC_ASSERT_STABLE(aw_stable_a, hbm_awvalid_o, hbm_awready_i, {hbm_awid_o, hbm_awaddr_o})
+  `HDC_ASSERT_STABLE(w_stable_a, hbm_wvalid_o, hbm_wready_i, {hbm_wdata_o, hbm_wstrb_o, hbm_wuser_o
+                     })
+  `HDC_ASSERT_NEVER(read_to_victim_a, r_head_valid && (r_client == HBM_CLIENT_VICTIM))
+  `HDC_ASSERT_NEVER(write_rsp_to_bank_a, b_valid_q && (b_client == HBM_CLIENT_BANK))
+  if (BANKS < MAX_BANKS) begin : gen_bank_range_check
+    `HDC_ASSERT_NEVER(
+        read_rsp_bank_range_a,
+        r_head_valid && (r_client == HBM_CLIENT_BANK) && (r_bank >= bank_id_t'(BANKS)))
+  end
+  `HDC_ASSERT_KNOWN(axi_valid_known_a, {hbm_arvalid_o, hbm_awvalid_o, hbm_wvalid_o, hbm_rready_o,
+                                        hbm_bready_o})
+
+  `HDC_COVER(r_stall_c, hbm_rvalid_i && !hbm_rready_o)
+  `HDC_COVER(poison_in_c, hbm_rvalid_i && (|hbm_ruser_i))
+`endif
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/link/hdc_link.sv
+rtl/link/hdc_victim_buf.sv
+rtl/link/hdc_dmi.sv
+rtl/link/hdc_bias.sv
