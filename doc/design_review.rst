@@ -67,7 +67,8 @@ planned and none has run yet.
        partial write is overwritten by the later victim write.
      - High
      - A self-snoop to a line in the victim buffer waits until the entry
-       retires. A flip's flush ends only when its victims have retired.
+       retires. A flip's flush ends only when its victims have retired, a
+       condition that row 1 of the second review widens.
      - Top-level test ``top_host_access_after_evict`` with long HBM write
        latency (planned)
    * - 6
@@ -203,7 +204,8 @@ planned and none has run yet.
      - High
      - SECDED covers the byte masks and poison bits in the write line buffer,
        and an uncorrectable mask error poisons the line. The other line RAMs
-       keep the poison bit in three voted copies.
+       kept the poison bit in three voted copies, which row 7 of the second
+       review replaces.
      - Top-level test ``top_line_ram_poison_upsets`` with bit flips in the
        RAM models (planned)
    * - 19
@@ -215,6 +217,188 @@ planned and none has run yet.
        finds no host-memory tracker, and nothing retires.
      - High
      - A host self-snoop passes parked port requests to its line that hold no
-       tracker (rule BI-E-08).
+       tracker (rule BI-E-08), narrowed by row 10 of the second review.
      - Bank-pipeline model under ``make model``, and the stress test of
        row 8 (planned)
+
+Review of the changed architecture
+----------------------------------
+
+The architecture that came out of the first review (the receive pool, the
+bias bit in the tag word, host reads that are never held, replays from the
+data correct stage and self-snoops that pass parked requests) was reviewed
+again in the same way. Each fix below is stated as a rule in the interface
+specification or in the microarchitecture notes. Every test named here is
+planned and none has run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A device-bias M line of page X was evicted earlier by a miss to
+       another page, and its HBM write is slow. A flip of X to host bias
+       finds the line invalid, Flush ends, and after Switch a host read of
+       the line reads stale HBM data, or a host partial write is later
+       overwritten by the victim's full-line write.
+     - High
+     - Flush ends only when no victim entry of the page exists, whichever
+       operation made it. The victim buffer compares the page against every
+       entry (rule BI-T-02).
+     - Top-level test ``top_flip_to_host_prior_victim`` with long HBM write
+       latency (planned)
+   * - 2
+     - In Switch the bias-cache entry of the flipping word holds the new bit
+       before the table write is acknowledged. A miss to another word can
+       replace the entry, or an uncorrectable error can drop it, and the
+       re-read of the word is not ordered against the outstanding write by
+       AXI, so it can bring back the old bit.
+     - High
+     - The entry is pinned from the bit change until the write response, and
+       a lookup that would replace it waits. No table read of a word is sent
+       while a write of it is outstanding, a read of the word in flight at
+       the bit change is discarded, and a pinned entry with an uncorrectable
+       error is rebuilt from the flip sequencer's copy (rules BI-T-05,
+       BI-E-09 and BI-X-05).
+     - Top-level test ``top_flip_bias_entry_pinned``, with a conflicting
+       word's miss, an injected bias-cache error and long HBM write latency
+       (planned)
+   * - 3
+     - A read hits an E line, and a full-line write from the same port to
+       the line takes its lock one cycle later. The read then finds an
+       uncorrectable error in the clean line and replays, and comes back
+       with the write's data. The poison mark of a dirty line is a tag write
+       that such a younger write can also overtake.
+     - High
+     - Stage 4 compares against the lines in the two data stages, and a
+       younger operation that would change such a line parks or replays
+       until the correct stage has passed. A replaying reader re-enters ahead
+       of younger operations to its line, and the poison mark is written
+       before any of them (rule HP-X-10).
+     - Bank test ``bank_replay_younger_write_same_line`` on an E and an M
+       line (planned)
+   * - 4
+     - A snoop parks on the write lock of a partial write hit. The write
+       finds an uncorrectable error in the clean line, drops its lock and
+       replays as a miss. The snoop was waiting for a write pass that never
+       comes, so it is never answered.
+     - High
+     - Every release of a tracker, an abandoned lock included, wakes the
+       snoops parked on it (rule HP-T-10).
+     - Bank test ``bank_snoop_parked_on_dropped_lock`` (planned)
+   * - 5
+     - A snoop of a page line arrives after the flip's RdOwnNoData for the
+       line has received GO-E. The snoop waits for an install, but a flip
+       tracker installs nothing, so the snoop is never answered.
+     - High
+     - A flip tracker stops matching lookups when its GO arrives, and the
+       snoop is answered from the cache, RspIHitI after Flush (rules HP-T-11,
+       HP-E-12 and HP-L-08).
+     - Top-level test ``top_snoop_flip_tracker_go`` (planned)
+   * - 6
+     - A burst accepted before Hold is still being split when Hold comes,
+       and its remaining lines of the page have no slot yet. The Drain
+       snapshot does not see them, so they are looked up after Flush under
+       the old bias, or the burst changes bias part-way without anyone
+       planning for it.
+     - High
+     - Hold is applied per line at the split stage. The unissued lines of the
+       page are held like new requests and performed under the new bias
+       after Switch, which is correct because a burst over several lines is
+       not atomic. This is simpler than letting Drain wait for the burst,
+       and does not make Drain depend on the port's free slots (rules
+       BI-E-01 and BI-T-06).
+     - Top-level test ``top_flip_drain_split_burst`` with a 16-line burst
+       across the page boundary (planned)
+   * - 7
+     - The poison bit of a line RAM entry was kept in three voted copies. A
+       double-bit upset in them outvotes the one good copy, and a poisoned
+       line leaves unmarked.
+     - High
+     - Poison is the 65th data bit of granule 0's SECDED code (8 check bits
+       still), in every line RAM outside the data array that has no byte
+       mask. In the write line buffer and the host memory line buffer it
+       shares the SECDED code of the byte mask. A double-bit error poisons
+       the line.
+     - Top-level test ``top_line_ram_poison_upsets`` with single and double
+       flips on the poison bit of every line RAM (planned)
+   * - 8
+     - The host memory engine holds a host write until it is performed and a
+       read's line until the host takes the completion, and the snoop engine
+       holds forwarded data until a D2H data credit arrives. None of these
+       buffers was listed among the memories or protected, so an upset there
+       changes data or drops poison silently.
+     - High
+     - Both are listed as line RAMs (host memory line buffer, 64 x 649 large;
+       snoop data buffer, 32 x 577 large) and protected like the write line
+       buffer.
+     - Top-level test ``top_buffer_upsets_host_memory_snoop`` with flips in
+       both RAMs while the host holds ready and D2H data credits low (planned)
+   * - 9
+     - A line write enters its bank before its W beats are complete and
+       takes a lock and a line buffer. The master holds the remaining W
+       beats until a read returns, and that read needs the lock or the
+       last free line buffer, so neither moves.
+     - High
+     - A line write is issued to its bank only when all its bytes are in the
+       write line buffer.
+     - Top-level test ``top_write_slow_wdata`` with W beats held back while
+       reads of the same and other lines run (planned)
+   * - 10
+     - A port request is parked on a line, and the host streams writes to
+       the device-bias line over the host memory port. Each self-snoop
+       passes the parked request and takes the line's lock, so the port
+       request can wait without limit.
+     - High
+     - A self-snoop passes a parked port request only while that request
+       waits for a free tracker of its bank, never while it waits behind
+       another operation on the line (rule BI-E-10). A limit of one pass per
+       request, as proposed, brings back the deadlock of row 19 of the first
+       review once the host-memory trackers kept for writes all hold writes
+       queued behind requests that were already passed.
+     - Bank-pipeline model under ``make model``, and bank test
+       ``bank_self_snoop_stream`` with a parked read and a stream of host
+       writes to its line (planned)
+   * - 11
+     - Drain waited for the snapshotted slots to free. A read slot frees
+       only when its data leaves on R, so a port that holds RREADY low holds
+       up the flip and, through the held requests, every other port with a
+       request to the page.
+     - Medium
+     - Drain waits until each snapshotted operation is performed (data in
+       the reorder buffer, or the write pass done), not until its slot frees
+       (rule BI-T-06).
+     - Top-level test ``top_flip_drain_r_stall``, one port with RREADY low
+       while another port waits on the page (planned)
+   * - 12
+     - Every receive pool entry holds data that waits for its GO. A host
+       that keeps its H2D channels in one queue puts those GOs behind data
+       for which it has no data credit, and the pool never drains.
+     - High
+     - A host duty that an H2D response never waits for H2D data credits
+       (rule HP-E-24).
+     - Host link model option with one H2D queue, checked to flag the
+       violation, and top-level test ``top_h2d_pool_full_before_go``
+       (planned)
+   * - 13
+     - A RdCurr tracker that holds GO-I installs nothing, yet the snoop
+       engine parked snoops on any tracker with GO and no install. The snoop
+       waits for an install that never comes.
+     - Medium
+     - A snoop parks only on a tracker that holds GO-S, GO-E or GO-M and
+       will install its line (rules HP-E-12 and HP-L-08).
+     - Bank test ``bank_snoop_rdcurr_go_i`` (planned)
+   * - 14
+     - Reads of one missing line that wait and hit after the install were
+       said to return the same line as the merged reads. A host write whose
+       self-snoop passes them is ordered in between, so they can return
+       newer data.
+     - Low
+     - The order table says that the waiting reads return the line with
+       every write ordered between.
+     - Top-level test ``top_self_snoop_between_merged_reads`` (planned)

@@ -321,6 +321,8 @@ Reads
   carry unspecified values.
 - A read returns the whole line as it stood at one point in time. A burst
   over several lines is not atomic as a whole.
+- A read line operation is performed when its data has been read from the
+  cache or from memory. Its R beats can leave much later.
 - A no-allocate read that hits is served from the cache. A no-allocate read
   of host memory that misses is fetched with RdCurr and not installed. A
   no-allocate read of device memory is performed as an allocating read.
@@ -340,6 +342,9 @@ Writes
   containment.
 - A line operation is performed when every later read of the line, from any
   port or from the host, sees it.
+- A line write is issued into the cache only when every W beat that falls
+  in the line has been received. Until then it holds no resource that
+  another port's operation or a host access can need.
 
 Order at one port
 ~~~~~~~~~~~~~~~~~
@@ -596,8 +601,14 @@ Snoops that meet a device request of the same line are resolved as follows:
   write miss the install already contains the write.
 - The tracker has received GO-I (RdCurr): the snoop acts on the current state
   of the line, which is I.
+- The tracker is a flip's RdOwnNoData, which installs nothing: it stops
+  matching lookups when its GO-E arrives, and the snoop acts on the line as
+  the cache holds it. Flush has already removed the line, so the answer is
+  RspIHitI.
 - The line is locked for a write to an E or M line: the snoop waits until the
-  write has been performed, then acts on the line.
+  write has been performed, then acts on the line. If the write gives up its
+  lock to replay after an uncorrectable data error, the snoop acts on the
+  line as it then stands.
 - A GO is presented in the same cycle as, or in an earlier cycle than, a
   snoop of the same line: the snoop is handled after the GO. A snoop
   presented in an earlier cycle than the GO is handled before it.
@@ -634,6 +645,9 @@ model here) must:
   for the line since the device became owner. A WritePull to a forwarded
   dirty victim is a host error.
 - Send GO and data only for a tag that has a request outstanding.
+- Never hold an H2D response back for want of an H2D data credit. The
+  receive pool can be full of data that waits for its GO, and that data
+  leaves only when the GO arrives.
 - Process D2H messages and host memory completions in the cycle order in
   which the block presents them.
 
@@ -836,7 +850,8 @@ a write needs ownership, and is stored with the line at install, in its
 tracker and in its victim entry. Snoops, evictions and self-snoops act on
 the stored bias. A flip removes every line of its page from the cache before
 the page's bit changes, so the stored bias always equals the page's bias.
-Hits never look up the bias.
+Hits never look up the bias. A host memory line is stored with its bias bit
+reading host.
 
 Line states as seen at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -861,15 +876,21 @@ A flip changes the bias of one page. Flips are commanded through the flip
 command queue (an eight-entry queue whose registers come with a later unit,
 see `Registers`_), and run one at a time:
 
-1. Hold. New device requests to the page are held at the head of their
-   accelerator port, so that port's later requests wait behind them. Host
-   reads and host writes of the page are never held.
-2. Drain. Every device operation on the page that was accepted before Hold
-   completes.
+1. Hold. Every device line operation on the page that has not been issued
+   to a bank is held at the head of its accelerator port, so that port's
+   later requests wait behind it. This includes the remaining lines of a
+   burst that was accepted before Hold. Host reads and host writes of the
+   page are never held.
+2. Drain. Every device line operation on the page that was issued before
+   Hold is performed: a read has read its data, and a write has written the
+   line. Drain does not wait for R or B handshakes.
 3. Flush. Every line of the page is written back and invalidated by the rules
    of the old bias: for host bias by CleanEvict, DirtyEvict or silently from
    S, for device bias by an HBM write from M or silently. The step ends when
-   every victim it made has retired.
+   no victim entry of a line of the page remains, whichever operation made
+   it. A line of the page evicted earlier by a miss to another page can
+   still have its HBM write or its write-pull in flight, and Flush must wait
+   for it as well.
 4. Own, host to device only. The step starts when every host read of the
    page accepted before Hold has completed. One RdOwnNoData is sent for each
    of the 64 lines of the page, and nothing is installed.
@@ -879,10 +900,46 @@ see `Registers`_), and run one at a time:
    old bit has been acknowledged by HBM, and every host read of the page that
    was looked up under the old bit has completed.
 
+From the bit change until HBM has acknowledged the table write, the bias
+cache holds the new word and cannot lose it. Every lookup of the page in
+that time sees the new bit, and no table read of the word is sent to HBM,
+because AXI does not order a read against an outstanding write of the same
+address.
+
 From Hold to the end of Switch, host reads of the page are looked up under
 the bit as it stands and complete with keep = 0. Host writes of the page are
 performed under the bit as it stands, because the host may need them to
 answer the RdOwnNoData of step 4.
+
+Neither Hold nor the bit change is seen at the ports, so the rules are tied
+to handshakes as follows:
+
+- A host access counts as looked up under the old bit when its request
+  handshake is in a cycle before the bit changes. The bit changes before the
+  AW handshake of the table write. An access accepted after that handshake
+  is therefore looked up under the new bit, and one accepted earlier may be
+  looked up under either.
+- A host read has completed, for steps 4 and 5, in the cycle its completion
+  is first presented. Its payload, keep included, is fixed from then on, and
+  the host processes completions and D2H messages in the order they are
+  presented, so a host that holds ``hm_rd_cpl_ready_i`` low does not hold up
+  the flip.
+- In a flip to device bias, every completion of the page with keep = 1 is
+  presented before the flip's first RdOwnNoData. A read accepted before
+  that RdOwnNoData may complete with either keep value (1 only if it was
+  looked up before Hold), and a read accepted after it completes with
+  keep = 0.
+- In a flip to host bias, a read of the page accepted before the AW
+  handshake of the table write completes with keep = 0. keep is free for a
+  read accepted from that handshake until the flip command queue reports the
+  flip done, and is 1 for a read accepted after that.
+
+During a flip to device bias the host records the device as holding each
+line in E from the GO-E of the line's RdOwnNoData. Nothing is installed, so
+the device answers a later snoop of the line with RspIHitI, which drops the
+record to I. A device request of the line also shows that the device holds
+it in I. The host may drop the record at any time after the flip is reported
+done, because the device then keeps no host-port state for the page.
 
 Errors and poison
 -----------------
@@ -920,11 +977,19 @@ Errors inside the block
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Tags are protected by a Hsiao SECDED code over tag, state, poison and bias.
-Data in the data array and in every other RAM that holds line data (the
-read reorder buffer, the write line buffer, the victim data and the receive
-pool) is protected by a (72,64) Hsiao code per granule. The byte masks and
-poison bits in the write line buffer are protected by SECDED, and the poison
-bit in the other line RAMs is kept in three copies and voted.
+Data in the data array and in every other RAM that holds line data is
+protected by a (72,64) Hsiao code per granule. These RAMs are the read
+reorder buffer, the write line buffer, the victim data, the receive pool,
+the host memory engine's line buffer (held host writes and read completions
+waiting for ready) and the snoop data buffer (forwarded data waiting for a
+D2H data credit).
+
+Outside the data array the poison bit is never stored without a code. Where
+an entry holds a byte mask (the write line buffer and the host memory
+engine's line buffer), mask and poison share one SECDED code of 65 data bits
+and 8 check bits. In the other line RAMs, poison is the 65th data bit of
+granule 0's code, which keeps 8 check bits. A single flipped bit is
+corrected, and any double-bit error in the word poisons the line.
 
 ======================================  ==============================================
 Error                                   Effect at the ports
@@ -944,9 +1009,13 @@ Data array, uncorrectable, dirty line   The line is marked poisoned and its data
                                         out poisoned. Logged as uncorrectable.
 Other line RAMs, single bit             Corrected. Logged as correctable.
 Other line RAMs, uncorrectable          The line is poisoned. Logged as uncorrectable.
-Write line buffer mask, uncorrectable   The line is poisoned.
+Byte mask, uncorrectable                The line is poisoned, and which of its bytes
+                                        the write changes is not defined. No other
+                                        line is written.
 Bias cache entry, uncorrectable         The entry is dropped and the word read again
-                                        from HBM.
+                                        from HBM. The entry of a word whose table
+                                        write is outstanding is rebuilt from the
+                                        flip's copy instead.
 Bias table read poisoned or failed      FATAL is set and containment asserted. The
                                         lookup is answered as device bias, and the
                                         word is not cached.
@@ -960,6 +1029,34 @@ invalidated and the write replays as a miss. A dirty line is written and
 stays poisoned. The invalidation of a clean line acts only if the line is
 still present and clean when it runs, so a snoop or an eviction that took
 the line first is not undone.
+
+An access that replays after an uncorrectable data error keeps its place in
+the order of its line. It never sees an operation to the line that was
+ordered after it, even one that had already been looked up when the error
+was found. The poison mark of a dirty line is likewise written before any
+later operation to the line, so a later full-line write decides the final
+poison (clear for a write without poison).
+
+A snoop of an M line whose read finds an uncorrectable granule answers as
+the snoop table gives and sends its SNOOP data poisoned. RspIFwdM leaves the
+line I, so the device keeps nothing of it, and RspVFwdV leaves it in M and
+marked poisoned.
+
+A clean line can be poisoned in the cache alone, for example when a
+line-RAM error on its way in poisons an S or E fill. That poison lives only
+in the cached copy. When the copy leaves without data (dropped silently,
+evicted with CleanEvict, invalidated after an error, or snooped away) the
+poison goes with it, and memory keeps its own data and poison. The reference
+model leaves both memory images unchanged in that case. Because an S line or
+a device-bias E line can be dropped without a message, a later device read
+of such a line may return either the poisoned copy or the line from memory,
+and the reference model accepts both.
+
+The data of a poisoned line is not defined, whatever made it poisoned (an
+input, a data error or a byte-mask error), and neither is the data of a
+transfer that containment poisons. The reference model checks the poison of
+every transfer and compares no data of a transfer that carries poison. A
+full-line write without poison defines the line again.
 
 A single-bit error never changes data, order or messages at the ports. The
 patrol scrubber checks tag rows only (see `Registers`_).
@@ -977,7 +1074,10 @@ While ``containment_o`` is high, every data transfer that is first presented
 carries poison: R beats with SLVERR and every RUSER bit set, D2H data with
 poison, host memory read completions with poison, and HBM writes with every
 WUSER bit set. A transfer that was already presented and waiting for ready
-keeps its payload, as AXI4 and the host memory port require. Everything else
+keeps its payload, as AXI4 and the host memory port require. In the small
+build a line takes two beats on an accelerator R channel, and both carry the
+same RRESP and RUSER, so containment applies to a line only if it was high
+when the line's first beat was presented. Everything else
 goes on as before. Every channel keeps its credits and handshakes, every
 request is answered, and B responses stay OKAY.
 
@@ -1104,8 +1204,9 @@ One line, two agents
        returns it after if its AR handshake follows the write's B handshake.
    * - Reads of one missing line from several ports or IDs
      - One request leaves the block. Up to three later reads are merged into
-       the tracker, and the rest wait and hit after the install. Every read
-       returns the same line.
+       the tracker and return the installed line. The rest wait and hit
+       after the install, and return the line with every write ordered
+       between, such as a host write whose self-snoop passed them.
    * - No-allocate read and allocating read of one missing host memory line
      - The later one waits until the earlier one's tracker completes. If the
        RdCurr came first, the allocating read then misses and sends its own
@@ -1140,13 +1241,27 @@ One line, two agents
      - Handshake order, the write first when both are accepted in one cycle.
    * - Host memory write and device port requests parked on one line
      - A host access may be ordered ahead of device requests to its line
-       that arrived earlier but are still waiting without a tracker.
+       that arrived earlier, but only while they wait for a free tracker of
+       their bank. A device request that waits behind another operation on
+       its line is never passed, so a stream of host accesses to one line
+       cannot hold it back for longer than the bank's trackers stay busy.
    * - Host memory access to a host-bias line and a device copy
      - Not resolved by the block. The host must first take the line back
        from the device by a snoop.
    * - Uncorrectable data error in a clean line and a snoop or eviction
      - Whichever acts first on the line wins. The invalidation of the line
        acts only if it is still present and clean.
+   * - Uncorrectable error in a dirty line and a later full-line write
+     - The line is marked poisoned first, and the write then leaves it with
+       the write's own poison. The access that found the error returns or
+       sends the line poisoned.
+   * - Host memory access and a device-bias fill of the line in flight
+     - The device request is ordered first. The self-snoop waits for the
+       install and acts on the installed line, so a host read returns the
+       filled line and a host write invalidates it.
+   * - Snoop of an M line with an uncorrectable granule
+     - Answered by the snoop table with poisoned data. After RspIFwdM the
+       line is I, and after RspVFwdV it is M and poisoned.
    * - Single-bit tag error and a younger access to the same set
      - Both are replayed in order. Nothing is seen at the ports but latency.
 
@@ -1159,11 +1274,12 @@ Flips
 
    * - Case
      - Outcome
-   * - Device access to the page accepted before Hold
-     - Completes under the old bias, and its line is then flushed.
-   * - Device access to the page arriving after Hold
+   * - Device line operation on the page issued before Hold
+     - Performed under the old bias, and its line is then flushed.
+   * - Device line operation on the page not issued at Hold
      - Held at its port until Switch has completed, then performed under the
-       new bias.
+       new bias. A burst that straddles Hold can therefore have some lines of
+       the page performed under each bias.
    * - Host read of the page accepted before Hold
      - Completes under the old bias with its keep flag. In a flip to device
        bias, step 4 waits until it has completed.
@@ -1175,7 +1291,8 @@ Flips
        been acknowledged by HBM, and every such read has completed.
    * - Snoop of a line of the page during a flip to device bias
      - Answered from the cache state, so RspIHitI once Flush has passed the
-       line.
+       line, also after the flip's RdOwnNoData for the line has received
+       GO-E.
 
 Shared resources
 ~~~~~~~~~~~~~~~~
@@ -1185,6 +1302,9 @@ Shared resources
   the operations that need it and changes no outcome. Two trackers and two
   wait-buffer entries per bank are kept for host self-snoops, and one
   wait-buffer entry for maintenance and flip passes.
+- An operation that reads the data array keeps its wait-buffer entry until
+  the data has been checked, so a replay after an uncorrectable error always
+  has an entry to return to.
 - A snoop never waits for a resource that a device request holds, other than
   the GO-and-install and write-lock cases above, so snoops keep moving when
   every tracker waits on the host.
@@ -1198,7 +1318,9 @@ Performance targets
 
 These are the specification's figures. They are measured by the top-level
 tests under ``make test`` when those tests exist, and no measured result is
-recorded in this document.
+recorded in this document. For the bandwidth figure the host link model
+answers every RdShared with GO-S, so streaming reads are dropped silently
+and the request channel carries only reads.
 
 .. list-table::
    :header-rows: 1
@@ -1276,6 +1398,14 @@ HP-T-08
 HP-T-09
    SnpCur changes no line state and no victim entry.
 
+HP-T-10
+   Every release of a tracker or a write lock wakes the snoops that wait on
+   it, including a lock given up when its write replays after a data error.
+
+HP-T-11
+   A flip's RdOwnNoData tracker is done when its GO is received, and stops
+   matching lookups in that cycle.
+
 Host port enables
 ~~~~~~~~~~~~~~~~~
 
@@ -1329,8 +1459,8 @@ HP-E-11
    has GO-I, acts on the line as the cache holds it.
 
 HP-E-12
-   A snoop of a line whose tracker holds GO-S, GO-E or GO-M is answered only
-   after the install, on the installed line.
+   A snoop of a line whose tracker holds GO-S, GO-E or GO-M and will install
+   the line is answered only after the install, on the installed line.
 
 HP-E-13
    A snoop of a line locked for a write is answered only after the write has
@@ -1380,6 +1510,15 @@ HP-E-23
    The host accesses a host-bias device line over the host memory port only
    while its record shows no E or M copy in the device.
 
+HP-E-24
+   The host sends an H2D response whenever it holds a response credit,
+   whatever the state of its H2D data credits and data queue.
+
+HP-E-25
+   From the GO-E of a flip's RdOwnNoData the host records the device as
+   holding the line in E, until a snoop of the line is answered, the device
+   requests the line, or the flip is reported done.
+
 Host port legal entry
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1411,8 +1550,8 @@ HP-L-07
    for WritePull only after its EVICT data has been sent.
 
 HP-L-08
-   A snoop waits only from a tracker that holds GO-S, GO-E or GO-M without
-   its install, or from a write lock.
+   A snoop waits only from a tracker that holds GO-S, GO-E or GO-M and will
+   install its line but has not yet, or from a write lock.
 
 Host port error handling
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1448,11 +1587,39 @@ HP-X-07
 HP-X-08
    While ``containment_o`` is high, every data transfer that is first
    presented on an accelerator R channel, the D2H data channel, the host
-   memory read completion channel or the HBM W channel carries poison.
+   memory read completion channel or the HBM W channel carries poison. The
+   later beats of a line on an accelerator R channel follow its first beat
+   (HP-X-11).
 
 HP-X-09
    Containment changes no other rule. Credits, handshakes and answers go on
    as before.
+
+HP-X-10
+   An access replayed after an uncorrectable data error keeps its place in
+   its line's order, and the poison mark of a dirty line precedes every
+   later operation to the line.
+
+HP-X-11
+   Every beat of one line on an accelerator R channel carries the same
+   RRESP and RUSER. Containment applies to a line if it is high when the
+   line's first beat is presented.
+
+HP-X-12
+   The data of a poisoned line, and of any transfer that carries poison, is
+   not defined. Its poison is checked and its data is not, until a full-line
+   write without poison defines the line again.
+
+HP-X-13
+   Poison that only a clean cached copy carries leaves with that copy when
+   it is dropped, evicted, invalidated or snooped away without data, and the
+   memory images keep their own data and poison. This is not a loss under
+   HP-X-06, because memory never held the corrupted data.
+
+HP-X-14
+   A snoop of an M line whose own read of the line finds an uncorrectable
+   error answers by the snoop table and sends its data poisoned. After
+   RspIFwdM the line is I, and after RspVFwdV it stays M and is poisoned.
 
 Bias transitions
 ~~~~~~~~~~~~~~~~
@@ -1463,7 +1630,8 @@ BI-T-01
 
 BI-T-02
    Flush writes back and invalidates every line of the page by the rules of
-   the old bias, and ends when every victim it made has retired.
+   the old bias, and ends only when no victim entry of a line of the page
+   remains, whichever operation made it.
 
 BI-T-03
    Switch changes the bit in the bias cache, then writes the table word to
@@ -1475,12 +1643,29 @@ BI-T-04
    bit has been acknowledged by HBM, and every host read of the page looked
    up under the old bit has completed.
 
+BI-T-05
+   From the bit change on, every bias lookup of the page returns the new
+   bit.
+
+BI-T-06
+   Drain ends when every device line operation on the page issued before
+   Hold has been performed, and waits for nothing else.
+
+BI-T-07
+   A host access of the page is looked up under the old bit only if its
+   request handshake precedes the bit change, and the bit changes before the
+   AW handshake of the table write.
+
+BI-T-08
+   For BI-T-04 and BI-E-04, a host read has completed in the cycle its
+   completion is first presented.
+
 Bias enables
 ~~~~~~~~~~~~
 
 BI-E-01
-   From Hold until release, no device access to the page accepted after Hold
-   is looked up.
+   From Hold until release, no device line operation on the page that was
+   not issued before Hold is looked up.
 
 BI-E-02
    Host reads of the page are never held. From Hold to the end of Switch
@@ -1511,7 +1696,30 @@ BI-E-07
 
 BI-E-08
    A self-snoop may be ordered ahead of device requests to its line that
-   are parked without a tracker.
+   are parked without a tracker, within the limit of BI-E-10.
+
+BI-E-09
+   No bias table read of a word is sent to HBM while a write of that word
+   is outstanding.
+
+BI-E-10
+   A self-snoop is ordered ahead of a parked device request of its line only
+   while that request waits for a free tracker of its bank, never while it
+   waits behind another operation on the line.
+
+BI-E-11
+   In a flip to device bias, no host read completion of the page with
+   keep = 1 is presented after the flip's first RdOwnNoData, and every host
+   read of the page accepted after that RdOwnNoData completes with keep = 0.
+
+BI-E-12
+   In a flip to host bias, every host read of the page accepted before the
+   AW handshake of the table write completes with keep = 0, and every one
+   accepted after the flip is reported done completes with keep = 1.
+
+BI-E-13
+   A host memory access to a device-bias line whose fill from HBM is in
+   flight is ordered after that fill, and acts on the installed line.
 
 Bias legal entry
 ~~~~~~~~~~~~~~~~
@@ -1530,6 +1738,9 @@ BI-L-03
    A host memory read completion with keep = 1 is sent only for a read
    looked up under host bias before the Hold of any flip of its page.
 
+BI-L-04
+   A host memory line is stored with its bias bit reading host.
+
 Bias error handling
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1540,7 +1751,8 @@ BI-X-01
 
 BI-X-02
    An uncorrectable bias cache entry is dropped and read again from HBM,
-   which is not an error at the ports.
+   which is not an error at the ports. An entry that a flip holds is the
+   exception given by BI-X-05.
 
 BI-X-03
    A bias table write answered by SLVERR or DECERR sets STATUS.FATAL and
@@ -1549,3 +1761,8 @@ BI-X-03
 BI-X-04
    A flip that runs under containment completes as usual, and its table
    write carries every WUSER bit set.
+
+BI-X-05
+   An uncorrectable error in the bias cache entry of a flipping word, from
+   the bit change until the table write is acknowledged, is corrected from
+   the flip's own copy of the word. No table read is sent for it.

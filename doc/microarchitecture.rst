@@ -94,7 +94,9 @@ stages:
 The data array follows with two stages, the SRAM read with the syndrome,
 then correction. Correction always takes its stage, so corrected and clean
 data have the same latency. Read data returns over the crossbar, bypasses
-the reorder buffer when it is the oldest for its ID, and leaves on R.
+the reorder buffer when it is the oldest for its ID, and leaves on R. The
+containment poison of a line is sampled with its first R beat and held for
+the second beat in the small build, so both beats of a line agree.
 
 A miss allocates a tracker at stage 5 and reserves the victim way. A dirty
 victim moves into the victim buffer in the same pass, since the data stages
@@ -110,7 +112,11 @@ order after the install.
 Write path
 ----------
 
-Every data-array write is a full line taken from a line buffer. A write takes
+Every data-array write is a full line taken from a line buffer. The ingress
+issues a line write to its bank only when every W beat that falls in the
+line is in the write line buffer. A write that entered its bank earlier
+could hold a lock and a line buffer while waiting on the master, who may in
+turn wait for a read that needs them. A write takes
 a tracker in its lookup pass, as a lock on an E or M hit or as a miss. A
 partial write hit also reads the old line into a line buffer in that pass,
 so an uncorrectable error is known before anything is written. The tracker
@@ -139,11 +145,27 @@ Pipeline rules
 - The wait buffer releases the entries of one line in arrival order, and a
   new operation to a line with entries in the buffer queues behind them. A
   host self-snoop is the exception: it passes parked port requests to its
-  line that hold no tracker.
+  line that wait for a free tracker. It never passes one that waits behind
+  another operation on the line, such as a lock, because a stream of host
+  writes to one line would otherwise starve that request. Passing is needed
+  only to break the cycle where every tracker waits for the host and the
+  host waits for a host-memory tracker held by a self-snoop.
 - Every operation that can park reserves a wait-buffer entry at stage 1 and
   gives it back at stage 5 if it does not park. A released entry keeps its
   slot until it leaves stage 5 without parking, and an operation that reads
   the data array keeps it until the correct stage shows no replay is needed.
+- A replay decided at the data correct stage must not put an operation
+  behind younger operations to its line that passed stage 5 in the two
+  cycles before. Stage 4 therefore compares its line against the lines in
+  the two data stages. A younger operation that would change the line or its
+  tag (a write, a lock, a tracker allocation, a tag write) parks or replays
+  until the older one has left the correct stage. A younger read hit goes on,
+  because it reads the same granules and replays on the same error.
+- A replaying reader re-enters its line's queue ahead of every younger
+  operation to the line.
+- The poison mark of a dirty line with an uncorrectable granule is a tag
+  write issued from the correct stage. The line stays blocked to younger
+  writers, as above, until that tag write is done.
 - Two entries and two trackers per bank are kept for host self-snoops, and
   one entry for maintenance and flip passes.
 - Arbiter priority is snoops, then installs and tracker passes, wait-buffer
@@ -157,14 +179,17 @@ Snoops and the victim buffer
 ----------------------------
 
 The snoop engine takes a snoop in, sends it through the line's bank, and
-parks it when stage 5 finds a tracker with GO and no install, or a write
-lock. A parked snoop replays at snoop priority when the install or the
-write pass completes. A snoop that finds a dirty victim awaiting write-pull
-is served by the victim buffer, which keeps the entry's data until the
-host's WritePull or WritePullDrop. A snoop that finds a clean-evict notice
-answers RspIHitI. The bias bit is stored in the tag word, the tracker and the
-victim entry, so a snoop of a device-bias line answers at once without the
-bias cache.
+parks it when stage 5 finds a tracker that holds GO-S, GO-E or GO-M and will
+install its line, or a write lock. A RdCurr tracker with GO-I and a flip
+tracker never hold a snoop. A parked snoop replays at snoop priority
+whenever the tracker it parked on is released. That includes a write lock
+dropped because its write replays after a data error, which never reaches a
+write pass. A snoop that finds a dirty victim awaiting write-pull is served
+by the victim buffer, which keeps the entry's data until the host's
+WritePull or WritePullDrop. A snoop that finds a clean-evict notice answers
+RspIHitI. The bias bit is stored in the tag word, the tracker and the victim
+entry, so a snoop of a device-bias line answers at once without the bias
+cache.
 
 A device request or a self-snoop to a line that is in the victim buffer waits
 until the entry retires.
@@ -179,13 +204,43 @@ asks on every access. The cache is write-through and its entries carry
 SECDED.
 
 Flip commands wait in an eight-entry queue and run one at a time through
-Hold, Drain, Flush, Own (host to device only) and Switch. Drain takes a
-snapshot at Hold of the outstanding slots that hold an operation on the
-page, wherever it is, and waits for them to empty. Flush uses maintenance
-passes. Own uses flip trackers that send RdOwnNoData and install nothing.
+Hold, Drain, Flush, Own (host to device only) and Switch. Hold is applied
+per line at each port's split stage, so a burst accepted before Hold stops
+at its first unissued line of the page and that line is held like a new
+request. Drain takes a snapshot at Hold of the slots that hold an issued
+operation on the page, wherever it is. It waits until each of them is
+performed (read data in the reorder buffer, or the write pass done), not
+until the slot frees, because a slot can wait on the port's R or B for as
+long as the master likes.
+
+Flush uses maintenance passes. It ends only when the page matches no entry
+of the victim buffer, which compares the page against every entry and not
+only the entries the flush made. A line of the page can have been evicted
+earlier by a miss to another page, and its HBM write may still be on its
+way.
+
+Own uses flip trackers that send RdOwnNoData and install nothing. A flip
+tracker is freed in the cycle its GO-E arrives, so it stops matching lookups
+there and a snoop of the line goes on to the cache state.
+
 Switch writes the table word and releases the held requests once the table
-write and every host write to the page looked up under the old bit are
-acknowledged. Host reads are never held.
+write is acknowledged, every host write to the page looked up under the old
+bit is acknowledged by HBM, and every host read of the page looked up under
+the old bit has presented its completion. In the cycle the bit changes, the
+host memory engine snapshots its trackers that hold an access to the page,
+and Switch waits for all of them. The snapshot can include an access that
+was in fact looked up under the new bit, which only costs time. Host reads
+are never held.
+
+Switch pins the entry of the flipping word from the bit change until the
+table write's B response. A lookup of another word that would replace a
+pinned entry waits until the pin is released. No table read of a word is
+issued while a write of that word is outstanding, and a read of the word
+that is already in flight at the bit change is discarded when it returns,
+because AXI does not order it against the write and it can carry the old
+word. The flip sequencer keeps its own copy of the new word, and a pinned
+entry that shows an uncorrectable error is rebuilt from that copy rather
+than dropped.
 
 Host memory engine
 ------------------
@@ -195,7 +250,8 @@ separate completion queues, and keeps a quarter of its trackers for writes.
 It orders host accesses per line in handshake order. A host-bias access goes
 straight to HBM. A device-bias access is a self-snoop pass through the bank,
 which holds a tracker as a lock until the HBM write is acknowledged, so a
-device miss cannot read HBM early.
+device miss cannot read HBM early. A self-snoop that meets a device-bias
+fill in flight parks on its tracker and runs after the install.
 
 Flow control
 ------------
@@ -213,28 +269,37 @@ Memories
 --------
 
 The tag word is the tag, the MESI state, the poison bit and the bias bit: 36
-bits large and 38 small, with 7 check bits.
+bits large and 38 small, with 7 check bits. Host memory lines are stored
+with the bias bit reading host.
 
 =============================  ====================  ====================  =====
 Memory                         Large, per instance   Small, per instance   Ports
 =============================  ====================  ====================  =====
 Tag array, per bank            128 x 688             128 x 360             1
 Data array, per bank           2048 x 576            1024 x 576            1
-Reorder buffer, per port       64 x 579              64 x 579              1R1W
+Reorder buffer, per port       64 x 577              64 x 577              1R1W
 Write line buffer, per port    32 x 649              32 x 649              1R1W
-Victim data                    16 x 579              4 x 579               1R1W
-Receive pool                   32 x 579              16 x 579              1R1W
+Victim data                    16 x 577              4 x 577               1R1W
+Receive pool                   32 x 577              16 x 577              1R1W
+Host memory line buffer        64 x 649              16 x 649              1R1W
+Snoop data buffer              32 x 577              16 x 577              1R1W
 Bias cache                     1024 x 64 plus tag,   256 x 64 plus tag,    1
                                SECDED                SECDED
 =============================  ====================  ====================  =====
 
 A line RAM entry outside the data array holds 512 data bits, 64 check bits
-and the poison bit in three voted copies (579 bits). A write line buffer
-entry holds the data and its check bits, the 64-bit byte mask and one poison
-bit, with 8 SECDED check bits over mask and poison (649 bits). Arrays over 4096 bits go through
-the RAM wrappers to the ASAP7 fakeram macros. Smaller arrays, the pseudo-LRU
-bits and the bank line buffers (8 lines per bank with byte masks, merged
-byte by byte) are flops.
+and the poison bit (577 bits). Poison is the 65th data bit of granule 0,
+whose code still has 8 check bits, so a flipped poison bit is corrected and
+a double-bit error poisons the line. A write line buffer entry holds the
+data and its check bits, the 64-bit byte mask and the poison bit, with 8
+SECDED check bits over mask and poison (649 bits). The host memory line
+buffer has one entry per host-memory tracker, laid out like the write line
+buffer, and holds a host write until it is performed or a read's line until
+its completion is taken. The snoop data buffer has one entry per snoop in
+flight and holds forwarded data until a D2H data credit sends it. Arrays
+over 4096 bits go through the RAM wrappers to the ASAP7 fakeram macros.
+Smaller arrays, the pseudo-LRU bits and the bank line buffers (8 lines per
+bank with byte masks, merged byte by byte) are flops.
 
 Budgets
 -------
