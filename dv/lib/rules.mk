@@ -9,7 +9,8 @@ TESTS += lib_secded
 
 # SECDED
 LIB_SECDED_RTL := $(LIB_PKGS) rtl/lib/hdc_secded_enc.sv rtl/lib/hdc_secded_dec.sv \
-	rtl/lib/hdc_line_ecc_enc.sv rtl/lib/hdc_line_ecc_dec.sv dv/lib/tb_secded.sv
+	rtl/lib/hdc_line_ecc_enc.sv rtl/lib/hdc_line_ecc_dec.sv rtl/lib/hdc_line_pecc_enc.sv \
+	rtl/lib/hdc_line_pecc_dec.sv dv/lib/tb_secded.sv
 
 .PHONY: test-lib_secded
 test-lib_secded:

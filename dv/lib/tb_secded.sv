@@ -34,7 +34,17 @@ module tb_secded
     output line_data_t                                         line_dec_data_o,
     output logic        [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] line_syndrome_o,
     output logic        [GRANULES-1:0]                         line_corrected_o,
-    output logic        [GRANULES-1:0]                         line_uncorrectable_o
+    output logic        [GRANULES-1:0]                         line_uncorrectable_o,
+
+    input  line_data_t                                         pline_data_i,
+    input  logic                                               pline_poison_i,
+    input  line_check_t                                        pline_check_i,
+    output line_check_t                                        pline_enc_o,
+    output line_data_t                                         pline_dec_data_o,
+    output logic                                               pline_dec_poison_o,
+    output logic        [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] pline_syndrome_o,
+    output logic        [GRANULES-1:0]                         pline_corrected_o,
+    output logic        [GRANULES-1:0]                         pline_uncorrectable_o
 );
 
   // TAG WORD, LARGE BUILD
@@ -109,6 +119,24 @@ module tb_secded
       .syndrome_o     (line_syndrome_o),
       .corrected_o    (line_corrected_o),
       .uncorrectable_o(line_uncorrectable_o)
+  );
+
+  // LINE WITH POISON
+  hdc_line_pecc_enc u_pline_enc (
+      .data_i  (pline_data_i),
+      .poison_i(pline_poison_i),
+      .check_o (pline_enc_o)
+  );
+
+  hdc_line_pecc_dec u_pline_dec (
+      .data_i         (pline_data_i),
+      .poison_i       (pline_poison_i),
+      .check_i        (pline_check_i),
+      .data_o         (pline_dec_data_o),
+      .poison_o       (pline_dec_poison_o),
+      .syndrome_o     (pline_syndrome_o),
+      .corrected_o    (pline_corrected_o),
+      .uncorrectable_o(pline_uncorrectable_o)
   );
 
 endmodule

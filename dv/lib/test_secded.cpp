@@ -359,6 +359,222 @@ void run_poison(TbCheck& check, Vtb_secded& dut, const HsiaoCode& code, std::mt1
   }
 }
 
+// LINE WITH POISON
+// The poison bit is data bit 64 of granule 0, which uses the 65-bit code.
+// Error positions follow the RAM entry: data 0 to 511, check 512 to 575 and
+// poison 576.
+constexpr int kDataBits = 512;
+constexpr int kCheckBits = 64;
+constexpr int kEntryBits = kDataBits + kCheckBits + 1;
+constexpr int kPoisonPosition = kEntryBits - 1;
+
+struct PoisonLine {
+  Line line;
+  bool poison = false;
+};
+
+// Reference for the 65-bit code, with bit 64 held apart from the low word
+unsigned encode_first(const HsiaoCode& code, uint64_t data, bool poison) {
+  unsigned check = 0;
+  for (int i = 0; i < code.data_w; i++) {
+    bool set = i < 64 ? (data >> i & 1) : poison;
+    if (set) check ^= code.columns[i];
+  }
+  return check;
+}
+
+struct DecodedFirst {
+  uint64_t data;
+  bool poison;
+  unsigned syndrome;
+  bool corrected;
+  bool uncorrectable;
+};
+
+DecodedFirst decode_first(const HsiaoCode& code, uint64_t data, bool poison, unsigned check) {
+  DecodedFirst result{data, poison, encode_first(code, data, poison) ^ check, false, false};
+  if (result.syndrome == 0) return result;
+  if (__builtin_popcount(result.syndrome) == 1) {
+    result.corrected = true;
+    return result;
+  }
+  for (int i = 0; i < code.data_w; i++) {
+    if (code.columns[i] == result.syndrome) {
+      if (i < 64) {
+        result.data ^= uint64_t{1} << i;
+      } else {
+        result.poison = !result.poison;
+      }
+      result.corrected = true;
+      return result;
+    }
+  }
+  result.uncorrectable = true;
+  return result;
+}
+
+PoisonLine random_poison_line(const HsiaoCode& code64, const HsiaoCode& code65, bool poison,
+                              std::mt19937_64& random) {
+  PoisonLine entry;
+  entry.poison = poison;
+  for (int g = 0; g < kGranules; g++) {
+    entry.line.data[g] = random();
+    entry.line.check[g] = g == 0 ? encode_first(code65, entry.line.data[0], poison)
+                                 : encode(code64, entry.line.data[g]);
+  }
+  return entry;
+}
+
+int granule_of(int position) {
+  if (position < kDataBits) return position / 64;
+  if (position < kDataBits + kCheckBits) return (position - kDataBits) / 8;
+  return 0;
+}
+
+void flip_entry(PoisonLine& entry, int position) {
+  if (position < kDataBits) {
+    entry.line.data[position / 64] ^= uint64_t{1} << (position % 64);
+  } else if (position < kDataBits + kCheckBits) {
+    int bit = position - kDataBits;
+    entry.line.check[bit / 8] ^= 1u << (bit % 8);
+  } else {
+    entry.poison = !entry.poison;
+  }
+}
+
+struct PoisonLineResult {
+  std::array<uint64_t, kGranules> data{};
+  bool poison = false;
+  unsigned corrected = 0;
+  unsigned uncorrectable = 0;
+};
+
+void drive_poison_line(Vtb_secded& dut, const PoisonLine& entry) {
+  for (int g = 0; g < kGranules; g++) {
+    dut.pline_data_i[2 * g] = static_cast<uint32_t>(entry.line.data[g]);
+    dut.pline_data_i[2 * g + 1] = static_cast<uint32_t>(entry.line.data[g] >> 32);
+  }
+  uint64_t check = 0;
+  for (int g = 0; g < kGranules; g++) check |= uint64_t{entry.line.check[g] & 0xff} << (8 * g);
+  dut.pline_check_i = check;
+  dut.pline_poison_i = entry.poison;
+}
+
+// Compares every decoder output with the reference and returns what the RTL gave
+PoisonLineResult check_poison_line(TbCheck& check, Vtb_secded& dut, const HsiaoCode& code64,
+                                   const HsiaoCode& code65, const PoisonLine& entry,
+                                   const char* what) {
+  drive_poison_line(dut, entry);
+  dut.eval();
+  PoisonLineResult got;
+  got.poison = dut.pline_dec_poison_o;
+  got.corrected = dut.pline_corrected_o;
+  got.uncorrectable = dut.pline_uncorrectable_o;
+  for (int g = 0; g < kGranules; g++) {
+    got.data[g] = uint64_t{dut.pline_dec_data_o[2 * g]} |
+                  uint64_t{dut.pline_dec_data_o[2 * g + 1]} << 32;
+    unsigned got_syndrome = (dut.pline_syndrome_o >> (8 * g)) & 0xff;
+    bool got_corrected = got.corrected >> g & 1;
+    bool got_uncorrectable = got.uncorrectable >> g & 1;
+    DecodedFirst want{};
+    if (g == 0) {
+      want = decode_first(code65, entry.line.data[0], entry.poison, entry.line.check[0]);
+    } else {
+      Decoded plain = decode(code64, entry.line.data[g], entry.line.check[g]);
+      want = DecodedFirst{plain.data, got.poison, plain.syndrome, plain.corrected,
+                          plain.uncorrectable};
+    }
+    check.expect(got.data[g] == want.data && got.poison == want.poison &&
+                     got_syndrome == want.syndrome && got_corrected == want.corrected &&
+                     got_uncorrectable == want.uncorrectable,
+                 "poison line %s granule %d: rtl data %#llx poison %d syn %#x c%d u%d, ref data "
+                 "%#llx poison %d syn %#x c%d u%d",
+                 what, g, (unsigned long long)got.data[g], got.poison, got_syndrome,
+                 got_corrected, got_uncorrectable, (unsigned long long)want.data, want.poison,
+                 want.syndrome, want.corrected, want.uncorrectable);
+  }
+  return got;
+}
+
+bool same_line(const PoisonLineResult& got, const PoisonLine& entry) {
+  return got.data == entry.line.data && got.poison == entry.poison;
+}
+
+void run_poison_line(TbCheck& check, Vtb_secded& dut, const HsiaoCode& code64,
+                     const HsiaoCode& code65, std::mt19937_64& random, int single_lines,
+                     int double_lines) {
+  // encoder
+  for (int i = 0; i < 2000; i++) {
+    PoisonLine entry = random_poison_line(code64, code65, i & 1, random);
+    drive_poison_line(dut, entry);
+    dut.eval();
+    for (int g = 0; g < kGranules; g++) {
+      unsigned got = (dut.pline_enc_o >> (8 * g)) & 0xff;
+      check.expect(got == entry.line.check[g],
+                   "poison line encode granule %d poison %d: rtl %#x ref %#x", g, entry.poison,
+                   got, entry.line.check[g]);
+    }
+    PoisonLineResult clean = check_poison_line(check, dut, code64, code65, entry, "clean");
+    check.expect(same_line(clean, entry) && clean.corrected == 0 && clean.uncorrectable == 0,
+                 "clean poison line %d not passed through", i);
+  }
+
+  // every single error of the entry, corrected with poison intact
+  uint64_t singles = 0;
+  for (int i = 0; i < single_lines; i++) {
+    PoisonLine entry = random_poison_line(code64, code65, i & 1, random);
+    for (int a = 0; a < kEntryBits; a++) {
+      PoisonLine bad = entry;
+      flip_entry(bad, a);
+      PoisonLineResult got = check_poison_line(check, dut, code64, code65, bad, "single");
+      check.expect(same_line(got, entry) && got.corrected == (1u << granule_of(a)) &&
+                       got.uncorrectable == 0,
+                   "single error at %d (poison %d) not corrected: poison %d c%#x u%#x", a,
+                   entry.poison, got.poison, got.corrected, got.uncorrectable);
+      singles++;
+    }
+  }
+
+  // every double error of the entry: one granule uncorrectable and the line poisoned, or two
+  // granules corrected
+  uint64_t doubles = 0;
+  uint64_t poison_doubles = 0;
+  for (int i = 0; i < double_lines; i++) {
+    PoisonLine entry = random_poison_line(code64, code65, i & 1, random);
+    for (int a = 0; a < kEntryBits; a++) {
+      PoisonLine once = entry;
+      flip_entry(once, a);
+      for (int b = a + 1; b < kEntryBits; b++) {
+        PoisonLine bad = once;
+        flip_entry(bad, b);
+        PoisonLineResult got = check_poison_line(check, dut, code64, code65, bad, "double");
+        int granule_a = granule_of(a);
+        int granule_b = granule_of(b);
+        if (granule_a == granule_b) {
+          bool delivered_poison = got.poison || got.uncorrectable != 0;
+          check.expect(got.uncorrectable == (1u << granule_a) && got.corrected == 0 &&
+                           delivered_poison,
+                       "double error at %d,%d (poison %d) not detected: poison %d c%#x u%#x", a,
+                       b, entry.poison, got.poison, got.corrected, got.uncorrectable);
+        } else {
+          check.expect(same_line(got, entry) &&
+                           got.corrected == ((1u << granule_a) | (1u << granule_b)) &&
+                           got.uncorrectable == 0,
+                       "errors at %d,%d in two granules (poison %d) not corrected: poison %d "
+                       "c%#x u%#x",
+                       a, b, entry.poison, got.poison, got.corrected, got.uncorrectable);
+        }
+        doubles++;
+        if (b == kPoisonPosition) poison_doubles++;
+      }
+    }
+  }
+  std::printf("poison line: %d and %d lines, %llu single and %llu double errors, %llu doubles "
+              "with the poison bit\n",
+              single_lines, double_lines, (unsigned long long)singles, (unsigned long long)doubles,
+              (unsigned long long)poison_doubles);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -371,7 +587,10 @@ int main(int argc, char** argv) {
   HsiaoCode code36 = build_code(36);
   HsiaoCode code38 = build_code(38);
   HsiaoCode code64 = build_code(64);
-  for (const HsiaoCode* code : {&code36, &code38, &code64}) check_properties(check, *code);
+  HsiaoCode code65 = build_code(65);
+  for (const HsiaoCode* code : {&code36, &code38, &code64, &code65}) {
+    check_properties(check, *code);
+  }
 
   WordPort port36{36,
                   [&](uint64_t d, unsigned c) {
@@ -409,6 +628,7 @@ int main(int argc, char** argv) {
   run_word_code(check, *dut, code64, port64, random, 100);
   run_line(check, *dut, code64, random);
   run_poison(check, *dut, code64, random);
+  run_poison_line(check, *dut, code64, code65, random, 128, 24);
 
   dut->final();
   return check.finish();

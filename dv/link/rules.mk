@@ -4,8 +4,9 @@ LINK_BUILD := $(BUILD_DIR)/link
 LINK_SOURCES := +incdir+rtl/lib rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv \
 	rtl/lib/hdc_secded_pkg.sv rtl/lib/hdc_ram_pkg.sv rtl/lib/hdc_secded_enc.sv \
 	rtl/lib/hdc_secded_dec.sv rtl/lib/hdc_line_ecc_enc.sv rtl/lib/hdc_line_ecc_dec.sv \
-	rtl/lib/hdc_ram_1r1w.sv rtl/lib/hdc_ram_1r1w_array.sv rtl/lib/hdc_ram_sp.sv \
-	rtl/lib/hdc_ram_sp_array.sv rtl/lib/hdc_rr_arb.sv rtl/lib/hdc_fifo.sv \
+	rtl/lib/hdc_line_pecc_enc.sv rtl/lib/hdc_line_pecc_dec.sv rtl/lib/hdc_ram_1r1w.sv \
+	rtl/lib/hdc_ram_1r1w_array.sv rtl/lib/hdc_ram_sp.sv rtl/lib/hdc_ram_sp_array.sv \
+	rtl/lib/hdc_rr_arb.sv rtl/lib/hdc_fifo.sv \
 	$(shell cat rtl/link/link.f) dv/common/hdc_ram_hook.cpp
 LINK_SEED ?= 1
 

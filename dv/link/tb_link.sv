@@ -209,16 +209,43 @@ module tb_link;
     logic expect_poison;
     int expect_error;  // 0 none, 1 correctable, 2 uncorrectable
     int bad_granule;  // left out of the compare, or -1
+    int flip;  // flip kind, or -1
   } pool_read_t;
   pool_read_t pool_reads[$];
   int notes_by_bank[BANKS][$];  // entries each bank may read
   int unsigned errors_expected[3];
   int unsigned errors_seen[3];
 
-  // Flips requested per pool entry before its read: 0 none, 1 single data bit, 2 double data
-  // bits in one granule, 3 one poison copy
-  int flip_kind[int];
+  // Flips requested per pool entry before its read
+  typedef enum int {
+    FLIP_BIT,  // one data or check bit
+    FLIP_TWO_BITS,  // two bits of one granule
+    FLIP_POISON,  // the poison bit
+    FLIP_POISON_FIRST,  // the poison bit and a bit of granule 0
+    FLIP_POISON_OTHER  // the poison bit and a bit of another granule
+  } flip_e;
+  localparam int unsigned FLIP_KINDS = 5;
+  localparam int unsigned POISON_BIT = LINE_BITS + LINE_CHECK_BITS;
+
+  flip_e flip_kind[int];
   int flip_granule[int];
+  int unsigned flips_read[FLIP_KINDS][2];  // by kind and stored poison
+
+  // Entry bit of one of the 72 bits of a granule's code word, data first
+  function automatic int granule_bit(int granule, int index);
+    return (index < GRANULE_BITS) ? granule * GRANULE_BITS + index :
+        LINE_BITS + granule * GRANULE_CHECK_BITS + index - GRANULE_BITS;
+  endfunction
+
+  function automatic string flip_name(int kind);
+    flip_e value;
+    value = flip_e'(kind);
+    return value.name();
+  endfunction
+
+  function automatic bit flip_uncorrectable(flip_e kind);
+    return (kind == FLIP_TWO_BITS) || (kind == FLIP_POISON_FIRST);
+  endfunction
 
   // PHASES
   bit host_active = 0;  // host sends H2D messages
@@ -456,6 +483,7 @@ module tb_link;
               errors_seen[read.expect_error]++;
               error_due = 1;
             end
+            if (read.flip >= 0) flips_read[read.flip][read.line.poison]++;
             lines_read++;
           end
         end
@@ -476,18 +504,18 @@ module tb_link;
           read.expect_poison = pool_line[entry].poison;
           read.expect_error = 0;
           read.bad_granule = -1;
+          read.flip = -1;
           if (flip_kind.exists(entry)) begin
-            case (flip_kind[entry])
-              1: read.expect_error = 1;
-              2: begin
-                read.expect_error  = 2;
-                read.expect_poison = 1'b1;
-              end
-              3: read.expect_error = 1;
-              default: ;
-            endcase
-            // An uncorrectable granule is compared only through the poison bit
-            if (flip_kind[entry] == 2) read.bad_granule = flip_granule[entry];
+            // One flip anywhere is corrected with the poison bit kept. Two in one granule poison
+            // the line, and that granule is compared only through the poison bit.
+            read.flip = int'(flip_kind[entry]);
+            if (flip_uncorrectable(flip_kind[entry])) begin
+              read.expect_error  = 2;
+              read.expect_poison = 1'b1;
+              read.bad_granule   = flip_granule[entry];
+            end else begin
+              read.expect_error = 1;
+            end
             flip_kind.delete(entry);
           end
           pool_reads.push_back(read);
@@ -559,45 +587,69 @@ module tb_link;
     end
   end
 
-  // Flips land in entries whose note has been seen and whose read has not started
+  // Flips land in entries whose note has been seen and whose read has not started. Half of
+  // the poison-bit flips go to poisoned lines, so both stored values are covered.
   task automatic inject_flips(input int count);
     int done;
     done = 0;
-    for (int attempt = 0; attempt < 200 && done < count; attempt++) begin
+    for (int attempt = 0; attempt < 400 && done < count; attempt++) begin
+      int candidates[$];
       int entry;
-      int kind;
+      flip_e kind;
+      int want_poison;
       int granule;
+      int other;
       int bit_a;
+      int bit_b;
       @(negedge clk);
-      if (pool_line.num() == 0) continue;
-      entry = -1;
+      kind = flip_e'($urandom_range(FLIP_KINDS - 1));
+      want_poison = (kind >= FLIP_POISON) ? int'($urandom_range(1)) : -1;
       foreach (pool_line[key]) begin
-        if (entry < 0 && !flip_kind.exists(key) && $urandom_range(3) == 0) entry = key;
+        if (!flip_kind.exists(key) && (want_poison < 0 || pool_line[key].poison == want_poison))
+          candidates.push_back(key);
       end
-      if (entry < 0) continue;
       // Only entries the banks have not started reading
       foreach (pool_rd_valid[bank]) begin
-        if (pool_rd_valid[bank] && int'(pool_rd[bank].entry) == entry) entry = -1;
+        if (pool_rd_valid[bank]) begin
+          foreach (candidates[index]) begin
+            if (candidates[index] == int'(pool_rd[bank].entry)) candidates.delete(index);
+          end
+        end
       end
-      if (entry < 0) continue;
-      kind = $urandom_range(1, 3);
-      granule = $urandom_range(GRANULES - 1);
-      bit_a = granule * 64 + $urandom_range(62);
+      if (candidates.size() == 0) continue;
+      entry   = candidates[$urandom_range(candidates.size()-1)];
+
+      granule = (kind == FLIP_POISON_FIRST) ? 0 : $urandom_range(GRANULES - 1);
+      other   = $urandom_range(1, GRANULES - 1);
+      bit_a   = granule_bit(granule, $urandom_range(GRANULE_BITS + GRANULE_CHECK_BITS - 1));
+      do begin
+        bit_b = granule_bit(granule, $urandom_range(GRANULE_BITS + GRANULE_CHECK_BITS - 1));
+      end while (bit_b == bit_a);
       case (kind)
-        1: check(hdc_ram_flip_request("u_pool_ram", entry, bit_a) == 0, "flip refused");
-        2: begin
+        FLIP_BIT: begin
           check(hdc_ram_flip_request("u_pool_ram", entry, bit_a) == 0, "flip refused");
-          check(hdc_ram_flip_request("u_pool_ram", entry, bit_a + 1) == 0, "flip refused");
+        end
+        FLIP_TWO_BITS: begin
+          check(hdc_ram_flip_request("u_pool_ram", entry, bit_a) == 0, "flip refused");
+          check(hdc_ram_flip_request("u_pool_ram", entry, bit_b) == 0, "flip refused");
+        end
+        FLIP_POISON: begin
+          check(hdc_ram_flip_request("u_pool_ram", entry, POISON_BIT) == 0, "flip refused");
+        end
+        FLIP_POISON_FIRST: begin
+          check(hdc_ram_flip_request("u_pool_ram", entry, POISON_BIT) == 0, "flip refused");
+          check(hdc_ram_flip_request("u_pool_ram", entry, bit_a) == 0, "flip refused");
         end
         default: begin
+          check(hdc_ram_flip_request("u_pool_ram", entry, POISON_BIT) == 0, "flip refused");
           check(hdc_ram_flip_request(
-                "u_pool_ram", entry, LINE_BITS + LINE_CHECK_BITS + $urandom_range(2)) == 0,
+                "u_pool_ram", entry, granule_bit(other, $urandom_range(GRANULE_BITS - 1))) == 0,
                 "flip refused");
         end
       endcase
       flip_kind[entry] = kind;
       flip_granule[entry] = granule;
-      errors_expected[(kind==2)?2 : 1]++;
+      errors_expected[flip_uncorrectable(kind)?2 : 1]++;
       done++;
     end
   endtask
@@ -627,7 +679,7 @@ module tb_link;
       read_rate = (phase % 4 == 3) ? 2 : 40;
       contain <= (phase == 5);
       repeat (CYCLES / 16) @(posedge clk);
-      inject_flips(4);
+      inject_flips(12);
       repeat (CYCLES / 16) @(posedge clk);
     end
 
@@ -656,10 +708,25 @@ module tb_link;
     check(lines_read > 200 && req_seen > 1000 && data_seen > 200 && rsp_routed > 200,
           "too little traffic to mean anything");
     check(errors_expected[1] > 0 && errors_expected[2] > 0, "no flips landed");
+    for (int kind = 0; kind < int'(FLIP_KINDS); kind++) begin
+      string name;
+      name = flip_name(kind);
+      check(flips_read[kind][0] + flips_read[kind][1] > 0, {"no line read back after ", name});
+      if (kind >= int'(FLIP_POISON)) begin
+        check(flips_read[kind][0] > 0 && flips_read[kind][1] > 0, {
+              name, " not read back on both clean and poisoned lines"});
+      end
+    end
 
     $display("tb_link %s: %0d lines, %0d requests, %0d data, %0d responses, %0d/%0d errors",
              (BUILD == hdc_cfg_pkg::BUILD_SMALL) ? "small" : "large", lines_read, req_seen,
              data_seen, rsp_routed, errors_seen[1], errors_seen[2]);
+    for (int kind = 0; kind < int'(FLIP_KINDS); kind++) begin
+      string name;
+      name = flip_name(kind);
+      $display("tb_link: %s read back on %0d clean and %0d poisoned lines", name,
+               flips_read[kind][0], flips_read[kind][1]);
+    end
     $display("tb_link: %0d checks, %0d failures", checks, failures);
     if (failures != 0 || checks == 0) $error("tb_link: FAIL");
     else $display("tb_link: PASS");

@@ -124,9 +124,38 @@ module tb_victim_buf;
     longint unsigned visible_at;
     step_e step;
     bit pulled;  // WritePull, data owed
-    int flip;  // 0 none, 1 corrected, 2 uncorrectable
+    int flip;  // flip kind, or -1
     int flip_granule;
   } victim_t;
+
+  // Flips requested in the data RAM of a pulled line before it is read
+  typedef enum int {
+    FLIP_BIT,  // one data or check bit
+    FLIP_TWO_BITS,  // two bits of one granule
+    FLIP_POISON,  // the poison bit
+    FLIP_POISON_FIRST,  // the poison bit and a bit of granule 0
+    FLIP_POISON_OTHER  // the poison bit and a bit of another granule
+  } flip_e;
+  localparam int unsigned FLIP_KINDS = 5;
+  localparam int unsigned POISON_BIT = LINE_BITS + LINE_CHECK_BITS;
+
+  int unsigned flips_sent[FLIP_KINDS][2];  // by kind and stored poison, seen by the host
+
+  // Entry bit of one of the 72 bits of a granule's code word, data first
+  function automatic int granule_bit(int granule, int index);
+    return (index < GRANULE_BITS) ? granule * GRANULE_BITS + index :
+        LINE_BITS + granule * GRANULE_CHECK_BITS + index - GRANULE_BITS;
+  endfunction
+
+  function automatic string flip_name(int kind);
+    flip_e value;
+    value = flip_e'(kind);
+    return value.name();
+  endfunction
+
+  function automatic bit flip_uncorrectable(int kind);
+    return (kind == int'(FLIP_TWO_BITS)) || (kind == int'(FLIP_POISON_FIRST));
+  endfunction
 
   victim_t victims[int];  // by victim index
   int unsigned next_line = 1;
@@ -136,6 +165,22 @@ module tb_victim_buf;
   int unsigned errors_seen[4];
   int unsigned contain_steady = 0;
   int unsigned contain_clear = 0;
+
+  // One flip anywhere is corrected with the poison bit kept. Two in one granule poison the line,
+  // and that granule is compared only through the poison bit.
+  function automatic line_data_t compared_data(int idx, line_data_t seen);
+    line_data_t result;
+    result = seen;
+    if (victims[idx].flip >= 0 && flip_uncorrectable(victims[idx].flip)) begin
+      result[victims[idx].flip_granule*64+:64] =
+          victims[idx].line[victims[idx].flip_granule*64+:64];
+    end
+    return result;
+  endfunction
+
+  function automatic logic expected_poison(int idx);
+    return victims[idx].poison || (victims[idx].flip >= 0 && flip_uncorrectable(victims[idx].flip));
+  endfunction
 
   // Per bank
   int bank_used_dirty[BANKS];  // grant index just used, until the grant changes
@@ -243,8 +288,8 @@ module tb_victim_buf;
           begin
             answer_t answer;
             answer.idx = idx;
-            answer.op = (victims[idx].kind == VB_CLEAN_NOTICE) ? H2D_GO_I :
-                ($urandom_range(3) == 0) ? H2D_WRITE_PULL_DROP : H2D_WRITE_PULL;
+            answer.op = (victims[idx].kind == VB_CLEAN_NOTICE) ?
+                H2D_GO_I : ($urandom_range(3) == 0) ? H2D_WRITE_PULL_DROP : H2D_WRITE_PULL;
             answer.at = cycle + $urandom_range(1, 40);
             answers.push_back(answer);
           end
@@ -259,17 +304,14 @@ module tb_victim_buf;
         check(d2h_data.tag[8:5] == 4'b1000 && d2h_data.kind == D2H_DATA_EVICT, "data tag form");
         check(victims.exists(idx) && victims[idx].pulled, "data without a write-pull");
         if (victims.exists(idx)) begin
-          line_data_t seen;
-          seen = d2h_data.data;
-          if (victims[idx].flip == 2) begin
-            seen[victims[idx].flip_granule*64+:64] = victims[idx].line[victims[idx].flip_granule*64+:64];
-          end
-          check(seen == victims[idx].line, $sformatf("evict data of entry %0d differs", idx));
+          check(compared_data(idx, d2h_data.data) == victims[idx].line, $sformatf(
+                "evict data of entry %0d differs", idx));
           if (contain_steady > 20) begin
             check(d2h_data.poison, "evict data not poisoned under containment");
           end else if (contain_clear > 20) begin
-            check(d2h_data.poison == (victims[idx].poison || victims[idx].flip == 2),
-                  "evict data poison differs");
+            check(d2h_data.poison == expected_poison(idx), $sformatf(
+                  "evict data poison %0b, expected %0b", d2h_data.poison, expected_poison(idx)));
+            if (victims[idx].flip >= 0) flips_sent[victims[idx].flip][victims[idx].poison]++;
           end
           victims[idx].pulled = 0;
           victims[idx].step   = STEP_DONE;
@@ -286,19 +328,14 @@ module tb_victim_buf;
                   victims[idx].data_sent,
               "HBM write of no entry");
         if (victims.exists(idx)) begin
-          line_data_t seen;
-          seen = hbm_req.data;
-          if (victims[idx].flip == 2) begin
-            seen[victims[idx].flip_granule*64+:64] = victims[idx].line[victims[idx].flip_granule*64+:64];
-          end
           check(hbm_req.addr == victims[idx].addr - {csr.devmem_base, 6'b0},
                 "HBM address is not the device memory offset");
-          check(hbm_req.mask == '1 && seen == victims[idx].line, "HBM write data differs");
+          check(hbm_req.mask == '1 && compared_data(idx, hbm_req.data) == victims[idx].line,
+                "HBM write data differs");
           if (contain_steady > 20) begin
             check(hbm_req.poison, "HBM write not poisoned under containment");
           end else if (contain_clear > 20) begin
-            check(hbm_req.poison == (victims[idx].poison || victims[idx].flip == 2),
-                  "HBM write poison differs");
+            check(hbm_req.poison == expected_poison(idx), "HBM write poison differs");
           end
           victims[idx].step = STEP_WRITING;
           begin
@@ -341,18 +378,45 @@ module tb_victim_buf;
           if (answer.op == H2D_WRITE_PULL) begin
             victims[idx].pulled = 1;
             victims[idx].step   = STEP_ANSWERED;
-            if ($urandom_range(7) == 0) begin
+            // Poisoned lines are flipped more often, so the poison bit is flipped from both values
+            if ($urandom_range(99) < (victims[idx].poison ? 60 : 20)) begin
+              flip_e kind;
               int granule;
-              int bit_index;
-              granule = $urandom_range(GRANULES - 1);
-              bit_index = granule * 64 + $urandom_range(62);
-              victims[idx].flip = $urandom_range(1, 2);
+              int other;
+              int bit_a;
+              int bit_b;
+              kind = flip_e'($urandom_range(FLIP_KINDS - 1));
+              granule = (kind == FLIP_POISON_FIRST) ? 0 : $urandom_range(GRANULES - 1);
+              other = $urandom_range(1, GRANULES - 1);
+              bit_a = granule_bit(granule, $urandom_range(GRANULE_BITS + GRANULE_CHECK_BITS - 1));
+              do begin
+                bit_b = granule_bit(granule, $urandom_range(GRANULE_BITS + GRANULE_CHECK_BITS - 1));
+              end while (bit_b == bit_a);
+              case (kind)
+                FLIP_BIT: begin
+                  check(hdc_ram_flip_request("u_data_ram", idx, bit_a) == 0, "flip refused");
+                end
+                FLIP_TWO_BITS: begin
+                  check(hdc_ram_flip_request("u_data_ram", idx, bit_a) == 0, "flip refused");
+                  check(hdc_ram_flip_request("u_data_ram", idx, bit_b) == 0, "flip refused");
+                end
+                FLIP_POISON: begin
+                  check(hdc_ram_flip_request("u_data_ram", idx, POISON_BIT) == 0, "flip refused");
+                end
+                FLIP_POISON_FIRST: begin
+                  check(hdc_ram_flip_request("u_data_ram", idx, POISON_BIT) == 0, "flip refused");
+                  check(hdc_ram_flip_request("u_data_ram", idx, bit_a) == 0, "flip refused");
+                end
+                default: begin
+                  check(hdc_ram_flip_request("u_data_ram", idx, POISON_BIT) == 0, "flip refused");
+                  check(hdc_ram_flip_request(
+                        "u_data_ram", idx, granule_bit(other, $urandom_range(GRANULE_BITS - 1))
+                        ) == 0, "flip refused");
+                end
+              endcase
+              victims[idx].flip = int'(kind);
               victims[idx].flip_granule = granule;
-              check(hdc_ram_flip_request("u_data_ram", idx, bit_index) == 0, "flip refused");
-              if (victims[idx].flip == 2) begin
-                check(hdc_ram_flip_request("u_data_ram", idx, bit_index + 1) == 0, "flip refused");
-              end
-              errors_expected[(victims[idx].flip==2)?ERR_UNCORRECTABLE : ERR_CORRECTABLE]++;
+              errors_expected[flip_uncorrectable(kind)?ERR_UNCORRECTABLE : ERR_CORRECTABLE]++;
             end
           end else begin
             victims[idx].step = STEP_DONE;
@@ -415,7 +479,7 @@ module tb_victim_buf;
             victim.visible_at = cycle + 2;
             victim.step = STEP_NEW;
             victim.pulled = 0;
-            victim.flip = 0;
+            victim.flip = -1;
             victim.flip_granule = 0;
             victims[idx] = victim;
             allocated[kind]++;
@@ -478,6 +542,17 @@ module tb_victim_buf;
     for (int bank = 0; bank < int'(BANKS); bank++) begin
       check(dirty_grant[bank].valid == (bank < int'(DIRTY)) && notice_grant[bank].valid, $sformatf(
             "bank %0d holds no grant at the end", bank));
+    end
+    for (int kind = 0; kind < int'(FLIP_KINDS); kind++) begin
+      string name;
+      name = flip_name(kind);
+      $display("tb_victim_buf: %s sent on %0d clean and %0d poisoned lines", name,
+               flips_sent[kind][0], flips_sent[kind][1]);
+      check(flips_sent[kind][0] + flips_sent[kind][1] > 0, {"no line sent after ", name});
+      if (kind >= int'(FLIP_POISON)) begin
+        check(flips_sent[kind][0] > 0 && flips_sent[kind][1] > 0, {
+              name, " not sent on both clean and poisoned lines"});
+      end
     end
 
     $display("tb_victim_buf %s: %0d/%0d/%0d retired, %0d/%0d errors",

@@ -84,18 +84,16 @@ module hdc_link
   localparam int unsigned HOST_CREDIT_W = $clog2(HOST_CREDIT_MAX + 1);
   localparam int unsigned H2D_CREDIT_W = 8;
 
-  // Poison is kept in three copies and voted, so one flipped bit cannot unpoison a line
-  localparam int unsigned POISON_COPIES = 3;
-  localparam int unsigned POOL_WIDTH = LINE_BITS + LINE_CHECK_BITS + POISON_COPIES;
+  localparam int unsigned POOL_WIDTH = LINE_BITS + LINE_CHECK_BITS + 1;  // data, check, poison
 
   typedef logic [HOST_CREDIT_W-1:0] host_credit_t;
   typedef logic [H2D_CREDIT_W-1:0] h2d_credit_t;
   typedef logic [POOL_ADDR_W-1:0] pool_addr_t;
 
   typedef struct packed {
-    logic [POISON_COPIES-1:0] poison;
+    logic        poison;
     line_check_t check;
-    line_data_t data;
+    line_data_t  data;
   } pool_word_t;
 
   // ENABLE
@@ -318,12 +316,13 @@ module hdc_link
     end
   end
 
-  hdc_line_ecc_enc u_pool_encode (
-      .data_i (land_q.data),
-      .check_o(land_check)
+  hdc_line_pecc_enc u_pool_encode (
+      .data_i  (land_q.data),
+      .poison_i(land_q.poison),
+      .check_o (land_check)
   );
 
-  assign land_word.poison = {POISON_COPIES{land_q.poison}};
+  assign land_word.poison = land_q.poison;
   assign land_word.check  = land_check;
   assign land_word.data   = land_q.data;
 
@@ -387,8 +386,7 @@ module hdc_link
   logic       [          GRANULES-1:0][GRANULE_CHECK_BITS-1:0] read_syndrome;
   logic       [          GRANULES-1:0]                         read_corrected;
   logic       [          GRANULES-1:0]                         read_uncorrectable;
-  logic                                                        read_poison_vote;
-  logic                                                        read_poison_split;
+  logic                                                        read_poison_bit;
   logic                                                        read_poison;
   logic       [GRANULE_CHECK_BITS-1:0]                         read_first_syndrome;
 
@@ -407,20 +405,18 @@ module hdc_link
     end
   end
 
-  hdc_line_ecc_dec u_pool_decode (
+  hdc_line_pecc_dec u_pool_decode (
       .data_i         (pool_rdata.data),
+      .poison_i       (pool_rdata.poison),
       .check_i        (pool_rdata.check),
       .data_o         (read_data),
+      .poison_o       (read_poison_bit),
       .syndrome_o     (read_syndrome),
       .corrected_o    (read_corrected),
       .uncorrectable_o(read_uncorrectable)
   );
 
-  assign read_poison_vote = (pool_rdata.poison[0] && pool_rdata.poison[1]) ||
-                            (pool_rdata.poison[0] && pool_rdata.poison[2]) ||
-                            (pool_rdata.poison[1] && pool_rdata.poison[2]);
-  assign read_poison_split = !(&pool_rdata.poison) && (|pool_rdata.poison);
-  assign read_poison = read_poison_vote || (|read_uncorrectable);
+  assign read_poison = read_poison_bit || (|read_uncorrectable);
 
   always_comb begin
     read_first_syndrome = '0;
@@ -444,8 +440,7 @@ module hdc_link
       err_q <= '0;
     end else begin
       data_valid_q <= read_valid_q;
-      err_q.valid <= read_valid_q &&
-          ((|read_corrected) || (|read_uncorrectable) || read_poison_split);
+      err_q.valid <= read_valid_q && ((|read_corrected) || (|read_uncorrectable));
       err_q.cls <= (|read_uncorrectable) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
       err_q.src <= ESRC_RX_POOL;
       err_q.unit <= 4'(read_bank_q);

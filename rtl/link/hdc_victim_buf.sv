@@ -54,8 +54,7 @@ module hdc_victim_buf
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned DIRTY_W = $clog2(DIRTY);
   localparam int unsigned PAGE_LINE_W = PAGE_OFFSET_W - LINE_OFFSET_W;
-  localparam int unsigned POISON_COPIES = 3;
-  localparam int unsigned RAM_WIDTH = LINE_BITS + LINE_CHECK_BITS + POISON_COPIES;
+  localparam int unsigned RAM_WIDTH = LINE_BITS + LINE_CHECK_BITS + 1;  // data, check, poison
   localparam int unsigned OUT_DEPTH = 2;  // per output queue, reserved at read issue
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -64,9 +63,9 @@ module hdc_victim_buf
   typedef logic [OUT_COUNT_W-1:0] out_count_t;
 
   typedef struct packed {
-    logic [POISON_COPIES-1:0] poison;
+    logic        poison;
     line_check_t check;
-    line_data_t data;
+    line_data_t  data;
   } victim_word_t;
 
   typedef struct packed {
@@ -198,12 +197,13 @@ module hdc_victim_buf
 
   assign stage_entry = entry_of(stage_winner.idx);
 
-  hdc_line_ecc_enc u_encode (
-      .data_i (stage_winner.data),
-      .check_o(stage_check)
+  hdc_line_pecc_enc u_encode (
+      .data_i  (stage_winner.data),
+      .poison_i(stage_winner.poison),
+      .check_o (stage_check)
   );
 
-  assign stage_word.poison = {POISON_COPIES{stage_winner.poison}};
+  assign stage_word.poison = stage_winner.poison;
   assign stage_word.check  = stage_check;
   assign stage_word.data   = stage_winner.data;
 
@@ -412,8 +412,8 @@ module hdc_victim_buf
   logic       [          GRANULES-1:0][GRANULE_CHECK_BITS-1:0] read_syndrome;
   logic       [          GRANULES-1:0]                         read_corrected;
   logic       [          GRANULES-1:0]                         read_uncorrectable;
+  logic                                                        read_poison_bit;
   logic                                                        read_poison;
-  logic                                                        read_poison_split;
   logic       [GRANULE_CHECK_BITS-1:0]                         read_first_syndrome;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -430,20 +430,18 @@ module hdc_victim_buf
     end
   end
 
-  hdc_line_ecc_dec u_decode (
+  hdc_line_pecc_dec u_decode (
       .data_i         (ram_rdata.data),
+      .poison_i       (ram_rdata.poison),
       .check_i        (ram_rdata.check),
       .data_o         (read_data),
+      .poison_o       (read_poison_bit),
       .syndrome_o     (read_syndrome),
       .corrected_o    (read_corrected),
       .uncorrectable_o(read_uncorrectable)
   );
 
-  assign read_poison = (ram_rdata.poison[0] && ram_rdata.poison[1]) ||
-                       (ram_rdata.poison[0] && ram_rdata.poison[2]) ||
-                       (ram_rdata.poison[1] && ram_rdata.poison[2]) ||
-                       (|read_uncorrectable) || contain_i;
-  assign read_poison_split = !(&ram_rdata.poison) && (|ram_rdata.poison);
+  assign read_poison = read_poison_bit || (|read_uncorrectable) || contain_i;
 
   always_comb begin
     read_first_syndrome = '0;
@@ -655,8 +653,7 @@ module hdc_victim_buf
   line_addr_t hbm_error_addr_q;
   logic       read_error;
 
-  assign read_error = read_valid_q &&
-      ((|read_corrected) || (|read_uncorrectable) || read_poison_split);
+  assign read_error = read_valid_q && ((|read_corrected) || (|read_uncorrectable));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
