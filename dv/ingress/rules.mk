@@ -1,0 +1,49 @@
+# Unit tests of the port ingress and the crossbar.
+
+INGRESS_BUILD := $(BUILD_DIR)/ingress
+INGRESS_CPP := dv/ingress/test_ingress.cpp dv/ingress/ingress_model.cpp dv/ingress/bank_model.cpp \
+	dv/common/hdc_axi.cpp dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
+INGRESS_DEPS := $(INGRESS_CPP) $(wildcard dv/ingress/*.h dv/ingress/*.sv dv/ingress/*.f rtl/ingress/*.sv \
+	rtl/ingress/*.f rtl/lib/*.sv rtl/pkg/*.sv dv/common/*.h)
+INGRESS_VFLAGS := --cc --exe --build --assert -Wno-fatal -j 4 --x-assign unique --x-initial unique \
+	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/ingress"
+
+INGRESS_TESTS := ingress_random_large ingress_random_small ingress_reset_large ingress_reset_small \
+	ingress_latency_large ingress_latency_small ingress_ecc_large ingress_ecc_small
+TESTS += $(INGRESS_TESTS)
+
+# One simulator build per build of the design, shared by its tests. Tests run
+# in parallel, so the builds are made one at a time under a lock and checked
+# again inside it.
+.PHONY: ingress-simv-large ingress-simv-small
+ingress-simv-large ingress-simv-small: ingress-simv-%:
+	mkdir -p $(INGRESS_BUILD)
+	flock $(INGRESS_BUILD)/simv.lock $(MAKE) --no-print-directory $(INGRESS_BUILD)/$*/simv
+
+$(INGRESS_BUILD)/large/simv: $(INGRESS_DEPS)
+	rm -rf $(INGRESS_BUILD)/large
+	$(SIM_VERILATE) $(INGRESS_VFLAGS) -GBUILD=0 -Mdir $(INGRESS_BUILD)/large -f dv/ingress/tb_ingress.f \
+		$(addprefix $(CURDIR)/,$(INGRESS_CPP)) --top-module tb_ingress -o simv
+
+$(INGRESS_BUILD)/small/simv: $(INGRESS_DEPS)
+	rm -rf $(INGRESS_BUILD)/small
+	$(SIM_VERILATE) $(INGRESS_VFLAGS) -GBUILD=1 -CFLAGS -DHDC_BUILD_SMALL -Mdir $(INGRESS_BUILD)/small \
+		-f dv/ingress/tb_ingress.f $(addprefix $(CURDIR)/,$(INGRESS_CPP)) --top-module tb_ingress -o simv
+
+INGRESS_RUN = +verilator+rand+reset+2 +verilator+seed+$(2) +test=$(1) +seed=$(2)
+
+# Test name, build, test of the harness, seed
+define INGRESS_TEST
+.PHONY: test-$(1)
+test-$(1): ingress-simv-$(2)
+	$(INGRESS_BUILD)/$(2)/simv $(call INGRESS_RUN,$(3),$(4))
+endef
+
+$(eval $(call INGRESS_TEST,ingress_random_large,large,random,11))
+$(eval $(call INGRESS_TEST,ingress_random_small,small,random,12))
+$(eval $(call INGRESS_TEST,ingress_reset_large,large,reset,23))
+$(eval $(call INGRESS_TEST,ingress_reset_small,small,reset,24))
+$(eval $(call INGRESS_TEST,ingress_latency_large,large,latency,5))
+$(eval $(call INGRESS_TEST,ingress_latency_small,small,latency,5))
+$(eval $(call INGRESS_TEST,ingress_ecc_large,large,ecc,7))
+$(eval $(call INGRESS_TEST,ingress_ecc_small,small,ecc,8))

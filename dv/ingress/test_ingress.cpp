@@ -1,0 +1,773 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_ingress.h"
+#include "bank_model.h"
+#include "hdc_axi.h"
+#include "hdc_check.h"
+#include "hdc_ram_hook.h"
+#include "hdc_types.h"
+#include "ingress_model.h"
+#include "verilated.h"
+
+using namespace hdc;
+
+namespace {
+
+#ifdef HDC_BUILD_SMALL
+constexpr unsigned kPorts = 2, kBanks = 2, kDataBits = 256;
+constexpr const char* kBuildName = "small";
+#else
+constexpr unsigned kPorts = 4, kBanks = 8, kDataBits = 512;
+constexpr const char* kBuildName = "large";
+#endif
+constexpr unsigned kBusBytes = kDataBits / 8;
+constexpr unsigned kDataWords = kDataBits / 64;
+constexpr unsigned kUserBits = kDataBits / 64;
+constexpr unsigned kIds = 16;
+constexpr unsigned kLineAddrBits = 42;
+constexpr uint64_t kRegionBytes = 8192;  // per port, two pages
+constexpr uint64_t kWatchdogCycles = 4000;
+
+enum ErrSrc { kSrcRob = 2, kSrcWlb = 3 };
+enum ErrCls { kCorrectable = 0, kUncorrectable = 1 };
+
+struct ErrEvent {
+  unsigned port, cls, src;
+  uint64_t line;
+};
+
+uint64_t region_base(unsigned port) { return (uint64_t(0x5a3) << 32) | (uint64_t(port + 1) << 20); }
+
+// TESTBENCH
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng(seed), model(chk, kPorts, kBusBytes) {
+    top = std::make_unique<Vtb_ingress>();
+    for (unsigned p = 0; p < kPorts; p++) masters.push_back(make_master(p));
+    for (unsigned b = 0; b < kBanks; b++) {
+      banks.push_back(std::make_unique<BankModel>(chk, rng, b, memory));
+      BankModel& bank = *banks.back();
+      bank.on_req = [this](const BankReq& req) {
+        if (!req.write) model.bank_read(req.port, req.line, req.alloc);
+        if (req.write) partial_of[{req.port, req.wslot}] = req.partial;
+        last_req = req;
+      };
+      bank.on_wdata = [this](const BankReq& req, LineMask mask, const Line& data, bool poison) {
+        model.bank_write(req.port, req.line, req.partial, mask, data, poison);
+      };
+      bank.on_write_done = [this](const BankReq& req) { model.bank_write_done(req.port, req.line); };
+    }
+  }
+
+  ~Bench() { top->final(); }
+
+  // A new master after a reset, because AxiMaster::reset() keeps the ID of a
+  // line that was part way through its beats
+  std::unique_ptr<AxiMaster> make_master(unsigned p) {
+    auto master = std::make_unique<AxiMaster>(chk, rng, p, kBusBytes, kIds);
+    master->on_addr = [this](const AxiTxnPtr& txn) { model.on_addr(txn); };
+    master->on_done = [this](const AxiTxnPtr& txn) { model.on_done(txn, contain); };
+    return master;
+  }
+
+  // CLOCK
+  void cycle() {
+    top->clk_i = 0;
+    top->eval();
+    sample();
+    if (!top->enable_i || !top->rst_ni) {
+      for (unsigned p = 0; p < kPorts; p++) {
+        if (slave[p].awready || slave[p].wready || slave[p].arready)
+          chk.error("port %u: a ready is high while the port is disabled", p);
+      }
+    }
+    if (enable_rise_pending && top->enable_i && top->rst_ni) {
+      enable_rise_cycle = chk.cycle;
+      enable_rise_pending = false;
+      for (unsigned p = 0; p < kPorts; p++)
+        first_cycle_accepts += (masters[p]->out.arvalid && slave[p].arready) + (masters[p]->out.awvalid && slave[p].awready);
+    }
+    if (getenv("INGRESS_TRACE")) {
+      for (unsigned b = 0; b < kBanks; b++)
+        if (bank_in[b].req_valid || banks[b]->out.rsp_valid || bank_in[b].wdata_valid || banks[b]->out.pull_valid)
+          printf("TRACE %llu bank %u req %d/%d w%d line %llx rsp %d/%d w%d slot %u pull %d/%d wdata %d\n",
+                 (unsigned long long)chk.cycle, b, bank_in[b].req_valid, banks[b]->out.req_ready, bank_in[b].req.write,
+                 (unsigned long long)bank_in[b].req.line, banks[b]->out.rsp_valid, bank_in[b].rsp_ready,
+                 banks[b]->out.rsp.write, banks[b]->out.rsp.slot, banks[b]->out.pull_valid, bank_in[b].pull_ready,
+                 bank_in[b].wdata_valid);
+      for (unsigned p = 0; p < kPorts; p++)
+        if (slave[p].rvalid || slave[p].bvalid)
+          printf("TRACE %llu port %u r %d id %u last %d b %d id %u\n", (unsigned long long)chk.cycle, p, slave[p].rvalid,
+                 slave[p].rid, slave[p].r.last, slave[p].bvalid, slave[p].bid);
+    }
+    top->clk_i = 1;
+    top->eval();
+    if (top->rst_ni) {
+      // A frozen R channel has RREADY low at the pins, so no beat is taken
+      for (unsigned p = 0; p < kPorts; p++) {
+        AxiSlaveOut seen = slave[p];
+        if (!rready_pin[p]) seen.rvalid = false;
+        masters[p]->edge(seen);
+      }
+      for (unsigned b = 0; b < kBanks; b++) banks[b]->edge(bank_in[b]);
+      collect_errors();
+    }
+    drive();
+    chk.cycle++;
+    watchdog();
+  }
+
+  void sample() {
+    for (unsigned p = 0; p < kPorts; p++) {
+      AxiSlaveOut& s = slave[p];
+      s.awready = sig_get(top->awready_o, p, 1);
+      s.wready = sig_get(top->wready_o, p, 1);
+      s.bvalid = sig_get(top->bvalid_o, p, 1);
+      s.bid = unsigned(sig_get(top->bid_o, p * 4, 4));
+      s.bresp = unsigned(sig_get(top->bresp_o, p * 2, 2));
+      s.arready = sig_get(top->arready_o, p, 1);
+      s.rvalid = sig_get(top->rvalid_o, p, 1);
+      s.rid = unsigned(sig_get(top->rid_o, p * 4, 4));
+      s.r = Beat();
+      sig_get_words(top->rdata_o, p * kDataBits, kDataWords, s.r.data.data());
+      s.r.resp = uint8_t(sig_get(top->rresp_o, p * 2, 2));
+      s.r.last = sig_get(top->rlast_o, p, 1);
+      s.r.user = uint8_t(sig_get(top->ruser_o, p * kUserBits, kUserBits));
+    }
+    for (unsigned b = 0; b < kBanks; b++) {
+      BankModel::In& in = bank_in[b];
+      in.req_valid = sig_get(top->bank_req_valid_o, b, 1);
+      in.req.port = unsigned(sig_get(top->bank_req_port_o, b * 2, 2));
+      in.req.id = unsigned(sig_get(top->bank_req_id_o, b * 4, 4));
+      in.req.rob = unsigned(sig_get(top->bank_req_rob_o, b * 6, 6));
+      in.req.wslot = unsigned(sig_get(top->bank_req_wslot_o, b * 5, 5));
+      in.req.write = sig_get(top->bank_req_write_o, b, 1);
+      in.req.alloc = sig_get(top->bank_req_alloc_o, b, 1);
+      in.req.partial = sig_get(top->bank_req_partial_o, b, 1);
+      in.req.line = sig_get(top->bank_req_addr_o, b * kLineAddrBits, kLineAddrBits);
+      in.rsp_ready = sig_get(top->bank_rsp_ready_o, b, 1);
+      in.pull_ready = sig_get(top->bank_pull_ready_o, b, 1);
+      in.wdata_valid = sig_get(top->bank_wdata_valid_o, b, 1);
+      in.wdata_bank = unsigned(sig_get(top->bank_wdata_bank_o, b * 3, 3));
+      in.wdata_lb = unsigned(sig_get(top->bank_wdata_lb_o, b * 3, 3));
+      in.wdata_poison = sig_get(top->bank_wdata_poison_o, b, 1);
+      in.wdata_mask = sig_get(top->bank_wdata_mask_o, b * 64, 64);
+      sig_get_words(top->bank_wdata_data_o, b * 512, 8, in.wdata.w.data());
+      // Responses are arbitrated round robin per port, so a bank waits for fewer turns than there are banks
+      rsp_wait[b] = (banks[b]->out.rsp_valid && !in.rsp_ready) ? rsp_wait[b] + 1 : 0;
+      if (rsp_wait[b] >= kBanks) chk.error("bank %u: response waited %u cycles for the crossbar", b, rsp_wait[b]);
+      if (in.req_valid && (in.req.line & (kBanks - 1)) != b)
+        chk.error("bank %u: got line 0x%llx of bank %llu", b, (unsigned long long)in.req.line,
+                  (unsigned long long)(in.req.line & (kBanks - 1)));
+    }
+    for (unsigned p = 0; p < kPorts; p++) {
+      if (sig_get(top->port_req_valid_o, p, 1) && first_req_cycle == 0) first_req_cycle = chk.cycle;
+      if (sig_get(top->port_rsp_valid_o, p, 1) && first_port_rsp_cycle == 0) first_port_rsp_cycle = chk.cycle;
+    }
+    for (unsigned b = 0; b < kBanks; b++) {
+      if (bank_in[b].req_valid && first_bank_req_cycle == 0) first_bank_req_cycle = chk.cycle;
+      if (banks[b]->out.rsp_valid && first_bank_rsp_cycle == 0) first_bank_rsp_cycle = chk.cycle;
+    }
+  }
+
+  void drive() {
+    for (unsigned p = 0; p < kPorts; p++) {
+      const AxiMasterOut& m = masters[p]->out;
+      sig_set(top->awvalid_i, p, 1, m.awvalid);
+      sig_set(top->awid_i, p * 4, 4, m.awid);
+      sig_set(top->awaddr_i, p * 48, 48, m.awaddr);
+      sig_set(top->awlen_i, p * 8, 8, m.awlen);
+      sig_set(top->awsize_i, p * 3, 3, m.awsize);
+      sig_set(top->awburst_i, p * 2, 2, m.awburst);
+      sig_set(top->awcache_i, p * 4, 4, m.awcache);
+      sig_set(top->awlock_i, p, 1, lock_bits >> p & 1);
+      sig_set(top->wvalid_i, p, 1, m.wvalid);
+      sig_set_words(top->wdata_i, p * kDataBits, kDataWords, m.w.data.data());
+      sig_set(top->wstrb_i, p * kBusBytes, kBusBytes, m.w.strb);
+      sig_set(top->wlast_i, p, 1, m.w.last);
+      sig_set(top->wuser_i, p * kUserBits, kUserBits, m.w.user);
+      sig_set(top->bready_i, p, 1, m.bready);
+      sig_set(top->arvalid_i, p, 1, m.arvalid);
+      sig_set(top->arid_i, p * 4, 4, m.arid);
+      sig_set(top->araddr_i, p * 48, 48, m.araddr);
+      sig_set(top->arlen_i, p * 8, 8, m.arlen);
+      sig_set(top->arsize_i, p * 3, 3, m.arsize);
+      sig_set(top->arburst_i, p * 2, 2, m.arburst);
+      sig_set(top->arcache_i, p * 4, 4, m.arcache);
+      sig_set(top->arlock_i, p, 1, lock_bits >> p & 1);
+      rready_pin[p] = m.rready && !r_frozen;
+      sig_set(top->rready_i, p, 1, rready_pin[p]);
+    }
+    for (unsigned b = 0; b < kBanks; b++) {
+      const BankModel::Out& o = banks[b]->out;
+      sig_set(top->bank_req_ready_i, b, 1, o.req_ready);
+      sig_set(top->bank_rsp_valid_i, b, 1, o.rsp_valid);
+      sig_set(top->bank_rsp_port_i, b * 2, 2, o.rsp.port);
+      sig_set(top->bank_rsp_write_i, b, 1, o.rsp.write);
+      sig_set(top->bank_rsp_slot_i, b * 6, 6, o.rsp.slot);
+      sig_set(top->bank_rsp_poison_i, b, 1, o.rsp.poison);
+      sig_set_words(top->bank_rsp_data_i, b * 512, 8, o.rsp.data.w.data());
+      sig_set(top->bank_pull_valid_i, b, 1, o.pull_valid);
+      sig_set(top->bank_pull_port_i, b * 2, 2, o.pull.port);
+      sig_set(top->bank_pull_wslot_i, b * 5, 5, o.pull.wslot);
+      sig_set(top->bank_pull_lb_i, b * 3, 3, o.pull.lb);
+    }
+  }
+
+  void collect_errors() {
+    for (unsigned p = 0; p < kPorts; p++) {
+      if (!sig_get(top->err_valid_o, p, 1)) continue;
+      ErrEvent event{p, unsigned(sig_get(top->err_cls_o, p * 2, 2)), unsigned(sig_get(top->err_src_o, p * 4, 4)),
+                     sig_get(top->err_addr_o, p * kLineAddrBits, kLineAddrBits)};
+      chk.check(sig_get(top->err_unit_o, p * 4, 4) == p, "port %u: error event names unit %llu", p,
+                (unsigned long long)sig_get(top->err_unit_o, p * 4, 4));
+      errors_seen.push_back(event);
+      if (!errors_expected)
+        chk.error("port %u: unexpected error event class %u source %u line 0x%llx", p, event.cls, event.src,
+                  (unsigned long long)event.line);
+    }
+  }
+
+  uint64_t progress() const {
+    uint64_t total = 0;
+    for (auto& m : masters) total += m->handshakes;
+    for (auto& b : banks) total += b->events;
+    return total;
+  }
+
+  bool idle() const {
+    for (auto& m : masters)
+      if (!m->idle()) return false;
+    for (auto& b : banks)
+      if (!b->idle()) return false;
+    return true;
+  }
+
+  void watchdog() {
+    uint64_t now = progress();
+    if (now != last_progress || idle() || r_frozen || hold_watchdog) {
+      last_progress = now;
+      last_progress_cycle = chk.cycle;
+    } else if (chk.cycle - last_progress_cycle > kWatchdogCycles) {
+      chk.error("no progress for %llu cycles", (unsigned long long)kWatchdogCycles);
+      last_progress_cycle = chk.cycle;
+      stalled = true;
+    }
+  }
+
+  // RESET AND ENABLE
+  void reset(unsigned cycles, unsigned disabled_cycles) {
+    top->rst_ni = 0;
+    top->enable_i = 0;
+    top->clk_i = 0;
+    top->eval();
+    for (unsigned i = 0; i < cycles; i++) cycle();
+    top->rst_ni = 1;
+    for (unsigned i = 0; i < disabled_cycles; i++) cycle();
+    top->enable_i = 1;
+    enable_rise_pending = true;
+  }
+
+  bool run_until_idle(uint64_t limit) {
+    uint64_t end = chk.cycle + limit;
+    while (!idle() && chk.cycle < end && !chk.stop() && !stalled) cycle();
+    for (unsigned i = 0; i < 20; i++) cycle();
+    if (!idle()) chk.error("traffic did not drain in %llu cycles", (unsigned long long)limit);
+    return idle();
+  }
+
+  void check_image() {
+    for (auto& [line, version] : model.final_lines()) {
+      auto found = memory.find(line);
+      Line data = found == memory.end() ? IngressModel::initial_line(line) : found->second.first;
+      bool poison = found == memory.end() ? false : found->second.second;
+      if (data != version.data)
+        chk.error("line 0x%llx: bank image %s, expected %s", (unsigned long long)line, hex(data).c_str(),
+                  hex(version.data).c_str());
+      if (poison != version.poison)
+        chk.error("line 0x%llx: bank poison %d, expected %d", (unsigned long long)line, poison, version.poison);
+    }
+    if (model.quiet()) return;
+    model.report_leftovers();
+  }
+
+  // STIMULUS
+  AxiTxnPtr random_burst(unsigned port, bool write, uint64_t region_lines = kRegionBytes / kLineBytes) {
+    auto txn = std::make_shared<AxiTxn>();
+    txn->write = write;
+    txn->id = unsigned(rng.chance(0.5) ? rng.below(3) : rng.below(kIds));
+    unsigned max_size = __builtin_ctz(kBusBytes);
+    txn->size = rng.chance(0.5) ? max_size : unsigned(rng.below(max_size + 1));
+    uint64_t bytes = uint64_t(1) << txn->size;
+    uint64_t offset = rng.below(region_lines * kLineBytes);
+    uint64_t addr = region_base(port) + offset;
+    unsigned kind = unsigned(rng.below(100));
+    if (kind < 15) {
+      txn->burst = kFixed;
+      txn->len = unsigned(rng.below(16));
+    } else if (kind < 35) {
+      txn->burst = kWrap;
+      static const unsigned lens[] = {1, 3, 7, 15};
+      txn->len = lens[rng.below(4)];
+      addr &= ~(bytes - 1);
+    } else {
+      txn->burst = kIncr;
+      unsigned pick = unsigned(rng.below(100));
+      txn->len = pick < 45 ? unsigned(rng.below(4)) : pick < 80 ? unsigned(rng.below(16)) : unsigned(rng.below(256));
+      uint64_t aligned = addr & ~(bytes - 1);
+      uint64_t room = ((aligned | 0xfff) + 1 - aligned) / bytes;
+      if (txn->len + 1 > room) txn->len = unsigned(room - 1);
+    }
+    txn->addr = addr;
+    txn->cache = unsigned(rng.below(16));
+    if (write) {
+      for (unsigned n = 0; n < txn->beat_count(); n++) {
+        Beat beat;
+        for (auto& word : beat.data) word = rng.next();
+        unsigned lo, hi;
+        beat_lanes(*txn, n, kBusBytes, lo, hi);
+        uint64_t lanes = 0;
+        for (unsigned lane = lo; lane <= hi; lane++) lanes |= uint64_t(1) << lane;
+        unsigned pick = unsigned(rng.below(100));
+        beat.strb = pick < 75 ? lanes : pick < 95 ? lanes & rng.next() : 0;
+        if (rng.chance(poison_chance)) beat.user = uint8_t(1u << rng.below(kUserBits));
+        txn->beats.push_back(beat);
+      }
+    }
+    return txn;
+  }
+
+  void random_knobs() {
+    for (auto& m : masters) {
+      m->knobs.addr_idle = rng.chance(0.5) ? 0.0 : 0.3;
+      m->knobs.w_idle = rng.chance(0.5) ? 0.0 : 0.3;
+      m->knobs.r_stall = rng.chance(0.3) ? 0.0 : 0.4;
+      m->knobs.b_stall = rng.chance(0.3) ? 0.0 : 0.5;
+    }
+    for (auto& b : banks) {
+      b->knobs.req_stall = rng.chance(0.5) ? 0.0 : 0.3;
+      b->knobs.min_delay = 3;
+      b->knobs.max_delay = 40;
+      b->knobs.long_delay = 0.05;
+      b->knobs.long_cycles = 150;
+      b->knobs.pull_hold = rng.chance(0.5) ? 0.0 : 0.3;
+    }
+  }
+
+  std::unique_ptr<Vtb_ingress> top;
+  Checker chk;
+  Rng rng;
+  IngressModel model;
+  std::map<uint64_t, std::pair<Line, bool>> memory;
+  std::vector<std::unique_ptr<AxiMaster>> masters;
+  std::vector<std::unique_ptr<BankModel>> banks;
+  AxiSlaveOut slave[kPorts];
+  bool rready_pin[kPorts] = {};
+  unsigned rsp_wait[kBanks] = {};
+  BankModel::In bank_in[kBanks];
+  std::map<std::pair<unsigned, unsigned>, bool> partial_of;
+  BankReq last_req;
+  std::vector<ErrEvent> errors_seen;
+  bool errors_expected = false;
+  bool contain = false;
+  bool r_frozen = false;
+  bool hold_watchdog = false;
+  bool stalled = false;
+  unsigned lock_bits = 0;
+  double poison_chance = 0.02;
+  uint64_t last_progress = 0, last_progress_cycle = 0;
+  uint64_t first_req_cycle = 0, first_bank_req_cycle = 0, first_bank_rsp_cycle = 0, first_port_rsp_cycle = 0;
+  bool enable_rise_pending = false;
+  uint64_t enable_rise_cycle = 0;
+  unsigned first_cycle_accepts = 0;
+};
+
+// TESTS
+int finish(Bench& bench, const char* name) {
+  Checker& chk = bench.chk;
+  printf("%s %s: %llu cycles, %llu reads and %llu writes checked, %llu read beats, %llu poisoned read lines\n", name,
+         kBuildName, (unsigned long long)chk.cycle, (unsigned long long)bench.model.reads_checked,
+         (unsigned long long)bench.model.writes_checked, (unsigned long long)bench.model.beats_checked,
+         (unsigned long long)bench.model.poisoned_reads);
+  if (chk.errors) {
+    printf("FAIL %s %s: %u errors\n", name, kBuildName, chk.errors);
+    return 1;
+  }
+  printf("PASS %s %s\n", name, kBuildName);
+  return 0;
+}
+
+void random_traffic(Bench& bench, unsigned bursts, double write_share) {
+  for (unsigned p = 0; p < kPorts; p++)
+    for (unsigned i = 0; i < bursts; i++) bench.masters[p]->push(bench.random_burst(p, bench.rng.chance(write_share)));
+}
+
+int test_random(Bench& bench, unsigned bursts) {
+  bench.reset(4, 3);
+  // Phases with fresh back-pressure settings; the last one is a narrow hot spot
+  for (unsigned phase = 0; phase < 4 && !bench.chk.stop(); phase++) {
+    bench.random_knobs();
+    bench.lock_bits = unsigned(bench.rng.below(1u << kPorts));
+    for (unsigned p = 0; p < kPorts; p++)
+      for (unsigned i = 0; i < bursts; i++)
+        bench.masters[p]->push(bench.random_burst(p, bench.rng.chance(0.5), phase == 3 ? 4 : kRegionBytes / kLineBytes));
+    bench.run_until_idle(400000);
+  }
+  bench.check_image();
+
+  // Containment: every R beat leaves poisoned
+  bench.contain = true;
+  bench.top->contain_i = 1;
+  for (unsigned p = 0; p < kPorts; p++)
+    for (unsigned i = 0; i < 20; i++) bench.masters[p]->push(bench.random_burst(p, false));
+  bench.run_until_idle(100000);
+  return finish(bench, "ingress_random");
+}
+
+int test_reset(Bench& bench, unsigned bursts) {
+  bench.reset(3, 5);
+  for (unsigned round = 0; round < 3 && !bench.chk.stop(); round++) {
+    bench.random_knobs();
+    random_traffic(bench, bursts, 0.5);
+    unsigned run = 300 + unsigned(bench.rng.below(1500));
+    for (unsigned i = 0; i < run && !bench.chk.stop(); i++) bench.cycle();
+
+    // Reset in mid-traffic; everything in flight is dropped and the bank image taken as it stands
+    for (unsigned p = 0; p < kPorts; p++) bench.masters[p] = bench.make_master(p);
+    for (auto& b : bench.banks) b->reset();
+    bench.top->rst_ni = 0;
+    bench.top->enable_i = 0;
+    bench.top->eval();
+    bench.model.restart(bench.memory);
+    for (unsigned i = 0; i < 3; i++) bench.cycle();
+    bench.top->rst_ni = 1;
+
+    // Requests wait on the pins through tag initialization and go in the first enabled cycle
+    for (unsigned p = 0; p < kPorts; p++) {
+      bench.masters[p]->knobs = AxiMasterKnobs();
+      bench.masters[p]->push(bench.random_burst(p, false));
+      bench.masters[p]->push(bench.random_burst(p, true));
+    }
+    for (unsigned i = 0; i < 20; i++) bench.cycle();
+    bench.first_cycle_accepts = 0;
+    bench.top->enable_i = 1;
+    bench.enable_rise_pending = true;
+    bench.cycle();
+    bench.chk.check(bench.first_cycle_accepts == 2 * kPorts,
+                    "%u of %u address handshakes in the first cycle after enable", bench.first_cycle_accepts,
+                    2 * kPorts);
+    bench.random_knobs();
+    random_traffic(bench, bursts / 2, 0.5);
+    bench.run_until_idle(200000);
+  }
+  bench.check_image();
+  return finish(bench, "ingress_reset");
+}
+
+// Idle read hit against a bank that answers in the planned seven cycles, then streaming rate
+int test_latency(Bench& bench) {
+  bench.reset(3, 3);
+  for (auto& b : bench.banks) {
+    b->knobs.min_delay = b->knobs.max_delay = 7;
+    b->knobs.req_stall = 0;
+  }
+  for (unsigned i = 0; i < 10; i++) bench.cycle();
+  // One full-line read, alone on an idle port
+  auto txn = std::make_shared<AxiTxn>();
+  txn->addr = region_base(0) + 0x40 * 5;
+  txn->size = __builtin_ctz(kBusBytes);
+  txn->len = 0;
+  txn->burst = kIncr;
+  bench.masters[0]->push(txn);
+  bench.run_until_idle(1000);
+  uint64_t start = txn->t_addr;
+  printf("idle read hit, %s build (cycle of the AR handshake is 0):\n", kBuildName);
+  printf("  line operation valid at the crossbar input  %llu\n", (unsigned long long)(bench.first_req_cycle - start));
+  printf("  line operation valid at the bank            %llu\n", (unsigned long long)(bench.first_bank_req_cycle - start));
+  printf("  bank response valid (bank model, 7 cycles)  %llu\n", (unsigned long long)(bench.first_bank_rsp_cycle - start));
+  printf("  response valid at the port                  %llu\n", (unsigned long long)(bench.first_port_rsp_cycle - start));
+  printf("  first R beat valid                          %llu\n", (unsigned long long)(txn->t_first - start));
+  uint64_t latency = txn->t_first - start;
+  uint64_t ingress = (bench.first_req_cycle - start) + (txn->t_first - bench.first_port_rsp_cycle);
+  uint64_t crossbar = (bench.first_bank_req_cycle - bench.first_req_cycle) +
+                      (bench.first_port_rsp_cycle - bench.first_bank_rsp_cycle);
+  printf("  ingress cycles %llu, crossbar cycles %llu, bank cycles %llu\n", (unsigned long long)ingress,
+         (unsigned long long)crossbar, (unsigned long long)(bench.first_bank_rsp_cycle - bench.first_bank_req_cycle));
+  bench.chk.check(latency <= 12, "idle read hit took %llu cycles, the limit is 12", (unsigned long long)latency);
+  bench.chk.check(ingress == 2 && crossbar == 2, "ingress and crossbar add %llu and %llu cycles, planned 2 and 2",
+                  (unsigned long long)ingress, (unsigned long long)crossbar);
+
+  // Streaming full-width bursts on every port, no back-pressure: beats per cycle per port
+  for (bool write : {false, true}) {
+    std::vector<AxiTxnPtr> stream;
+    for (unsigned p = 0; p < kPorts; p++) {
+      for (unsigned i = 0; i < 16; i++) {
+        auto burst = std::make_shared<AxiTxn>();
+        burst->write = write;
+        burst->addr = region_base(p) + (i % 2) * 4096;
+        burst->size = __builtin_ctz(kBusBytes);
+        burst->len = 4096 / kBusBytes - 1;
+        for (unsigned n = 0; write && n <= burst->len; n++) {
+          Beat beat;
+          for (auto& word : beat.data) word = bench.rng.next();
+          beat.strb = kBusBytes == 64 ? ~uint64_t(0) : (uint64_t(1) << kBusBytes) - 1;
+          burst->beats.push_back(beat);
+        }
+        stream.push_back(burst);
+        bench.masters[p]->push(burst);
+      }
+    }
+    bench.run_until_idle(100000);
+    uint64_t first = ~uint64_t(0), last = 0, beats = 0;
+    for (auto& burst : stream) {
+      first = std::min(first, burst->t_addr);
+      last = std::max(last, burst->t_done);
+      beats += burst->beat_count();
+    }
+    double rate = double(beats) / kPorts / double(last - first + 1);
+    printf("streaming %s: %llu beats per port in %llu cycles, %.2f beats per cycle per port\n", write ? "writes" : "reads",
+           (unsigned long long)(beats / kPorts), (unsigned long long)(last - first + 1), rate);
+    bench.chk.check(rate >= 0.9, "streaming %s reached %.2f beats per cycle per port", write ? "writes" : "reads", rate);
+  }
+  return finish(bench, "ingress_latency");
+}
+
+// Bit flips in the reorder buffer and the write line buffer rows while they hold lines
+int test_ecc(Bench& bench) {
+  bench.reset(3, 3);
+  bench.errors_expected = true;
+  const unsigned lines = 8;
+  uint64_t base = region_base(0);
+
+  // Known contents
+  for (unsigned i = 0; i < lines; i++) {
+    auto txn = std::make_shared<AxiTxn>();
+    txn->write = true;
+    txn->addr = base + i * 64;
+    txn->size = __builtin_ctz(kBusBytes);
+    txn->len = 64 / kBusBytes - 1;
+    for (unsigned n = 0; n <= txn->len; n++) {
+      Beat beat;
+      for (auto& word : beat.data) word = bench.rng.next();
+      beat.strb = kBusBytes == 64 ? ~uint64_t(0) : (uint64_t(1) << kBusBytes) - 1;
+      txn->beats.push_back(beat);
+    }
+    bench.masters[0]->push(txn);
+  }
+  bench.run_until_idle(20000);
+
+  // Reads held in the reorder buffer behind a stalled R channel
+  std::map<uint64_t, unsigned> rob_slot;
+  bench.banks[0]->on_req = nullptr;
+  for (auto& b : bench.banks) {
+    b->on_req = [&](const BankReq& req) {
+      bench.model.bank_read(req.port, req.line, req.alloc);
+      rob_slot[req.line] = req.rob;
+    };
+  }
+  bench.r_frozen = true;
+  std::vector<AxiTxnPtr> reads;
+  // Lines 4 and 5 must come back poisoned; that is checked below, not by the model
+  bench.masters[0]->on_done = [&](const AxiTxnPtr& txn) {
+    if (txn->write || txn->addr < base + 4 * 64 || txn->addr >= base + 6 * 64) bench.model.on_done(txn, false);
+  };
+  // Three lines fill the R register and the output queue, so the lines read
+  // after them wait in the buffer rows
+  for (unsigned i = 0; i < 3; i++) {
+    auto txn = std::make_shared<AxiTxn>();
+    txn->addr = base + (lines + i) * 64;
+    txn->size = __builtin_ctz(kBusBytes);
+    txn->len = 64 / kBusBytes - 1;
+    txn->id = 15;
+    bench.masters[0]->push(txn);
+  }
+  for (unsigned i = 0; i < 100; i++) bench.cycle();
+  for (unsigned i = 0; i < lines; i++) {
+    auto txn = std::make_shared<AxiTxn>();
+    txn->addr = base + i * 64;
+    txn->size = __builtin_ctz(kBusBytes);
+    txn->len = 64 / kBusBytes - 1;
+    txn->id = i;
+    reads.push_back(txn);
+    bench.masters[0]->push(txn);
+  }
+  for (unsigned i = 0; i < 200; i++) bench.cycle();
+  const char* rob_path = "gen_port[0].u_ingress.u_rob.u_buffer";
+  // Lines 1 to 3 get one flipped data bit, a flipped check bit and a flipped
+  // poison copy; lines 4 and 5 two bits in one granule.
+  struct Flip {
+    unsigned line;
+    std::vector<unsigned> bits;
+    bool bad;
+  };
+  std::vector<Flip> flips = {{1, {37}, false}, {2, {512 + 9}, false}, {3, {577}, false}, {4, {3, 60}, true},
+                             {5, {300, 301}, true}};
+  unsigned requested = 0;
+  for (auto& flip : flips) {
+    uint64_t line = line_of(base) + flip.line;
+    if (!rob_slot.count(line)) {
+      bench.chk.error("reorder test: line %u never reached a bank", flip.line);
+      continue;
+    }
+    for (unsigned bit : flip.bits) {
+      int code = hdc_ram_flip_request(rob_path, int(rob_slot[line]), int(bit));
+      bench.chk.check(code == 0, "flip request in the reorder buffer returned %d", code);
+      requested++;
+    }
+  }
+  bench.cycle();
+  bench.r_frozen = false;
+  bench.run_until_idle(20000);
+  for (auto& flip : flips) {
+    const AxiTxnPtr& txn = reads[flip.line];
+    bool slverr = false;
+    for (auto& beat : txn->beats) slverr |= beat.resp == kSlvErr;
+    bench.chk.check(slverr == flip.bad, "reorder line %u: SLVERR %d after flips, expected %d", flip.line, slverr,
+                    flip.bad);
+  }
+
+  // Writes held in the write line buffer while pulls are frozen. The model is
+  // left out here; the landed masks and data are checked against what was sent.
+  bench.masters[0]->on_addr = nullptr;
+  bench.masters[0]->on_done = nullptr;
+  std::map<uint64_t, unsigned> wslot;
+  for (auto& b : bench.banks) {
+    b->knobs.pulls_frozen = true;
+    b->on_req = [&](const BankReq& req) { wslot[req.line] = req.wslot; };
+  }
+  std::vector<Line> sent(lines);
+  std::map<uint64_t, std::pair<LineMask, bool>> landed;
+  std::map<uint64_t, Line> landed_data;
+  for (auto& b : bench.banks) {
+    b->on_wdata = [&](const BankReq& req, LineMask mask, const Line& data, bool poison) {
+      landed[req.line] = {mask, poison};
+      landed_data[req.line] = data;
+    };
+    b->on_write_done = nullptr;
+  }
+  for (unsigned i = 0; i < lines; i++) {
+    auto txn = std::make_shared<AxiTxn>();
+    txn->write = true;
+    txn->addr = base + i * 64;
+    txn->size = 2;
+    txn->len = 3;  // 16 bytes, so the mask is partial
+    for (unsigned n = 0; n <= txn->len; n++) {
+      Beat beat;
+      for (auto& word : beat.data) word = bench.rng.next();
+      unsigned lo, hi;
+      beat_lanes(*txn, n, kBusBytes, lo, hi);
+      for (unsigned lane = lo; lane <= hi; lane++) {
+        beat.strb |= uint64_t(1) << lane;
+        sent[i].set_byte(n * 4 + lane % 4, beat.byte(lane));
+      }
+      txn->beats.push_back(beat);
+    }
+    bench.masters[0]->push(txn);
+  }
+  bench.hold_watchdog = true;
+  for (unsigned i = 0; i < 200; i++) bench.cycle();
+  const char* wlb_path = "gen_port[0].u_ingress.u_wlb.u_buffer";
+  // Data bit, mask bit, poison bit, mask check bit; then two mask bits and two data bits
+  std::vector<Flip> wflips = {{0, {100}, false}, {1, {576 + 40}, false}, {2, {640}, false}, {3, {641 + 2}, false},
+                              {4, {576 + 20, 576 + 30}, true}, {5, {64, 65}, true}};
+  for (auto& flip : wflips) {
+    uint64_t line = line_of(base) + flip.line;
+    if (!wslot.count(line)) {
+      bench.chk.error("write buffer test: line %u never reached a bank", flip.line);
+      continue;
+    }
+    for (unsigned bit : flip.bits) {
+      int code = hdc_ram_flip_request(wlb_path, int(wslot[line]), int(bit));
+      bench.chk.check(code == 0, "flip request in the write line buffer returned %d", code);
+      requested++;
+    }
+  }
+  bench.cycle();
+  for (auto& b : bench.banks) b->knobs.pulls_frozen = false;
+  bench.hold_watchdog = false;
+  bench.run_until_idle(20000);
+  for (auto& flip : wflips) {
+    uint64_t line = line_of(base) + flip.line;
+    auto found = landed.find(line);
+    if (found == landed.end()) {
+      bench.chk.error("write buffer line %u never landed", flip.line);
+      continue;
+    }
+    LineMask expected = LineMask(0xffff);
+    if (flip.bad && flip.bits[0] < 512) {
+      bench.chk.check(found->second.second && found->second.first == expected,
+                      "write buffer line %u: mask %016llx poison %d after an uncorrectable data flip, expected poison",
+                      flip.line, (unsigned long long)found->second.first, found->second.second);
+    } else if (flip.bad) {
+      bench.chk.check(found->second.second && found->second.first == kFullMask,
+                      "write buffer line %u: mask %016llx poison %d after an uncorrectable flip, expected a poisoned full line",
+                      flip.line, (unsigned long long)found->second.first, found->second.second);
+    } else {
+      bench.chk.check(!found->second.second && found->second.first == expected,
+                      "write buffer line %u: mask %016llx poison %d after a correctable flip", flip.line,
+                      (unsigned long long)found->second.first, found->second.second);
+      for (unsigned i = 0; i < 16; i++)
+        if (landed_data[line].byte(i) != sent[flip.line].byte(i)) {
+          bench.chk.error("write buffer line %u: byte %u landed as %02x, sent %02x", flip.line, i,
+                          landed_data[line].byte(i), sent[flip.line].byte(i));
+          break;
+        }
+    }
+  }
+
+  // Error events: one per flipped line, with its class, source and address
+  std::map<std::pair<unsigned, uint64_t>, unsigned> seen;
+  for (auto& event : bench.errors_seen) seen[{event.src, event.line}] = event.cls;
+  auto expect_event = [&](unsigned src, const Flip& flip) {
+    uint64_t line = line_of(base) + flip.line;
+    auto found = seen.find({src, line});
+    if (found == seen.end()) {
+      bench.chk.error("no error event from source %u for line %u", src, flip.line);
+      return;
+    }
+    unsigned cls = flip.bad ? kUncorrectable : kCorrectable;
+    bench.chk.check(found->second == cls, "source %u line %u: error class %u, expected %u", src, flip.line,
+                    found->second, cls);
+  };
+  for (auto& flip : flips)
+    if (flip.bits[0] != 577) expect_event(kSrcRob, flip);
+  for (auto& flip : wflips) expect_event(kSrcWlb, flip);
+  bench.chk.check(bench.errors_seen.size() == flips.size() - 1 + wflips.size(), "%zu error events, expected %zu",
+                  bench.errors_seen.size(), flips.size() - 1 + wflips.size());
+  printf("ecc: %u bits flipped, %llu landed, %zu error events\n", requested,
+         (unsigned long long)hdc_ram_flips_applied(), bench.errors_seen.size());
+  return finish(bench, "ingress_ecc");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string test = "random";
+  uint64_t seed = 1;
+  unsigned bursts = 150;
+  for (int i = 1; i < argc; i++) {
+    if (!strncmp(argv[i], "+test=", 6)) test = argv[i] + 6;
+    if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
+    if (!strncmp(argv[i], "+bursts=", 8)) bursts = unsigned(strtoul(argv[i] + 8, nullptr, 0));
+  }
+  hdc_ram_set_seed(seed);
+  Bench bench(seed);
+  bench.top->rst_ni = 1;
+  bench.top->enable_i = 0;
+  bench.top->contain_i = 0;
+  bench.top->clk_i = 0;
+  bench.top->eval();
+  printf("test %s, %s build, seed %llu\n", test.c_str(), kBuildName, (unsigned long long)seed);
+  if (test == "random") return test_random(bench, bursts);
+  if (test == "reset") return test_reset(bench, bursts);
+  if (test == "latency") return test_latency(bench);
+  if (test == "ecc") return test_ecc(bench);
+  printf("FAIL unknown test %s\n", test.c_str());
+  return 1;
+}

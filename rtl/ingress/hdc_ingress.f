@@ -1,0 +1,9 @@
+rtl/ingress/hdc_ingress_pkg.sv
+rtl/ingress/hdc_order_list.sv
+rtl/ingress/hdc_ingress_ar.sv
+rtl/ingress/hdc_ingress_aw.sv
+rtl/ingress/hdc_ingress_b.sv
+rtl/ingress/hdc_wlb.sv
+rtl/ingress/hdc_rob.sv
+rtl/ingress/hdc_ingress.sv
+rtl/ingress/hdc_xbar.sv

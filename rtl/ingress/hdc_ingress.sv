@@ -1,0 +1,471 @@
+// Accelerator port ingress: AXI4 slave, bursts split into line operations.
+
+`include "hdc_assert.svh"
+
+module hdc_ingress
+  import hdc_pkg::*;
+#(
+    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
+    parameter int unsigned PORT = 0,
+    localparam int unsigned DATA_W = CFG.port_data_bits,
+    localparam int unsigned STRB_W = CFG.port_data_bits / 8,
+    localparam int unsigned USER_W = CFG.port_data_bits / 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,  // tag initialization done; no ready before
+    input logic contain_i, // fatal containment: every datum leaves poisoned
+
+    // AXI4 slave
+    input  logic                  awvalid_i,
+    output logic                  awready_o,
+    input  logic [  AXI_ID_W-1:0] awid_i,
+    input  logic [AXI_ADDR_W-1:0] awaddr_i,
+    input  logic [           7:0] awlen_i,
+    input  logic [           2:0] awsize_i,
+    input  logic [           1:0] awburst_i,
+    input  logic                  awlock_i,
+    input  logic [           3:0] awcache_i,
+    input  logic [           2:0] awprot_i,
+    input  logic [           3:0] awqos_i,
+    input  logic                  wvalid_i,
+    output logic                  wready_o,
+    input  logic [    DATA_W-1:0] wdata_i,
+    input  logic [    STRB_W-1:0] wstrb_i,
+    input  logic                  wlast_i,
+    input  logic [    USER_W-1:0] wuser_i,
+    output logic                  bvalid_o,
+    input  logic                  bready_i,
+    output logic [  AXI_ID_W-1:0] bid_o,
+    output logic [           1:0] bresp_o,
+    input  logic                  arvalid_i,
+    output logic                  arready_o,
+    input  logic [  AXI_ID_W-1:0] arid_i,
+    input  logic [AXI_ADDR_W-1:0] araddr_i,
+    input  logic [           7:0] arlen_i,
+    input  logic [           2:0] arsize_i,
+    input  logic [           1:0] arburst_i,
+    input  logic                  arlock_i,
+    input  logic [           3:0] arcache_i,
+    input  logic [           2:0] arprot_i,
+    input  logic [           3:0] arqos_i,
+    output logic                  rvalid_o,
+    input  logic                  rready_i,
+    output logic [  AXI_ID_W-1:0] rid_o,
+    output logic [    DATA_W-1:0] rdata_o,
+    output logic [           1:0] rresp_o,
+    output logic                  rlast_o,
+    output logic [    USER_W-1:0] ruser_o,
+
+    // Line operations to the crossbar
+    output logic      req_valid_o,
+    input  logic      req_ready_i,
+    output line_req_t req_o,
+
+    // Read data and write completions from the banks, always accepted
+    input logic      rsp_valid_i,
+    input port_rsp_t rsp_i,
+
+    // Write data pulls from the banks
+    input  logic     pull_valid_i,
+    output logic     pull_ready_o,
+    input  wr_pull_t pull_i,
+    output logic     wdata_valid_o,
+    input  logic     wdata_ready_i,
+    output wr_data_t wdata_o,
+
+    output err_event_t err_o
+);
+
+  import hdc_ingress_pkg::*;
+
+  localparam int unsigned ROB_SLOTS = CFG.rob_entries;
+  localparam int unsigned WLB_SLOTS = CFG.wlb_entries;
+  localparam int unsigned BURSTS = CFG.wlb_entries;
+  localparam int unsigned BURST_W = $clog2(BURSTS);
+  localparam int unsigned ROB_W = $clog2(ROB_SLOTS);
+  localparam int unsigned WLB_W = $clog2(WLB_SLOTS);
+
+  // Exclusive accesses are served as normal ones and answered OKAY, which AXI
+  // reads as an exclusive failure. Protection and QoS carry no meaning here.
+  logic unused_inputs;
+  assign unused_inputs = ^{awlock_i, awcache_i, awprot_i, awqos_i, arlock_i, arcache_i[1:0], arprot_i, arqos_i};
+
+  // READ SPLIT
+  logic       rd_valid;
+  line_addr_t rd_line;
+  axi_id_t    rd_id;
+  logic       rd_alloc;
+  beat_plan_t rd_plan;
+  logic       rd_take;
+  logic       rd_held;
+  line_span_t rd_span;
+
+  hdc_ingress_ar u_ar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_i   (enable_i),
+      .arvalid_i  (arvalid_i),
+      .arready_o  (arready_o),
+      .arid_i     (arid_i),
+      .araddr_i   (araddr_i),
+      .arlen_i    (arlen_i),
+      .arsize_i   (arsize_i),
+      .arburst_i  (arburst_i),
+      .arcache_i  (arcache_i[3:2]),
+      .op_valid_o (rd_valid),
+      .op_line_o  (rd_line),
+      .op_id_o    (rd_id),
+      .op_alloc_o (rd_alloc),
+      .op_plan_o  (rd_plan),
+      .op_take_i  (rd_take),
+      .held_o     (rd_held),
+      .held_span_o(rd_span)
+  );
+
+  // WRITE SPLIT
+  logic                     entry_free;
+  logic       [BURST_W-1:0] entry;
+  logic                     entry_take;
+  logic                     open_valid;
+  line_addr_t               open_line;
+  axi_id_t                  open_id;
+  logic       [BURST_W-1:0] open_entry;
+  beat_plan_t               open_plan;
+  logic                     open_take;
+  logic                     split_valid;
+  logic       [BURST_W-1:0] split_entry;
+  line_span_t               split_span;
+  logic                     aw_accept;
+  line_span_t               accept_span;
+
+  hdc_ingress_aw #(
+      .BURSTS(BURSTS)
+  ) u_aw (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (enable_i),
+      .awvalid_i    (awvalid_i),
+      .awready_o    (awready_o),
+      .awid_i       (awid_i),
+      .awaddr_i     (awaddr_i),
+      .awlen_i      (awlen_i),
+      .awsize_i     (awsize_i),
+      .awburst_i    (awburst_i),
+      .entry_free_i (entry_free),
+      .entry_i      (entry),
+      .entry_take_o (entry_take),
+      .op_valid_o   (open_valid),
+      .op_line_o    (open_line),
+      .op_id_o      (open_id),
+      .op_entry_o   (open_entry),
+      .op_plan_o    (open_plan),
+      .op_take_i    (open_take),
+      .split_valid_o(split_valid),
+      .split_entry_o(split_entry),
+      .split_span_o (split_span),
+      .accept_o     (aw_accept),
+      .accept_span_o(accept_span)
+  );
+
+  // WRITE LINE BUFFER
+  logic                     raw_slot_hit;
+  logic                     issue_valid;
+  logic       [  WLB_W-1:0] issue_slot;
+  line_addr_t               issue_line;
+  axi_id_t                  issue_id;
+  logic                     issue_partial;
+  logic       [BURST_W-1:0] issue_entry;
+  logic                     wr_take;
+  logic       [ BURSTS-1:0] older;
+  logic                     write_done;
+  logic                     line_done;
+  logic       [BURST_W-1:0] line_done_entry;
+  err_event_t               wlb_err;
+
+  assign write_done = rsp_valid_i && (rsp_i.kind == PRSP_WRITE);
+
+  hdc_wlb #(
+      .PORT  (PORT),
+      .DATA_W(DATA_W),
+      .SLOTS (WLB_SLOTS),
+      .BURSTS(BURSTS)
+  ) u_wlb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (enable_i),
+      .wvalid_i         (wvalid_i),
+      .wready_o         (wready_o),
+      .wdata_i          (wdata_i),
+      .wstrb_i          (wstrb_i),
+      .wlast_i          (wlast_i),
+      .wuser_i          (wuser_i),
+      .open_valid_i     (open_valid),
+      .open_line_i      (open_line),
+      .open_id_i        (open_id),
+      .open_entry_i     (open_entry),
+      .open_plan_i      (open_plan),
+      .open_take_o      (open_take),
+      .check_line_i     (rd_line),
+      .check_older_i    (older),
+      .check_hit_o      (raw_slot_hit),
+      .issue_valid_o    (issue_valid),
+      .issue_slot_o     (issue_slot),
+      .issue_line_o     (issue_line),
+      .issue_id_o       (issue_id),
+      .issue_partial_o  (issue_partial),
+      .issue_entry_o    (issue_entry),
+      .issue_take_i     (wr_take),
+      .done_i           (write_done),
+      .done_slot_i      (rsp_i.slot[WLB_W-1:0]),
+      .line_done_o      (line_done),
+      .line_done_entry_o(line_done_entry),
+      .pull_valid_i     (pull_valid_i),
+      .pull_ready_o     (pull_ready_o),
+      .pull_i           (pull_i),
+      .wdata_valid_o    (wdata_valid_o),
+      .wdata_ready_i    (wdata_ready_i),
+      .wdata_o          (wdata_o),
+      .err_o            (wlb_err)
+  );
+
+  // B CHANNEL
+  logic [BURSTS-1:0] burst_busy;
+
+  hdc_ingress_b #(
+      .BURSTS(BURSTS),
+      .LINES (WLB_SLOTS)
+  ) u_b (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .entry_free_o     (entry_free),
+      .entry_o          (entry),
+      .entry_take_i     (entry_take),
+      .entry_id_i       (awid_i),
+      .busy_o           (burst_busy),
+      .line_open_i      (open_take),
+      .line_open_entry_i(open_entry),
+      .line_open_last_i (open_plan.last),
+      .line_done_i      (line_done),
+      .line_done_entry_i(line_done_entry),
+      .bvalid_o         (bvalid_o),
+      .bready_i         (bready_i),
+      .bid_o            (bid_o),
+      .bresp_o          (bresp_o)
+  );
+
+  // REORDER BUFFER AND R CHANNEL
+  logic                   rob_free;
+  logic       [ROB_W-1:0] rob_slot;
+  logic                   war_hit;
+  logic                   read_fill;
+  err_event_t             rob_err;
+
+  assign read_fill = rsp_valid_i && (rsp_i.kind == PRSP_READ);
+
+  hdc_rob #(
+      .PORT  (PORT),
+      .DATA_W(DATA_W),
+      .SLOTS (ROB_SLOTS)
+  ) u_rob (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .contain_i    (contain_i),
+      .slot_free_o  (rob_free),
+      .slot_o       (rob_slot),
+      .open_i       (rd_take),
+      .open_line_i  (rd_line),
+      .open_id_i    (rd_id),
+      .open_plan_i  (rd_plan),
+      .check_line_i (issue_line),
+      .check_hit_o  (war_hit),
+      .fill_i       (read_fill),
+      .fill_slot_i  (rsp_i.slot[ROB_W-1:0]),
+      .fill_poison_i(rsp_i.poison),
+      .fill_data_i  (rsp_i.data),
+      .rvalid_o     (rvalid_o),
+      .rready_i     (rready_i),
+      .rid_o        (rid_o),
+      .rdata_o      (rdata_o),
+      .rresp_o      (rresp_o),
+      .rlast_o      (rlast_o),
+      .ruser_o      (ruser_o),
+      .err_o        (rob_err)
+  );
+
+  // ORDER OF READS AND WRITES
+  // Line operations of one line are performed in AR and AW handshake order,
+  // and a write accepted in the same cycle as a read goes first. older_q marks
+  // the write bursts accepted no later than the read burst held in the split.
+  logic [BURSTS-1:0] older_q;
+  logic [BURSTS-1:0] taken;
+  logic              ar_accept;
+  logic              raw_span_hit;
+  logic              war_span_hit;
+  logic              rd_ready;
+  logic              wr_ready;
+
+  assign ar_accept = arvalid_i && arready_o;
+  assign taken = entry_take ? (BURSTS'(1) << entry) : '0;
+  assign older = rd_held ? older_q : (burst_busy | taken);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (ar_accept) begin
+      older_q <= burst_busy | taken;
+    end else begin
+      older_q <= older_q & ~taken;
+    end
+  end
+
+  // A read waits for older writes of its line, including lines of a burst
+  // still being split and of a burst accepted in this cycle.
+  assign raw_span_hit = (split_valid && older[split_entry] && span_hit(
+      split_span, rd_line
+  )) || (!rd_held && aw_accept && span_hit(
+      accept_span, rd_line
+  ));
+
+  // A write waits for issued reads of its line and for an older read burst
+  // that can still touch the line. Issued reads are always older, because a
+  // younger read would still be waiting for this write.
+  assign war_span_hit = rd_held && !older_q[issue_entry] && span_hit(rd_span, issue_line);
+
+  assign rd_ready = rd_valid && rob_free && !raw_slot_hit && !raw_span_hit;
+  assign wr_ready = issue_valid && !war_hit && !war_span_hit;
+
+  // LINE OPERATION OUTPUT
+  // Reads and writes take turns when both are ready. A spare register keeps
+  // the upstream ready free of the crossbar's ready.
+  logic      up_ready;
+  logic      prefer_write_q;
+  logic      push;
+  line_req_t push_req;
+  logic      out_valid_q;
+  line_req_t out_q;
+  logic      spare_valid_q;
+  line_req_t spare_q;
+  logic      out_load;
+
+  assign up_ready = !spare_valid_q;
+  assign rd_take  = up_ready && rd_ready && (!wr_ready || !prefer_write_q);
+  assign wr_take  = up_ready && wr_ready && !rd_take;
+  assign push     = rd_take || wr_take;
+
+  always_comb begin
+    push_req.port    = PORT_W'(PORT);
+    push_req.rob     = rob_slot;
+    push_req.wslot   = issue_slot;
+    push_req.alloc   = 1'b1;
+    push_req.partial = 1'b0;
+    if (wr_take) begin
+      push_req.id = issue_id;
+      push_req.op = LOP_WRITE;
+      push_req.partial = issue_partial;
+      push_req.addr = issue_line;
+    end else begin
+      push_req.id    = rd_id;
+      push_req.op    = LOP_READ;
+      push_req.alloc = rd_alloc;
+      push_req.addr  = rd_line;
+    end
+  end
+
+  assign out_load = !out_valid_q || req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q    <= 1'b0;
+      spare_valid_q  <= 1'b0;
+      prefer_write_q <= 1'b0;
+      out_q          <= '0;
+      spare_q        <= '0;
+    end else begin
+      if (out_load) begin
+        if (spare_valid_q) begin
+          out_valid_q   <= 1'b1;
+          out_q         <= spare_q;
+          spare_valid_q <= 1'b0;
+        end else begin
+          out_valid_q <= push;
+          if (push) begin
+            out_q <= push_req;
+          end
+        end
+      end else if (push) begin
+        spare_valid_q <= 1'b1;
+        spare_q       <= push_req;
+      end
+      if (rd_valid && issue_valid && push) begin
+        prefer_write_q <= rd_take;
+      end
+    end
+  end
+
+  assign req_valid_o = out_valid_q;
+  assign req_o = out_q;
+
+  // ERROR EVENTS
+  // One event leaves per cycle. A source that loses waits in its hold register;
+  // a newer event of the same source replaces a held one only if it is worse.
+  err_event_t rob_hold_q;
+  err_event_t wlb_hold_q;
+  err_event_t rob_pending;
+  err_event_t wlb_pending;
+  err_event_t err_q;
+  logic       rob_turn_q;
+  logic       send_rob;
+  logic       send_wlb;
+
+  assign rob_pending = rob_hold_q.valid ? rob_hold_q : rob_err;
+  assign wlb_pending = wlb_hold_q.valid ? wlb_hold_q : wlb_err;
+  assign send_rob = rob_pending.valid && (!wlb_pending.valid || rob_turn_q);
+  assign send_wlb = wlb_pending.valid && !send_rob;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rob_hold_q <= '0;
+      wlb_hold_q <= '0;
+      err_q      <= '0;
+      rob_turn_q <= 1'b0;
+    end else begin
+      err_q <= send_rob ? rob_pending : (send_wlb ? wlb_pending : '0);
+      if (send_rob || send_wlb) begin
+        rob_turn_q <= send_wlb;
+      end
+      if (send_rob) begin
+        rob_hold_q <= rob_hold_q.valid ? rob_err : '0;
+      end else if (rob_err.valid && (!rob_hold_q.valid || (rob_err.cls == ERR_UNCORRECTABLE))) begin
+        rob_hold_q <= rob_err;
+      end
+      if (send_wlb) begin
+        wlb_hold_q <= wlb_hold_q.valid ? wlb_err : '0;
+      end else if (wlb_err.valid && (!wlb_hold_q.valid || (wlb_err.cls == ERR_UNCORRECTABLE))) begin
+        wlb_hold_q <= wlb_err;
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  // CHECKS
+  `HDC_ASSERT(ar_size_a, (arvalid_i && arready_o) |-> (arsize_i <= 3'($clog2(STRB_W))))
+  `HDC_ASSERT(aw_size_a, (awvalid_i && awready_o) |-> (awsize_i <= 3'($clog2(STRB_W))))
+  `HDC_ASSERT_STABLE(req_stable_a, req_valid_o, req_ready_i, req_o)
+  `HDC_ASSERT_KNOWN(req_valid_known_a, req_valid_o)
+  `HDC_ASSERT_KNOWN(r_valid_known_a, rvalid_o)
+  `HDC_ASSERT_KNOWN(b_valid_known_a, bvalid_o)
+  `HDC_ASSERT_KNOWN(wdata_valid_known_a, wdata_valid_o)
+  `HDC_ASSERT(disabled_quiet_a, !enable_i |-> !(awready_o || wready_o || arready_o))
+  `HDC_ASSERT(rsp_port_a, rsp_valid_i |-> (rsp_i.port == PORT_W'(PORT)))
+  `HDC_ASSERT(one_side_a, !(rd_take && wr_take))
+  `HDC_ASSERT(push_room_a, push |-> !spare_valid_q)
+  `HDC_COVER(raw_wait_c, rd_valid && rob_free && (raw_slot_hit || raw_span_hit))
+  `HDC_COVER(raw_same_cycle_c, ar_accept && aw_accept && span_hit(accept_span, rd_line))
+  `HDC_COVER(war_wait_c, issue_valid && war_hit)
+  `HDC_COVER(war_span_wait_c, issue_valid && war_span_hit)
+  `HDC_COVER(spare_used_c, spare_valid_q)
+  `HDC_ASSERT_INIT(port_a, PORT < CFG.ports)
+
+endmodule

@@ -1,0 +1,172 @@
+// Write bursts in flight and the B channel, in AW order per ID.
+
+`include "hdc_assert.svh"
+
+module hdc_ingress_b
+  import hdc_pkg::*;
+  import hdc_ingress_pkg::*;
+#(
+    parameter int unsigned BURSTS = 32,
+    parameter int unsigned LINES = 32,  // line writes in flight
+    localparam int unsigned BURST_W = $clog2(BURSTS),
+    localparam int unsigned COUNT_W = $clog2(LINES + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entry for a burst at its AW handshake
+    output logic                  entry_free_o,
+    output logic    [BURST_W-1:0] entry_o,
+    input  logic                  entry_take_i,
+    input  axi_id_t               entry_id_i,
+    output logic    [ BURSTS-1:0] busy_o,
+
+    // A line operation of a burst got its write slot
+    input logic               line_open_i,
+    input logic [BURST_W-1:0] line_open_entry_i,
+    input logic               line_open_last_i,
+
+    // A line write of a burst completed
+    input logic               line_done_i,
+    input logic [BURST_W-1:0] line_done_entry_i,
+
+    output logic          bvalid_o,
+    input  logic          bready_i,
+    output axi_id_t       bid_o,
+    output logic    [1:0] bresp_o
+);
+
+  logic    [ BURSTS-1:0] busy_q;
+  logic    [ BURSTS-1:0] split_q;  // every line operation has its slot
+  logic    [COUNT_W-1:0] open_q                                        [BURSTS];
+  logic    [ BURSTS-1:0] done;
+  logic    [ BURSTS-1:0] head;
+  axi_id_t               entry_id                                      [BURSTS];
+  logic    [ BURSTS-1:0] ready;
+  logic    [ BURSTS-1:0] grant;
+  logic    [BURST_W-1:0] grant_entry;
+  logic                  b_load;
+  logic                  b_pick;
+  logic                  bvalid_q;
+  axi_id_t               bid_q;
+
+  // FREE ENTRY
+  always_comb begin
+    entry_o = '0;
+    for (int entry = int'(BURSTS) - 1; entry >= 0; entry--) begin
+      if (!busy_q[entry]) begin
+        entry_o = BURST_W'(entry);
+      end
+    end
+  end
+  assign entry_free_o = !(&busy_q);
+
+  // LINE COUNTS
+  for (genvar entry = 0; entry < BURSTS; entry++) begin : gen_entry
+    logic opened;
+    logic closed;
+    assign opened = line_open_i && (line_open_entry_i == BURST_W'(entry));
+    assign closed = line_done_i && (line_done_entry_i == BURST_W'(entry));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q[entry]  <= '0;
+        split_q[entry] <= 1'b0;
+      end else begin
+        if (opened && !closed) begin
+          open_q[entry] <= open_q[entry] + COUNT_W'(1);
+        end else if (closed && !opened) begin
+          open_q[entry] <= open_q[entry] - COUNT_W'(1);
+        end
+        if (entry_take_i && (entry_o == BURST_W'(entry))) begin
+          split_q[entry] <= 1'b0;
+        end else if (opened && line_open_last_i) begin
+          split_q[entry] <= 1'b1;
+        end
+      end
+    end
+
+    assign done[entry] = busy_q[entry] && split_q[entry] && (open_q[entry] == '0);
+
+    `HDC_ASSERT(count_low_a, closed |-> (open_q[entry] != '0) || opened)
+    `HDC_ASSERT(count_high_a, opened |-> (open_q[entry] != COUNT_W'(LINES)))
+    `HDC_ASSERT(open_busy_a, opened |-> busy_q[entry])
+    `HDC_ASSERT(split_once_a, opened |-> !split_q[entry])
+  end
+
+  // ORDER PER ID
+  hdc_order_list #(
+      .ENTRIES(BURSTS),
+      .IDS    (1 << AXI_ID_W)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (entry_take_i),
+      .push_id_i   (entry_id_i),
+      .push_entry_i(entry_o),
+      .pop_i       (b_pick),
+      .pop_entry_i (grant_entry),
+      .head_o      (head),
+      .entry_id_o  (entry_id)
+  );
+
+  // B CHANNEL
+  assign ready  = done & head;
+  assign b_load = !bvalid_q || bready_i;
+  assign b_pick = b_load && (|ready);
+
+  hdc_rr_arb #(
+      .N(BURSTS)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ready),
+      .gnt_o    (grant),
+      .advance_i(b_pick)
+  );
+
+  always_comb begin
+    grant_entry = '0;
+    for (int entry = 0; entry < int'(BURSTS); entry++) begin
+      if (grant[entry]) begin
+        grant_entry = BURST_W'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q   <= '0;
+      bvalid_q <= 1'b0;
+      bid_q    <= '0;
+    end else begin
+      if (b_load) begin
+        bvalid_q <= |ready;
+      end
+      if (b_pick) begin
+        bid_q <= entry_id[grant_entry];
+      end
+      for (int entry = 0; entry < int'(BURSTS); entry++) begin
+        if (entry_take_i && (entry_o == BURST_W'(entry))) begin
+          busy_q[entry] <= 1'b1;
+        end else if (b_pick && grant[entry]) begin
+          busy_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign busy_o = busy_q;
+  assign bvalid_o = bvalid_q;
+  assign bid_o = bid_q;
+  assign bresp_o = RESP_OKAY;
+
+  // CHECKS
+  `HDC_ASSERT(take_free_a, entry_take_i |-> entry_free_o)
+  `HDC_ASSERT(grant_onehot_a, $onehot0(grant))
+  `HDC_ASSERT(grant_ready_a, (grant & ~ready) == '0)
+  `HDC_ASSERT(done_closed_a, line_done_i |-> busy_q[line_done_entry_i])
+  `HDC_ASSERT_STABLE(b_stable_a, bvalid_o, bready_i, {bid_o, bresp_o})
+  `HDC_COVER(b_stall_c, bvalid_o && !bready_i && (|ready))
+
+endmodule

@@ -1,0 +1,415 @@
+// Read reorder buffer and the R channel of one port.
+
+`include "hdc_assert.svh"
+
+module hdc_rob
+  import hdc_pkg::*;
+  import hdc_ingress_pkg::*;
+#(
+    parameter  int unsigned PORT   = 0,
+    parameter  int unsigned DATA_W = 512,
+    parameter  int unsigned SLOTS  = 64,
+    localparam int unsigned USER_W = DATA_W / 64,
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic contain_i,
+
+    // Slot for the next read line operation
+    output logic                    slot_free_o,
+    output logic       [SLOT_W-1:0] slot_o,
+    input  logic                    open_i,
+    input  line_addr_t              open_line_i,
+    input  axi_id_t                 open_id_i,
+    input  beat_plan_t              open_plan_i,
+
+    // Write-after-read check of a write line operation
+    input  line_addr_t check_line_i,
+    output logic       check_hit_o,
+
+    // Read data from the banks
+    input logic                    fill_i,
+    input logic       [SLOT_W-1:0] fill_slot_i,
+    input logic                    fill_poison_i,
+    input line_data_t              fill_data_i,
+
+    // R channel
+    output logic                 rvalid_o,
+    input  logic                 rready_i,
+    output axi_id_t              rid_o,
+    output logic    [DATA_W-1:0] rdata_o,
+    output logic    [       1:0] rresp_o,
+    output logic                 rlast_o,
+    output logic    [USER_W-1:0] ruser_o,
+
+    output err_event_t err_o
+);
+
+  localparam int unsigned POISON_COPIES = 3;
+  localparam int unsigned ENTRY_W = LINE_BITS + LINE_CHECK_BITS + POISON_COPIES;
+  localparam int unsigned BUS_BYTES = DATA_W / 8;
+  localparam int unsigned CHUNKS = LINE_BYTES / BUS_BYTES;
+  localparam int unsigned CHUNK_LSB = $clog2(BUS_BYTES);
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  // Poison is stored three times and voted, so one flipped bit can neither drop nor add it
+  typedef struct packed {
+    logic [POISON_COPIES-1:0] poison;
+    line_check_t              check;
+    line_data_t               data;
+  } entry_t;
+
+  // A line on its way to R
+  typedef struct packed {
+    axi_id_t    id;
+    beat_plan_t plan;
+    logic       poison;
+    line_data_t data;
+  } line_out_t;
+
+  // SLOT STATE
+  logic       [ SLOTS-1:0] busy_q;  // allocated and not yet sent to R
+  logic       [ SLOTS-1:0] filled_q;  // data in the buffer
+  line_addr_t              line_q                                     [SLOTS];
+  beat_plan_t              plan_q                                     [SLOTS];
+  logic       [ SLOTS-1:0] head;
+  axi_id_t                 entry_id                                   [SLOTS];
+  logic       [ SLOTS-1:0] ready;
+  logic       [ SLOTS-1:0] grant;
+  logic       [SLOT_W-1:0] pick_slot;
+  logic                    pick;
+  logic                    bypass;
+  logic       [ SLOTS-1:0] check_match;
+
+  always_comb begin
+    slot_o = '0;
+    for (int slot = int'(SLOTS) - 1; slot >= 0; slot--) begin
+      if (!busy_q[slot]) begin
+        slot_o = SLOT_W'(slot);
+      end
+    end
+  end
+  assign slot_free_o = !(&busy_q);
+
+  always_comb begin
+    for (int slot = 0; slot < int'(SLOTS); slot++) begin
+      check_match[slot] = busy_q[slot] && !filled_q[slot] && (line_q[slot] == check_line_i);
+    end
+  end
+  assign check_hit_o = |check_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q   <= '0;
+      filled_q <= '0;
+      for (int slot = 0; slot < int'(SLOTS); slot++) begin
+        line_q[slot] <= '0;
+        plan_q[slot] <= '0;
+      end
+    end else begin
+      if (open_i) begin
+        line_q[slot_o] <= open_line_i;
+        plan_q[slot_o] <= open_plan_i;
+      end
+      for (int slot = 0; slot < int'(SLOTS); slot++) begin
+        if (open_i && (slot_o == SLOT_W'(slot))) begin
+          busy_q[slot]   <= 1'b1;
+          filled_q[slot] <= 1'b0;
+        end else begin
+          if ((pick && (pick_slot == SLOT_W'(slot))) || (bypass && (fill_slot_i == SLOT_W'(slot)))) begin
+            busy_q[slot] <= 1'b0;
+          end
+          if (fill_i && (fill_slot_i == SLOT_W'(slot))) begin
+            filled_q[slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ORDER PER ID
+  hdc_order_list #(
+      .ENTRIES(SLOTS),
+      .IDS    (1 << AXI_ID_W)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (open_i),
+      .push_id_i   (open_id_i),
+      .push_entry_i(slot_o),
+      .pop_i       (pick || bypass),
+      .pop_entry_i (bypass ? fill_slot_i : pick_slot),
+      .head_o      (head),
+      .entry_id_o  (entry_id)
+  );
+
+  // BUFFER
+  entry_t fill_entry;
+  entry_t read_entry;
+
+  assign fill_entry.data   = fill_data_i;
+  assign fill_entry.poison = {POISON_COPIES{fill_poison_i}};
+
+  hdc_line_ecc_enc u_encode (
+      .data_i (fill_data_i),
+      .check_o(fill_entry.check)
+  );
+
+  // Bypassed lines are written too; the slot is free by then and the row is dead
+  hdc_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(ENTRY_W)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .re_i   (pick),
+      .raddr_i(pick_slot),
+      .rdata_o(read_entry),
+      .we_i   (fill_i),
+      .waddr_i(fill_slot_i),
+      .wdata_i(fill_entry)
+  );
+
+  // R STAGE STATE
+  logic                                     r_load;
+  logic                                     beat_busy_q;
+  line_out_t                                beat_line_q;
+  beat_count_t                              beat_index_q;
+  line_offset_t                             beat_offset_q;
+  logic                                     queue_valid;
+  logic                                     queue_pop;
+  line_out_t                                queue_line;
+  logic         [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic                                     read_valid_q;
+
+  // PICK
+  // The oldest line of an ID leaves straight from the fill when R is idle.
+  logic                                     r_idle;
+  logic                                     credit;
+
+  assign ready  = filled_q & head & busy_q;
+  assign r_idle = !queue_valid && !read_valid_q && !beat_busy_q && r_load;
+  assign bypass = fill_i && head[fill_slot_i] && r_idle;
+  assign credit = (int'(queue_count) + int'(read_valid_q) - int'(queue_pop)) < int'(QUEUE_DEPTH);
+  assign pick   = (|ready) && credit && !bypass;
+
+  hdc_rr_arb #(
+      .N(SLOTS)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ready),
+      .gnt_o    (grant),
+      .advance_i(pick)
+  );
+
+  always_comb begin
+    pick_slot = '0;
+    for (int slot = 0; slot < int'(SLOTS); slot++) begin
+      if (grant[slot]) begin
+        pick_slot = SLOT_W'(slot);
+      end
+    end
+  end
+
+  // READ AND CORRECTION
+  axi_id_t                                           read_id_q;
+  beat_plan_t                                        read_plan_q;
+  line_addr_t                                        read_line_q;
+  line_data_t                                        fixed_data;
+  logic       [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] syndrome;
+  logic       [GRANULES-1:0]                         corrected;
+  logic       [GRANULES-1:0]                         bad;
+  logic                                              stored_poison;
+  line_out_t                                         read_line;
+  logic                                              queue_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick) begin
+      read_id_q   <= entry_id[pick_slot];
+      read_plan_q <= plan_q[pick_slot];
+      read_line_q <= line_q[pick_slot];
+    end
+  end
+
+  hdc_line_ecc_dec u_decode (
+      .data_i         (read_entry.data),
+      .check_i        (read_entry.check),
+      .data_o         (fixed_data),
+      .syndrome_o     (syndrome),
+      .corrected_o    (corrected),
+      .uncorrectable_o(bad)
+  );
+
+  assign stored_poison = (read_entry.poison[0] && read_entry.poison[1])
+      || (read_entry.poison[0] && read_entry.poison[2])
+      || (read_entry.poison[1] && read_entry.poison[2]);
+
+  assign read_line.id = read_id_q;
+  assign read_line.plan = read_plan_q;
+  assign read_line.poison = stored_poison || (|bad);
+  assign read_line.data = fixed_data;
+
+  hdc_fifo #(
+      .T    (line_out_t),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (read_valid_q),
+      .in_ready_o (queue_ready),
+      .in_data_i  (read_line),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_line),
+      .count_o    (queue_count)
+  );
+
+  // BEATS
+  line_out_t    source;
+  logic         source_valid;
+  line_out_t    emit_line;
+  line_offset_t emit_offset;
+  beat_count_t  emit_index;
+  logic         emit;
+  logic         emit_end;
+
+  assign r_load = !rvalid_o || rready_i;
+  assign queue_pop = queue_valid && !beat_busy_q && r_load;
+
+  always_comb begin
+    source.id = entry_id[fill_slot_i];
+    source.plan = plan_q[fill_slot_i];
+    source.poison = fill_poison_i;
+    source.data = fill_data_i;
+    if (queue_valid) begin
+      source = queue_line;
+    end
+  end
+  assign source_valid = queue_valid || bypass;
+
+  always_comb begin
+    if (beat_busy_q) begin
+      emit_line   = beat_line_q;
+      emit_offset = beat_offset_q;
+      emit_index  = beat_index_q;
+    end else begin
+      emit_line   = source;
+      emit_offset = source.plan.offset;
+      emit_index  = '0;
+    end
+  end
+
+  assign emit = r_load && (beat_busy_q || source_valid);
+  assign emit_end = (emit_index == emit_line.plan.beats_m1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_busy_q   <= 1'b0;
+      beat_index_q  <= '0;
+      beat_offset_q <= '0;
+    end else if (emit) begin
+      beat_busy_q   <= !emit_end;
+      beat_index_q  <= emit_index + beat_count_t'(1);
+      beat_offset_q <= next_offset(emit_offset, emit_line.plan.size, emit_line.plan.wrap_mask);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit && !beat_busy_q && !emit_end) begin
+      beat_line_q <= source;
+    end
+  end
+
+  // R REGISTER
+  logic                 rvalid_q;
+  axi_id_t              rid_q;
+  logic    [DATA_W-1:0] rdata_q;
+  logic                 rlast_q;
+  logic                 rpoison_q;
+  logic    [DATA_W-1:0] emit_data;
+
+  if (CHUNKS > 1) begin : gen_chunk
+    logic [$clog2(CHUNKS)-1:0] chunk;
+    assign chunk = emit_offset[LINE_OFFSET_W-1:CHUNK_LSB];
+    assign emit_data = emit_line.data[chunk*DATA_W+:DATA_W];
+  end else begin : gen_whole
+    assign emit_data = emit_line.data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rvalid_q  <= 1'b0;
+      rid_q     <= '0;
+      rlast_q   <= 1'b0;
+      rpoison_q <= 1'b0;
+    end else if (r_load) begin
+      rvalid_q <= emit;
+      if (emit) begin
+        rid_q     <= emit_line.id;
+        rlast_q   <= emit_end && emit_line.plan.last;
+        rpoison_q <= emit_line.poison || contain_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      rdata_q <= emit_data;
+    end
+  end
+
+  assign rvalid_o = rvalid_q;
+  assign rid_o = rid_q;
+  assign rdata_o = rdata_q;
+  assign rlast_o = rlast_q;
+  assign rresp_o = rpoison_q ? RESP_SLVERR : RESP_OKAY;
+  assign ruser_o = {USER_W{rpoison_q}};
+
+  // ERROR REPORT
+  err_event_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q.valid <= read_valid_q && ((|corrected) || (|bad));
+      err_q.cls <= (|bad) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+      err_q.src <= ESRC_ROB;
+      err_q.unit <= 4'(PORT);
+      err_q.addr <= read_line_q;
+      err_q.syndrome <= '0;
+      for (int granule = int'(GRANULES) - 1; granule >= 0; granule--) begin
+        if (corrected[granule] || bad[granule]) begin
+          err_q.syndrome <= syndrome[granule];
+        end
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  // CHECKS
+  `HDC_ASSERT(open_free_a, open_i |-> slot_free_o)
+  `HDC_ASSERT(fill_pending_a, fill_i |-> (busy_q[fill_slot_i] && !filled_q[fill_slot_i]))
+  `HDC_ASSERT(queue_room_a, read_valid_q |-> queue_ready)
+  `HDC_ASSERT(grant_onehot_a, $onehot0(grant))
+  `HDC_ASSERT(grant_ready_a, (grant & ~ready) == '0)
+  `HDC_ASSERT(bypass_alone_a, !(bypass && pick))
+  `HDC_ASSERT(credit_a, (int'(queue_count) + int'(read_valid_q)) <= int'(QUEUE_DEPTH))
+  `HDC_ASSERT_STABLE(r_stable_a, rvalid_o, rready_i, {rid_o, rdata_o, rresp_o, rlast_o, ruser_o})
+  `HDC_COVER(bypass_c, bypass)
+  `HDC_COVER(bypass_multi_beat_c, bypass && (source.plan.beats_m1 != '0))
+  `HDC_COVER(buffer_read_c, pick)
+  `HDC_ASSERT_INIT(slot_width_a, SLOT_W <= ROB_SLOT_W)
+  `HDC_ASSERT_INIT(bus_width_a, CHUNKS * BUS_BYTES == LINE_BYTES)
+
+endmodule
