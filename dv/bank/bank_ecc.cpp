@@ -1,0 +1,351 @@
+#include <string>
+#include <vector>
+
+#include "bank_env.h"
+#include "hdc_ram_hook.h"
+
+using namespace bank_tb;
+using hdc::Line;
+
+namespace {
+
+constexpr uint64_t kDrain = 200000;
+constexpr unsigned kTagCheckBits = 7;
+constexpr unsigned kGranuleBits = 72;
+constexpr unsigned kDataRowBits = 576;
+
+// RAM GEOMETRY
+// The arrays are found by their shape. A tag row holds one codeword per way,
+// way w at [w*cw +: cw]. The data row of a line is found by probing: one bit is
+// flipped in a candidate row, the line is read, and a correctable event for the
+// line names the row; the bit is then flipped back.
+struct Rams {
+  std::string tag, data;
+  unsigned codeword = 0;
+};
+
+Rams find_rams(Env& env) {
+  Rams rams;
+  unsigned tag_bits = 48 - 6 - env.geo_.bank_bits - env.geo_.set_bits;
+  unsigned tag_word = tag_bits + 4;  // state, poison and bias
+  rams.codeword = tag_word + kTagCheckBits;
+  for (int ram = 0; ram < hdc_ram_count(); ram++) {
+    int depth = hdc_ram_depth(ram), width = hdc_ram_width(ram);
+    if (depth == int(env.geo_.sets()) && width == int(env.geo_.ways * rams.codeword)) rams.tag = hdc_ram_path(ram);
+    if (depth == int(env.geo_.sets() * env.geo_.ways) && width == int(kDataRowBits)) rams.data = hdc_ram_path(ram);
+  }
+  env.list_rams();
+  env.chk.check(!rams.tag.empty(), "no tag RAM of %u x %u registered", env.geo_.sets(), env.geo_.ways * rams.codeword);
+  env.chk.check(!rams.data.empty(), "no data RAM of %u x %u registered", env.geo_.sets() * env.geo_.ways,
+                kDataRowBits);
+  return rams;
+}
+
+std::vector<int> data_rows(const Env& env, unsigned set) {
+  std::vector<int> rows;
+  for (unsigned way = 0; way < env.geo_.ways; way++) {
+    rows.push_back(int(set * env.geo_.ways + way));
+    int other = int(way * env.geo_.sets() + set);
+    if (other != rows.back()) rows.push_back(other);
+  }
+  return rows;
+}
+
+// Bits [64g+8 .. 64g+63] lie in data granule g both when granules are packed as
+// 72-bit groups and when the data bits come first, for g up to 7.
+unsigned granule_bit(unsigned granule, unsigned offset) {
+  unsigned low = granule * kGranuleBits;
+  unsigned high = granule * 64 + 63;
+  unsigned span = high - low + 1;
+  return low + offset % span;
+}
+
+int locate(Env& env, const Rams& rams, uint64_t line) {
+  for (int row : data_rows(env, env.set_of(line))) {
+    env.flip(rams.data.c_str(), row, 0);
+    env.steps(2);
+    size_t events = env.errs.data_addrs.size();
+    env.read(line, 0);
+    env.drain(kDrain);
+    bool found = false;
+    for (size_t i = events; i < env.errs.data_addrs.size(); i++) found = found || env.errs.data_addrs[i] == line;
+    env.flip(rams.data.c_str(), row, 0);
+    env.steps(2);
+    if (found) return row;
+  }
+  env.chk.error("no data row of line %llx answered a probe", (unsigned long long)line);
+  return -1;
+}
+
+void flip_data(Env& env, const Rams& rams, int row, const std::vector<unsigned>& bits) {
+  if (row < 0) return;
+  for (unsigned bit : bits) env.flip(rams.data.c_str(), row, int(bit));
+  env.steps(2);
+}
+
+void start(Env& env) {
+  env.reset_pulse(4);
+  env.wait_init(200);
+}
+
+bool finish(Env& env) {
+  bool ok = env.drain(kDrain);
+  ok = env.read_back_all(kDrain) && ok;
+  ok = env.flush_and_compare(kDrain) && ok;
+  return ok;
+}
+
+Op& serial_read(Env& env, uint64_t line, unsigned port) {
+  Op& op = env.read(line, port);
+  env.drain(kDrain);
+  return op;
+}
+
+void serial_write(Env& env, uint64_t line, unsigned port, bool full) {
+  env.write_random(line, port, full);
+  env.drain(kDrain);
+}
+
+unsigned fills_of(const Env& env, uint64_t line) {
+  auto found = env.fills.find(line);
+  return found == env.fills.end() ? 0 : found->second;
+}
+
+unsigned notices_of(const Env& env, uint64_t line) {
+  unsigned count = 0;
+  for (const auto& entry : env.vb_log)
+    if (entry.second == line && entry.first == kVbCleanNotice) count++;
+  return count;
+}
+
+// Line kinds used by the error tests
+enum Kind { kHostM, kHostE, kHostS, kDeviceE, kDeviceM, kHostBiasE };
+
+const char* kind_name(Kind kind) {
+  switch (kind) {
+    case kHostM: return "host M";
+    case kHostE: return "host E";
+    case kHostS: return "host S";
+    case kDeviceE: return "device-bias E";
+    case kDeviceM: return "device-bias M";
+    default: return "host-bias E";
+  }
+}
+
+uint64_t install(Env& env, Kind kind, unsigned set, uint64_t index) {
+  uint64_t line;
+  switch (kind) {
+    case kHostM:
+    case kHostE:
+    case kHostS: line = env.host_line(set, index); break;
+    case kDeviceE:
+    case kDeviceM: line = env.dev_line(set, index, true); break;
+    default: line = env.dev_line(set, index, false); break;
+  }
+  env.knobs.go_e_for_shared = kind == kHostE ? 1.0 : 0.0;
+  if (kind == kHostM || kind == kDeviceM)
+    serial_write(env, line, 0, true);
+  else
+    serial_read(env, line, 0);
+  return line;
+}
+
+bool dirty(Kind kind) { return kind == kHostM || kind == kDeviceM; }
+
+// A host-bias fill is a RdOwnNoData and an HBM read
+unsigned fill_steps(Kind kind) { return kind == kHostBiasE ? 2 : 1; }
+
+bool notice_expected(Kind kind) { return kind == kHostE || kind == kHostBiasE; }
+
+}  // namespace
+
+// DATA ERRORS: single-bit corrected at the same latency, double-bit by line state
+bool test_data_ecc(Env& env) {
+  start(env);
+  Rams rams = find_rams(env);
+  if (rams.data.empty()) return false;
+  Kind kinds[] = {kHostM, kHostE, kHostS, kDeviceE, kDeviceM, kHostBiasE};
+  unsigned set = 5;
+  uint64_t index = 0;
+
+  for (Kind kind : kinds) {
+    // One line alone in its set
+    uint64_t line = install(env, kind, set, index++);
+    flip_data(env, rams, locate(env, rams, line), {granule_bit(3, unsigned(env.rng.below(64)))});
+    unsigned before = env.errs.data_correctable;
+    env.steps(20);
+    Op& hit = serial_read(env, line, 1);
+    unsigned latency = unsigned(hit.first_valid_cycle - hit.accept_cycle);
+    env.chk.check(latency == 7, "%s: read hit with a corrected data bit took %u cycles, expected 7", kind_name(kind),
+                  latency);
+    env.chk.check(env.errs.data_correctable > before, "%s: single-bit data error not reported as correctable",
+                  kind_name(kind));
+    env.chk.check(env.errs.data_other == 0, "%s: single-bit data error reported as uncorrectable", kind_name(kind));
+    set++;
+  }
+
+  for (Kind kind : kinds) {
+    uint64_t line = install(env, kind, set, index++);
+    unsigned fills = fills_of(env, line);
+    unsigned uncorrectable = env.errs.data_other;
+    unsigned granule = unsigned(env.rng.below(8));
+    flip_data(env, rams, locate(env, rams, line), {granule_bit(granule, 1), granule_bit(granule, 5)});
+    if (dirty(kind)) env.model->mark_poisoned(line);
+    serial_read(env, line, 1);
+    serial_read(env, line, 0);
+    env.chk.check(env.errs.data_other > uncorrectable, "%s: double-bit data error not reported as uncorrectable",
+                  kind_name(kind));
+    if (dirty(kind)) {
+      env.chk.check(fills_of(env, line) == fills, "%s: dirty line with a double-bit error was fetched again",
+                    kind_name(kind));
+    } else {
+      env.chk.check(fills_of(env, line) == fills + fill_steps(kind),
+                    "%s: clean line with a double-bit error made %u fill requests, expected %u", kind_name(kind),
+                    fills_of(env, line) - fills, fill_steps(kind));
+      env.chk.check(notices_of(env, line) == (notice_expected(kind) ? 1u : 0u),
+                    "%s: %u clean-evict notices after invalidation", kind_name(kind), notices_of(env, line));
+    }
+    set++;
+  }
+  return finish(env);
+}
+
+// FINDING 6: a double-bit error in one granule, then a partial write to another
+bool test_ecc_granule(Env& env) {
+  start(env);
+  Rams rams = find_rams(env);
+  if (rams.data.empty()) return false;
+  Kind kinds[] = {kHostM, kDeviceM, kHostE, kDeviceE, kHostBiasE, kHostS};
+  unsigned set = 50;
+  uint64_t index = 0;
+  for (unsigned round = 0; round < 2; round++) {
+    for (Kind kind : kinds) {
+      uint64_t line = install(env, kind, set, index++);
+      unsigned fills = fills_of(env, line);
+      unsigned bad = 5, written = round == 0 ? 0 : 7;
+      flip_data(env, rams, locate(env, rams, line), {granule_bit(bad, 2), granule_bit(bad, 9)});
+      if (dirty(kind)) env.model->mark_poisoned(line);
+
+      // Partial write to another granule, then reads
+      Line data = env.rng.line();
+      env.write(line, 1, data, hdc::LineMask(0xff) << (8 * written));
+      env.drain(kDrain);
+      serial_read(env, line, 0);
+      serial_read(env, line, 1);
+      if (dirty(kind)) {
+        env.chk.check(fills_of(env, line) == fills, "%s: dirty line fetched again after a double-bit error",
+                      kind_name(kind));
+      } else if (kind == kHostS) {
+        // A write to S sends RdOwn whatever the old copy holds
+        env.chk.check(fills_of(env, line) == fills + 1, "%s: write to S made %u fills", kind_name(kind),
+                      fills_of(env, line) - fills);
+      } else {
+        env.chk.check(fills_of(env, line) == fills + fill_steps(kind),
+                      "%s: partial write over a double-bit error made %u fill requests, expected %u (replay as a miss)",
+                      kind_name(kind), fills_of(env, line) - fills, fill_steps(kind));
+        env.chk.check(notices_of(env, line) == (notice_expected(kind) ? 1u : 0u),
+                      "%s: %u clean-evict notices after invalidation", kind_name(kind), notices_of(env, line));
+      }
+
+      // A full-line write without poison clears the line
+      env.write(line, 0, env.rng.line(), hdc::kFullMask);
+      env.drain(kDrain);
+      serial_read(env, line, 1);
+      set++;
+    }
+  }
+  return finish(env);
+}
+
+// TAG ERRORS: single-bit with younger same-set requests, then double-bit containment
+bool test_tag_ecc(Env& env) {
+  start(env);
+  Rams rams = find_rams(env);
+  if (rams.tag.empty()) return false;
+  unsigned set = 20;
+  unsigned ways = env.geo_.ways;
+  std::vector<uint64_t> lines = {
+      install(env, kHostM, set, 0), install(env, kHostE, set, 1), install(env, kDeviceE, set, 2),
+      install(env, kHostBiasE, set, 3), install(env, kDeviceM, set, 4),
+  };
+
+  // One flipped bit per round, in each way in turn, then a burst of same-set requests
+  for (unsigned way = 0; way < ways; way++) {
+    for (unsigned pass = 0; pass < 2; pass++) {
+      unsigned bit = way * rams.codeword + unsigned(env.rng.below(rams.codeword));
+      env.flip(rams.tag.c_str(), int(set), int(bit));
+      env.steps(2);
+      unsigned before = env.errs.tag_correctable;
+      uint64_t at = env.now() + 1;
+      env.read(lines[way % lines.size()], 0, true, at);
+      env.write_random(lines[(way + 1) % lines.size()], 1, false, at);
+      env.read(lines[(way + 2) % lines.size()], 2, true, at);
+      env.read(env.host_line(set, 100 + way * 2 + pass), 3, true, at);
+      env.read(lines[way % lines.size()], 1, true, at);
+      env.drain(kDrain);
+      env.chk.check(env.errs.tag_correctable > before, "tag bit %u of set %u: no correctable event", bit, set);
+      // The row was rewritten, so reading the set again reports nothing
+      before = env.errs.tag_correctable;
+      serial_read(env, lines[(way + 3) % lines.size()], 0);
+      env.chk.check(env.errs.tag_correctable == before, "tag row of set %u not rewritten after correction", set);
+    }
+  }
+  env.chk.check(!env.errs.fatal && env.errs.tag_other == 0, "single-bit tag errors raised a fatal or other event");
+  bool ok = env.drain(kDrain);
+  ok = env.read_back_all(kDrain) && ok;
+
+  // Double-bit error in the way of each line: fatal, held, and every request still answered
+  unsigned dead = 30;
+  uint64_t victim = install(env, kHostM, dead, 0);
+  for (unsigned way = 0; way < ways; way++) {
+    env.flip(rams.tag.c_str(), int(dead), int(way * rams.codeword + 1));
+    env.flip(rams.tag.c_str(), int(dead), int(way * rams.codeword + 6));
+  }
+  env.steps(2);
+  env.read(victim, 0);
+  env.drain(kDrain);
+  env.chk.check(env.errs.fatal, "double-bit tag error did not raise fatal_o");
+  env.chk.check(env.errs.tag_other > 0, "double-bit tag error not reported on err_tag_o");
+  for (unsigned i = 0; i < 300; i++) {
+    uint64_t line = env.rng.chance(0.5) ? lines[env.rng.below(lines.size())] : env.host_line(dead, env.rng.below(40));
+    if (env.rng.chance(0.3))
+      env.write_random(line, i, env.rng.chance(0.5));
+    else
+      env.read(line, i);
+  }
+  ok = env.drain(kDrain) && ok;
+  env.chk.check(env.top()->fatal_o, "fatal_o not held");
+  return ok && env.flush_and_compare(kDrain);
+}
+
+// FINDING 17: reads parked by stalled responses meet double-bit errors in clean lines on release
+bool test_ecc_full_wait(Env& env) {
+  start(env);
+  Rams rams = find_rams(env);
+  if (rams.data.empty()) return false;
+  Kind clean_kinds[] = {kHostE, kHostS, kDeviceE};
+  std::vector<uint64_t> clean, filler;
+  std::vector<unsigned> fills;
+  for (unsigned i = 0; i < 6; i++) clean.push_back(install(env, clean_kinds[i % 3], 80 + i, i));
+  for (unsigned i = 0; i < 16; i++) filler.push_back(install(env, kHostS, 110 + i % 4, 100 + i));
+  unsigned uncorrectable = env.errs.data_other;
+
+  // A different granule per line, so that flips of two lines never cancel
+  std::vector<int> rows;
+  for (uint64_t line : clean) rows.push_back(locate(env, rams, line));
+  for (uint64_t line : clean) fills.push_back(fills_of(env, line));
+  for (unsigned i = 0; i < clean.size(); i++) flip_data(env, rams, rows[i], {granule_bit(i, 3), granule_bit(i, 11)});
+
+  env.knobs.rsp_ready = 0.0;
+  for (unsigned i = 0; i < 64; i++) env.read(i % 3 == 0 ? clean[(i / 3) % clean.size()] : filler[i % filler.size()], i);
+  env.steps(500);
+  env.knobs.rsp_ready = 0.5;
+  bool ok = env.drain(kDrain);
+  for (unsigned i = 0; i < clean.size(); i++)
+    env.chk.check(fills_of(env, clean[i]) == fills[i] + fill_steps(clean_kinds[i % 3]),
+                  "%s line %llx with a double-bit error: %u new fill requests",
+                  kind_name(clean_kinds[i % 3]), (unsigned long long)clean[i], fills_of(env, clean[i]) - fills[i]);
+  env.chk.check(env.errs.data_other >= uncorrectable + clean.size(), "expected %zu uncorrectable data events, saw %u",
+                clean.size(), env.errs.data_other - uncorrectable);
+  return finish(env) && ok;
+}

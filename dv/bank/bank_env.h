@@ -1,0 +1,223 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vhdc_bank_tb.h"
+#include "bank_model.h"
+#include "hdc_check.h"
+#include "hdc_types.h"
+#include "verilated.h"
+
+namespace bank_tb {
+
+// Readiness is a probability per cycle; latencies are inclusive cycle ranges.
+struct Knobs {
+  double rsp_ready = 1.0;
+  double pull_ready = 1.0;
+  double d2h_ready = 1.0;
+  double pool_rd_ready = 1.0;
+  double hbm_rd_ready = 1.0;
+  double bias_ready = 1.0;
+  unsigned go_min = 4, go_max = 40;
+  unsigned data_min = 4, data_max = 40;
+  unsigned pool_min = 1, pool_max = 3;
+  unsigned wdata_min = 1, wdata_max = 4;
+  unsigned hbm_min = 8, hbm_max = 40;
+  double hbm_rsp_hold = 0.0;  // chance a due HBM response is held back a cycle
+  unsigned bias_min = 1, bias_max = 8;
+  unsigned grant_min = 1, grant_max = 1;
+  unsigned retire_min = 4, retire_max = 40;
+  double go_e_for_shared = 0.3;
+  double go_m_for_own = 0.5;
+  double fill_poison = 0.0;
+  double hbm_poison = 0.0;
+  unsigned contain_delay = 1;    // cycles from fatal_o to contain_i
+  unsigned contain_settle = 2;   // responses first shown this long after contain_i must be poisoned
+  uint64_t watchdog = 20000;     // cycles without progress while work is outstanding
+};
+
+struct TrackerView {
+  // host request
+  bool host_open = false;
+  unsigned host_op = 0;
+  uint64_t host_addr = 0;
+  bool go_sent = false;
+  unsigned go = 0;
+  bool data_needed = false;
+  bool data_noted = false;
+  bool data_read = false;
+  int pool_entry = -1;
+  // bias lookup
+  bool bias_busy = false;
+  bool bias_known = false;
+  uint64_t bias_page = 0;
+  bool bias_device = false;
+  // HBM fill
+  bool hbm_busy = false;
+  uint64_t hbm_addr = 0;
+  bool own_granted = false;
+  uint64_t own_addr = 0;
+};
+
+struct PoolEntry {
+  bool busy = false;
+  unsigned trk = 0;
+  LineValue value;
+};
+
+struct VbEntry {
+  enum State { kFree, kGranted, kBusy } state = kFree;
+  unsigned kind = 0;
+  uint64_t addr = 0;
+  bool has_data = false;
+  LineValue value;
+  uint64_t retire_at = 0;
+};
+
+struct Timed {
+  uint64_t at = 0;
+  unsigned a = 0, b = 0;
+  bool flag = false;
+  uint64_t addr = 0;
+  LineValue value;
+  LineMask mask = 0;
+};
+
+struct ErrorLog {
+  unsigned tag_correctable = 0, tag_other = 0;
+  unsigned data_correctable = 0, data_other = 0;
+  std::vector<uint64_t> tag_addrs, data_addrs;
+  uint64_t fatal_cycle = 0;
+  bool fatal = false;
+};
+
+class Env {
+ public:
+  Env(int argc, char** argv, uint64_t seed);
+  ~Env();
+
+  // CLOCK AND RESET
+  void step();
+  void steps(unsigned count) {
+    for (unsigned i = 0; i < count; i++) step();
+  }
+  void reset_pulse(unsigned cycles = 4);
+  bool wait_init(uint64_t limit = 2000);
+  uint64_t now() const { return cycle_; }
+
+  // STIMULUS
+  Op& read(uint64_t addr, unsigned port, bool alloc = true, uint64_t not_before = 0);
+  Op& write(uint64_t addr, unsigned port, const Line& data, LineMask mask, bool poison = false,
+            uint64_t not_before = 0);
+  Op& write_random(uint64_t addr, unsigned port, bool full, uint64_t not_before = 0);
+  size_t queued() const { return queue_.size(); }
+  size_t outstanding() const { return outstanding_; }
+  bool drain(uint64_t limit);  // until every op is done and the testbench is quiet
+  bool wait_vb_empty(uint64_t limit);
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+
+  // FINAL CHECKS
+  // Evicts every touched set with fresh host lines and compares memory with the model.
+  bool flush_and_compare(uint64_t limit);
+  bool read_back_all(uint64_t limit);
+
+  // ADDRESSES
+  uint64_t host_line(unsigned set, uint64_t index) const;
+  uint64_t dev_line(unsigned set, uint64_t index, bool device_bias) const;
+  unsigned set_of(uint64_t line) const { return geo_.set_of(line); }
+
+  // ERROR INJECTION
+  void list_rams();
+  int flip(const char* suffix, int row, int bit);
+
+  // STATE SEEN BY TESTS
+  hdc::Checker chk;
+  hdc::Rng rng;
+  Knobs knobs;
+  Geometry geo_;
+  std::unique_ptr<BankModel> model;
+  ErrorLog errs;
+  std::map<uint64_t, unsigned> fills;  // fill requests per line (d2h or HBM)
+  std::map<uint64_t, unsigned> d2h_count;
+  std::map<uint64_t, unsigned> hbm_count;
+  unsigned vb_dirty_allocs = 0, vb_notice_allocs = 0;
+  std::vector<std::pair<unsigned, uint64_t>> vb_log;  // kind, line
+  std::vector<std::pair<unsigned, uint64_t>> d2h_log;  // op, line
+  uint64_t init_cycle = 0;
+  uint64_t last_accept_cycle = 0;
+  std::function<void()> on_cycle;  // test hook, called after each sample
+  bool pool_fill_hold = false;     // tests may hold fill data back
+  bool go_hold = false;
+  Vhdc_bank_tb* top() { return top_; }
+  std::map<uint64_t, Op>& ops() { return ops_; }
+  const std::vector<TrackerView>& trackers() const { return trk_; }
+  void set_hbm_poison_once(uint64_t line) { poison_next_fill_.insert(line); }
+
+  // Faults planted in the testbench's own agents, for its self-test
+  unsigned sabotage_fill = 0;
+  unsigned sabotage_wdata = 0;
+  unsigned sabotage_writeback = 0;
+
+ private:
+  void drive();
+  void sample();
+  void clear_agents();
+  void check_progress();
+  bool slot_free(unsigned port, bool write, unsigned slot) const;
+  bool pick_slot(Op& op);
+  void on_d2h(unsigned op, unsigned tag, uint64_t addr);
+  void on_hbm_rd(unsigned id, uint64_t hbm_addr);
+  void on_bias_req(unsigned tag, uint64_t page);
+  void on_pool_rd(unsigned entry, unsigned lb);
+  void on_pull(unsigned port, unsigned wslot, unsigned bank, unsigned lb);
+  void on_rsp();
+  void on_vb_alloc(unsigned idx, unsigned kind, uint64_t addr);
+  void on_vb_data(unsigned idx, bool poison, const Line& data);
+  bool line_in_vb(uint64_t line) const;
+  bool line_has_chain(uint64_t line, int except_trk) const;
+  LineValue fill_value(uint64_t line);
+  void rebase(uint64_t line);
+
+  VerilatedContext* ctx_;
+  Vhdc_bank_tb* top_;
+  uint64_t cycle_ = 0;
+  bool in_reset_ = false;
+  uint64_t last_progress_ = 0;
+  bool contain_ = false;
+  uint64_t contain_cycle_ = 0;
+
+  std::map<uint64_t, Op> ops_;
+  uint64_t next_seq_ = 1;
+  std::deque<uint64_t> queue_;
+  bool presenting_ = false;
+  size_t outstanding_ = 0;
+  std::map<std::pair<unsigned, unsigned>, uint64_t> read_slots_, write_slots_;  // (port, slot) -> op
+
+  std::vector<TrackerView> trk_;
+  std::vector<PoolEntry> pool_;
+  std::deque<Timed> go_q_, data_q_, pool_q_, wdata_q_, bias_q_;
+  std::vector<Timed> hbm_q_;
+  int hbm_presented_ = -1;
+  Timed hbm_current_;
+  std::set<uint64_t> poison_next_fill_;
+
+  std::vector<VbEntry> vb_;
+  int dirty_grant_ = -1, notice_grant_ = -1;
+  uint64_t next_dirty_grant_ = 0, next_notice_grant_ = 0;
+
+  // What drive() put on the pulse inputs this cycle
+  bool go_driven_ = false, note_driven_ = false, pool_driven_ = false, wdata_driven_ = false;
+  bool bias_driven_ = false;
+  int retire_driven_ = -1;
+  Timed go_now_, note_now_;
+};
+
+}  // namespace bank_tb

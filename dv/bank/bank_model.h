@@ -1,0 +1,147 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <set>
+#include <unordered_map>
+
+#include "hdc_check.h"
+#include "hdc_types.h"
+
+namespace bank_tb {
+
+using hdc::Line;
+using hdc::LineMask;
+
+// Opcodes as the contract package numbers them
+enum D2hOp : unsigned { kRdShared = 0, kRdOwn = 1, kRdCurr = 2, kRdOwnNoData = 3, kCleanEvict = 4, kDirtyEvict = 5 };
+enum GoOp : unsigned { kGoI = 0, kGoS = 1, kGoE = 2, kGoM = 3 };
+enum VbKind : unsigned { kVbDirtyHost = 0, kVbDirtyDevice = 1, kVbCleanNotice = 2 };
+enum ErrClass : unsigned { kErrCorrectable = 0, kErrUncorrectable = 1, kErrFatal = 2, kErrPoisonIn = 3 };
+
+const char* d2h_name(unsigned op);
+
+struct Geometry {
+  unsigned bank = 0;
+  unsigned ways = 16;
+  unsigned bank_bits = 3;
+  unsigned set_bits = 7;
+  unsigned trackers = 32;
+  unsigned dirty_victims = 16;
+  unsigned clean_notices = 16;
+  unsigned ports = 4;
+  unsigned rx_pool = 32;
+  unsigned wait_entries = 16;
+  uint64_t devmem_base_page = 0x100000;  // 4 GiB
+  uint64_t devmem_limit_page = 0x140000;  // plus 1 GiB
+
+  unsigned sets() const { return 1u << set_bits; }
+  unsigned set_of(uint64_t line) const { return unsigned((line >> bank_bits) & (sets() - 1)); }
+  unsigned bank_of(uint64_t line) const { return unsigned(line & ((1u << bank_bits) - 1)); }
+  uint64_t line_of(unsigned set, uint64_t tag) const {
+    return (tag << (bank_bits + set_bits)) | (uint64_t(set) << bank_bits) | bank;
+  }
+  uint64_t devmem_base_line() const { return devmem_base_page << 6; }
+  bool is_devmem(uint64_t line) const {
+    uint64_t page = line >> 6;
+    return page >= devmem_base_page && page < devmem_limit_page;
+  }
+};
+
+struct LineValue {
+  Line data;
+  bool poison = false;
+};
+
+// One line operation as the port side sees it
+struct Op {
+  uint64_t seq = 0;
+  bool write = false;
+  bool alloc = true;
+  bool partial = false;
+  unsigned port = 0;
+  unsigned id = 0;
+  unsigned slot = 0;
+  uint64_t addr = 0;
+  Line wdata;
+  LineMask mask = hdc::kFullMask;
+  bool wpoison = false;
+  uint64_t not_before = 0;  // earliest cycle it may be presented
+
+  // Filled in by the testbench and the model
+  LineValue expect;
+  bool accepted = false;
+  bool done = false;
+  uint64_t accept_cycle = 0;
+  uint64_t first_valid_cycle = 0;
+  uint64_t done_cycle = 0;
+  unsigned pulls = 0;
+  bool poison_seen = false;
+  Line data_seen;
+};
+
+// Reference model of the bank's lines: the value every line must have after
+// the operations accepted so far, the backing memory behind the bank, the
+// page bias, and the per-line order of accepted operations.
+class BankModel {
+ public:
+  BankModel(hdc::Checker& chk, const Geometry& geo, uint64_t seed) : chk_(chk), geo_(geo), seed_(seed) {}
+
+  const Geometry& geo() const { return geo_; }
+
+  // ADDRESS MAP
+  bool is_devmem(uint64_t line) const { return geo_.is_devmem(line); }
+  bool device_bias(uint64_t line) const;
+  bool host_owned(uint64_t line) const { return !is_devmem(line) || !device_bias(line); }
+  void set_bias(uint64_t page, bool device) { bias_[page] = device; }
+
+  // IMAGES
+  LineValue& memory(uint64_t line);
+  LineValue& arch(uint64_t line);
+  bool touched(uint64_t line) const { return arch_.count(line) != 0; }
+  const std::unordered_map<uint64_t, LineValue>& arch_lines() const { return arch_; }
+
+  // Lines whose data can no longer be trusted: checked for poison only
+  void mark_poisoned(uint64_t line) { arch(line).poison = true; }
+  void mark_lost(uint64_t line) { lost_.insert(line); }
+  bool lost(uint64_t line) const { return lost_.count(line) != 0; }
+  void set_contained(bool on) { contained_ = on; }
+  bool contained() const { return contained_; }
+
+  // OPERATIONS
+  void accept(Op& op, uint64_t cycle);
+  // Checks one response against the operation it names; returns false on a mismatch.
+  bool complete(Op& op, const Line& data, bool poison, uint64_t cycle, bool must_poison);
+  bool pending_any(uint64_t line) const;
+  bool pending_kind(uint64_t line, bool write, bool alloc_read) const;
+  bool pending_only_full_writes(uint64_t line) const;
+  const std::deque<uint64_t>* pending(uint64_t line) const;
+  size_t pending_lines() const { return pending_.size(); }
+
+  // Everything held in the bank is gone; dirty data is lost with it.
+  void reset_all();
+
+  // Dirty data leaving the bank updates memory at retirement.
+  void write_back(uint64_t line, const Line& data, bool poison);
+
+  // Counts of operations that changed a line (for eviction plausibility)
+  bool ever_written(uint64_t line) const { return written_.count(line) != 0; }
+
+ private:
+  hdc::Checker& chk_;
+  Geometry geo_;
+  uint64_t seed_;
+  std::unordered_map<uint64_t, LineValue> memory_;
+  std::unordered_map<uint64_t, LineValue> arch_;
+  std::unordered_map<uint64_t, bool> bias_;
+  std::map<uint64_t, std::deque<uint64_t>> pending_;
+  std::map<uint64_t, const Op*> pending_ops_;
+  std::set<uint64_t> written_;
+  std::set<uint64_t> lost_;
+  bool contained_ = false;
+};
+
+uint64_t mix64(uint64_t value);
+
+}  // namespace bank_tb

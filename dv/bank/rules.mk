@@ -1,0 +1,47 @@
+# Bank unit tests: the bank alone under a C++ testbench with a reference model.
+
+BANK_TB_DIR := $(BUILD_DIR)/bank_tb
+BANK_TB_LIB_PKGS := rtl/lib/hdc_secded_pkg.sv $(filter-out rtl/lib/hdc_secded_pkg.sv,$(sort $(wildcard rtl/lib/*_pkg.sv)))
+BANK_TB_LIB := $(filter-out %_pkg.sv,$(sort $(wildcard rtl/lib/*.sv)))
+BANK_TB_RTL := rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv $(BANK_TB_LIB_PKGS) $(BANK_TB_LIB)
+BANK_TB_CPP := dv/bank/bank_tests.cpp dv/bank/bank_ecc.cpp dv/bank/bank_env.cpp dv/bank/bank_model.cpp \
+	dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
+BANK_TB_DEPS := $(BANK_TB_RTL) rtl/lib/hdc_assert.svh rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
+	dv/bank/hdc_bank_tb.sv $(BANK_TB_CPP) $(wildcard dv/bank/*.h dv/common/*.h)
+BANK_TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/lib \
+	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/bank" --top-module hdc_bank_tb -o simv
+
+# Build parameter and bank index of each testbench build
+BANK_TB_PARAMS_large := -GBUILD=0 -GBANK=5
+BANK_TB_PARAMS_small := -GBUILD=1 -GBANK=1
+
+BANK_TB_SOURCES = $(BANK_TB_VFLAGS) $(BANK_TB_PARAMS_$*) $(BANK_TB_RTL) -f rtl/bank/bank.f dv/bank/hdc_bank_tb.sv \
+	$(BANK_TB_CPP)
+
+# The simulator's build checks itself by running the bench for a limited time, and on
+# a loaded machine it can stop the build. Verilator then builds the same sources.
+$(BANK_TB_DIR)/large/simv $(BANK_TB_DIR)/small/simv: $(BANK_TB_DIR)/%/simv: $(BANK_TB_DEPS)
+	rm -rf $(BANK_TB_DIR)/$*
+	mkdir -p $(BANK_TB_DIR)/$*
+	$(SIM_VERILATE) $(BANK_TB_SOURCES) -Mdir $(BANK_TB_DIR)/$* > $(BANK_TB_DIR)/$*/build.log 2>&1 \
+		|| { echo "simulator build stopped, building with Verilator ($(BANK_TB_DIR)/$*/build.log)"; \
+		rm -rf $(BANK_TB_DIR)/$*/obj && $(VERILATOR) $(BANK_TB_SOURCES) -Mdir $(BANK_TB_DIR)/$*/obj \
+		> $(BANK_TB_DIR)/$*/build-verilator.log 2>&1 && cp $(BANK_TB_DIR)/$*/obj/simv $@; } \
+		|| (tail -n 40 $(BANK_TB_DIR)/$*/build-verilator.log; exit 1)
+
+# Tests run in parallel share one build per size, so the build is taken under a lock.
+# bank_test name, size, seed
+define bank_test
+TESTS += bank-$(1)-$(2)$(if $(4),-$(4))
+.PHONY: test-bank-$(1)-$(2)$(if $(4),-$(4))
+test-bank-$(1)-$(2)$(if $(4),-$(4)):
+	@mkdir -p $(BANK_TB_DIR)
+	flock $(BANK_TB_DIR)/$(2).lock $(MAKE) --no-print-directory $(BANK_TB_DIR)/$(2)/simv
+	timeout 300 $(BANK_TB_DIR)/$(2)/simv +test=$(1) +seed=$(3)
+endef
+
+BANK_DIRECTED := miss-hit write evict noalloc two-writes stride install-race merge poison \
+	data-ecc ecc-granule ecc-full-wait tag-ecc reset selftest
+
+$(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
+$(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))

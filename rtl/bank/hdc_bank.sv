@@ -1,0 +1,771 @@
+// One cache bank: arbiter, tag pipeline, wait buffer, trackers and data array.
+
+`include "hdc_assert.svh"
+
+module hdc_bank
+  import hdc_pkg::*;
+  import hdc_bank_pkg::*;
+#(
+    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
+    parameter int unsigned BANK = 0,
+    localparam int unsigned VB_ENTRIES = CFG.dirty_victims + CFG.clean_notices
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  csr_cfg_t csr_i,
+    input  logic     contain_i,
+    output logic     init_done_o, // every tag row written invalid
+
+    // Port side, through the crossbar
+    input  logic      req_valid_i,
+    output logic      req_ready_o,
+    input  line_req_t req_i,
+    output logic      rsp_valid_o,
+    input  logic      rsp_ready_i,
+    output port_rsp_t rsp_o,
+    output logic      pull_valid_o,
+    input  logic      pull_ready_i,
+    output wr_pull_t  pull_o,
+    input  logic      wdata_valid_i,
+    input  wr_data_t  wdata_i,
+
+    // Host link: requests out, responses and data in
+    output logic       d2h_req_valid_o,
+    input  logic       d2h_req_ready_i,
+    output d2h_req_t   d2h_req_o,
+    input  logic       h2d_rsp_valid_i,    // routed by tracker tag
+    input  h2d_rsp_t   h2d_rsp_i,
+    input  logic       rx_note_valid_i,
+    input  rx_note_t   rx_note_i,
+    output logic       pool_rd_valid_o,
+    input  logic       pool_rd_ready_i,
+    output pool_rd_t   pool_rd_o,
+    input  logic       pool_data_valid_i,
+    input  pool_data_t pool_data_i,
+
+    // Device memory reads for fills
+    output logic        hbm_rd_valid_o,
+    input  logic        hbm_rd_ready_i,
+    output hbm_rd_req_t hbm_rd_o,         // id is the tracker index
+    input  logic        hbm_rsp_valid_i,
+    output logic        hbm_rsp_ready_o,
+    input  hbm_rd_rsp_t hbm_rsp_i,
+
+    // Bias lookups on device-memory misses and upgrades
+    output logic      bias_req_valid_o,
+    input  logic      bias_req_ready_i,
+    output bias_req_t bias_req_o,
+    input  logic      bias_rsp_valid_i,
+    input  bias_rsp_t bias_rsp_i,
+
+    // Victim buffer
+    input  vb_grant_t                   vb_dirty_grant_i,   // entry granted in advance
+    input  vb_grant_t                   vb_notice_grant_i,
+    output logic                        vb_alloc_valid_o,
+    output vb_alloc_t                   vb_alloc_o,
+    output logic                        vb_data_valid_o,
+    output vb_data_t                    vb_data_o,
+    input  vb_view_t   [VB_ENTRIES-1:0] vb_view_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Parked operations watch vb_view_i, so the retire event is not needed
+    input  logic                        vb_retire_valid_i,
+    input  line_addr_t                  vb_retire_addr_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Errors
+    output err_event_t err_tag_o,
+    output err_event_t err_data_o,
+    output logic       fatal_o      // uncorrectable tag error
+);
+
+  localparam int unsigned WAYS = CFG.ways;
+  localparam int unsigned SETS = CFG.sets_per_bank;
+  localparam int unsigned WAY_BITS = $clog2(WAYS);
+  localparam int unsigned SET_BITS = CFG.set_bits;
+  localparam int unsigned WAIT_KEPT = CFG.wait_self_snoop + CFG.wait_maint;
+
+  // DATA STAGE REGISTERS
+  vb_grant_t                                                          dirty_grant;
+  vb_grant_t                                                          notice_grant;
+  logic                                                               dirty_used_q;
+  vb_idx_t                                                            dirty_used_idx_q;
+  logic                                                               notice_used_q;
+  vb_idx_t                                                            notice_used_idx_q;
+  data_op_t                                                           dt1_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Each data step reads only the fields it needs
+  data_op_t                                                           dt2_q;
+  // verilator lint_on UNUSEDSIGNAL
+  line_data_t                                                         array_data;
+  granule_mask_t                                                      array_corrected;
+  granule_mask_t                                                      array_uncorrectable;
+  logic          [              GRANULES-1:0][GRANULE_CHECK_BITS-1:0] array_syndrome;
+  logic          [$clog2(WAIT_ENTRIES+1)-1:0]                         wait_used;
+
+  // STAGE 1
+  logic                                                               s1_valid;
+  bank_op_t                                                           s1_op;
+  logic                                                               s1_wait_reserve;
+  logic                                                               s1_rsp_reserve;
+  logic                                                               port_room;
+  logic                                                               rsp_room;
+  logic                                                               fix_valid;
+  bank_op_t                                                           fix_op;
+  logic                                                               fix_take;
+  logic                                                               pass_valid;
+  bank_op_t                                                           pass_op;
+  logic                                                               pass_take;
+  trk_idx_t                                                           pass_trk;
+  bank_op_e                                                           pass_kind;
+  line_addr_t                                                         pass_line;
+  logic                                                               release_valid;
+  bank_op_t                                                           release_op;
+  logic                                                               release_take;
+  stage5_t                                                            st5;
+
+  always_comb begin
+    pass_op = '0;
+    pass_op.cls = OPC_TRACKER;
+    pass_op.kind = pass_kind;
+    pass_op.req.addr = pass_line;
+    pass_op.trk = pass_trk;
+    pass_op.rsp_res = 1'b1;
+  end
+
+  hdc_bank_arb u_arb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (init_done_o),
+      .block_i          (st5.valid && st5.tag_slot),
+      .req_valid_i      (req_valid_i),
+      .req_ready_o      (req_ready_o),
+      .req_i            (req_i),
+      .port_room_i      (port_room),
+      .rsp_room_i       (rsp_room),
+      .fix_valid_i      (fix_valid),
+      .fix_op_i         (fix_op),
+      .fix_take_o       (fix_take),
+      .pass_valid_i     (pass_valid),
+      .pass_op_i        (pass_op),
+      .pass_take_o      (pass_take),
+      .release_valid_i  (release_valid),
+      .release_op_i     (release_op),
+      .release_take_o   (release_take),
+      .s1_valid_o       (s1_valid),
+      .s1_op_o          (s1_op),
+      .s1_wait_reserve_o(s1_wait_reserve),
+      .s1_rsp_reserve_o (s1_rsp_reserve)
+  );
+
+  // STAGES 2 TO 4
+  logic                      tag_we;
+  tag_word_t  [MAX_WAYS-1:0] tag_row;
+  logic                      replay;
+  logic                      park;
+  wait_park_t                park_rec;
+  wait_idx_t                 park_idx;
+  logic                      unreserve_wait;
+  logic                      free_wait;
+  logic                      unreserve_rsp;
+  logic                      park_data;
+  wait_park_t                park_data_rec;
+  logic                      unreserve_wait_data;
+  logic                      free_wait_data;
+  line_addr_t                lookup_line;
+  logic                      trk_hit;
+  trk_idx_t                  trk_idx;
+  logic       [MAX_WAYS-1:0] trk_reserved;
+  logic                      set_busy;
+  trk_idx_t                  set_trk;
+  logic                      wait_hit;
+  wait_idx_t                 wait_tail;
+  logic                      plru_update;
+  way_t                      plru_way;
+
+  hdc_tag_pipe #(
+      .CFG       (CFG),
+      .BANK      (BANK),
+      .VB_ENTRIES(VB_ENTRIES)
+  ) u_tag_pipe (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .csr_i          (csr_i),
+      .init_done_o    (init_done_o),
+      .s1_valid_i     (s1_valid),
+      .s1_op_i        (s1_op),
+      .tag_we_i       (tag_we),
+      .tag_row_i      (tag_row),
+      .replay_i       (replay),
+      .replay_set_i   (st5.set),
+      .park_new_i     (park && !park_rec.op.wait_held),
+      .park_line_i    (st5.op.req.addr),
+      .park_idx_i     (park_idx),
+      .free_i         (free_wait),
+      .free_idx_i     (st5.op.wait_idx),
+      .free_data_i    (free_wait_data),
+      .free_data_idx_i(dt2_q.op.wait_idx),
+      .lookup_line_o  (lookup_line),
+      .trk_hit_i      (trk_hit),
+      .trk_idx_i      (trk_idx),
+      .reserved_i     (trk_reserved),
+      .set_busy_i     (set_busy),
+      .set_trk_i      (set_trk),
+      .wait_valid_i   (wait_hit),
+      .wait_tail_i    (wait_tail),
+      .vb_view_i      (vb_view_i),
+      .plru_update_i  (plru_update),
+      .plru_set_i     (st5.set),
+      .plru_way_i     (plru_way),
+      .st5_o          (st5)
+  );
+
+  // STAGE 5
+  logic                         trk_room;
+  trk_idx_t                     trk_free;
+  logic          [TRACKERS-1:0] trk_mergeable;
+  logic          [TRACKERS-1:0] trk_busy;
+  trk_view_t                    trk_view;
+  logic                         lb_low_valid;
+  lb_idx_t                      lb_low;
+  logic                         lb_high_valid;
+  lb_idx_t                      lb_high;
+  logic                         lb_take_low;
+  logic                         lb_take_high;
+  lb_idx_t                      lb_read;
+  line_data_t                   lb_read_data;
+  logic                         lb_read_poison;
+  granule_mask_t                lb_read_bad;
+  logic                         alloc;
+  trk_alloc_t                   alloc_rec;
+  logic                         merge;
+  merge_t                       merge_target;
+  logic                         pass_back;
+  logic                         pass_done;
+  logic                         fix_back;
+  logic                         fix_done;
+  logic                         vb_alloc;
+  vb_alloc_t                    vb_alloc_rec;
+  logic                         data_req;
+  logic                         data_we;
+  // verilator lint_off UNUSEDSIGNAL
+  // The top bit is unused when a set has eight ways
+  way_t                         data_way;
+  // verilator lint_on UNUSEDSIGNAL
+  granule_mask_t                data_wbad;
+  data_op_t                     data_op;
+  err_event_t                   err_tag;
+  logic                         fatal_set;
+
+  hdc_bank_stage5 #(
+      .CFG (CFG),
+      .BANK(BANK)
+  ) u_stage5 (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .st5_i           (st5),
+      .trk_room_i      (trk_room),
+      .trk_free_i      (trk_free),
+      .mergeable_i     (trk_mergeable),
+      .view_i          (trk_view),
+      .lb_free_valid_i (lb_low_valid),
+      .lb_free_i       (lb_low),
+      .lb_read_o       (lb_read),
+      .lb_poison_i     (lb_read_poison),
+      .lb_bad_i        (lb_read_bad),
+      .dirty_grant_i   (dirty_grant),
+      .notice_grant_i  (notice_grant),
+      .tag_we_o        (tag_we),
+      .tag_row_o       (tag_row),
+      .replay_o        (replay),
+      .park_o          (park),
+      .park_rec_o      (park_rec),
+      .unreserve_wait_o(unreserve_wait),
+      .free_wait_o     (free_wait),
+      .unreserve_rsp_o (unreserve_rsp),
+      .alloc_o         (alloc),
+      .alloc_rec_o     (alloc_rec),
+      .lb_take_o       (lb_take_low),
+      .merge_o         (merge),
+      .merge_target_o  (merge_target),
+      .pass_back_o     (pass_back),
+      .pass_done_o     (pass_done),
+      .fix_back_o      (fix_back),
+      .fix_done_o      (fix_done),
+      .vb_alloc_o      (vb_alloc),
+      .vb_alloc_rec_o  (vb_alloc_rec),
+      .plru_update_o   (plru_update),
+      .plru_way_o      (plru_way),
+      .data_req_o      (data_req),
+      .data_we_o       (data_we),
+      .data_way_o      (data_way),
+      .data_wbad_o     (data_wbad),
+      .data_op_o       (data_op),
+      .err_tag_o       (err_tag),
+      .fatal_o         (fatal_set)
+  );
+
+  // VICTIM BUFFER GRANTS
+  // A grant stays up for a cycle or two after the registered allocation names
+  // it, so the entry just used is masked until the grant changes.
+
+  always_comb begin
+    dirty_grant  = vb_dirty_grant_i;
+    notice_grant = vb_notice_grant_i;
+    if (dirty_used_q && vb_dirty_grant_i.idx == dirty_used_idx_q) begin
+      dirty_grant.valid = 1'b0;
+    end
+    if (notice_used_q && vb_notice_grant_i.idx == notice_used_idx_q) begin
+      notice_grant.valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_used_q <= 1'b0;
+      dirty_used_idx_q <= '0;
+      notice_used_q <= 1'b0;
+      notice_used_idx_q <= '0;
+    end else begin
+      if (vb_alloc && vb_alloc_rec.kind != VB_CLEAN_NOTICE) begin
+        dirty_used_q <= 1'b1;
+        dirty_used_idx_q <= vb_alloc_rec.idx;
+      end else if (!vb_dirty_grant_i.valid || vb_dirty_grant_i.idx != dirty_used_idx_q) begin
+        dirty_used_q <= 1'b0;
+      end
+      if (vb_alloc && vb_alloc_rec.kind == VB_CLEAN_NOTICE) begin
+        notice_used_q <= 1'b1;
+        notice_used_idx_q <= vb_alloc_rec.idx;
+      end else if (!vb_notice_grant_i.valid || vb_notice_grant_i.idx != notice_used_idx_q) begin
+        notice_used_q <= 1'b0;
+      end
+    end
+  end
+
+  // WAIT BUFFER
+  hdc_wait_buf #(
+      .KEPT      (WAIT_KEPT),
+      .VB_ENTRIES(VB_ENTRIES)
+  ) u_wait_buf (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .port_room_o      (port_room),
+      .reserve_i        (s1_wait_reserve),
+      .unreserve_late_i (unreserve_wait),
+      .unreserve_data_i (unreserve_wait_data),
+      .lookup_line_i    (lookup_line),
+      .lookup_valid_o   (wait_hit),
+      .lookup_tail_o    (wait_tail),
+      .park_i           (park),
+      .park_i_rec       (park_rec),
+      .park_pred_valid_i(st5.pred_valid && !st5.op.wait_held),
+      .park_pred_i      (st5.pred),
+      .park_idx_o       (park_idx),
+      .park_data_i      (park_data),
+      .park_data_rec_i  (park_data_rec),
+      .free_i           (free_wait),
+      .free_idx_i       (st5.op.wait_idx),
+      .free_data_i      (free_wait_data),
+      .free_data_idx_i  (dt2_q.op.wait_idx),
+      .release_valid_o  (release_valid),
+      .release_op_o     (release_op),
+      .release_take_i   (release_take),
+      .trk_busy_i       (trk_busy),
+      .trk_room_i       (trk_room),
+      .dirty_grant_i    (dirty_grant.valid),
+      .notice_grant_i   (notice_grant.valid),
+      .lb_room_i        (lb_low_valid),
+      .vb_view_i        (vb_view_i),
+      .used_o           (wait_used)
+  );
+
+  // TRACKERS
+  logic          old_done;
+  logic          cancel;
+  lb_idx_t       hbm_fill_lb;
+  logic    [5:0] trk_count;
+
+  hdc_tracker_slice #(
+      .CFG (CFG),
+      .BANK(BANK)
+  ) u_trackers (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .csr_i            (csr_i),
+      .lookup_line_i    (lookup_line),
+      .lookup_hit_o     (trk_hit),
+      .lookup_idx_o     (trk_idx),
+      .lookup_reserved_o(trk_reserved),
+      .lookup_set_busy_o(set_busy),
+      .lookup_set_trk_o (set_trk),
+      .room_o           (trk_room),
+      .free_idx_o       (trk_free),
+      .alloc_i          (alloc),
+      .alloc_rec_i      (alloc_rec),
+      .alloc_devmem_i   (st5.devmem),
+      .merge_i          (merge),
+      .merge_idx_i      (st5.trk_idx),
+      .merge_target_i   (merge_target),
+      .view_idx_i       (st5.op.trk),
+      .view_o           (trk_view),
+      .busy_o           (trk_busy),
+      .mergeable_o      (trk_mergeable),
+      .pass_valid_o     (pass_valid),
+      .pass_trk_o       (pass_trk),
+      .pass_kind_o      (pass_kind),
+      .pass_line_o      (pass_line),
+      .pass_take_i      (pass_take),
+      .pass_back_i      (pass_back),
+      .pass_back_idx_i  (st5.op.trk),
+      .pass_done_i      (pass_done),
+      .pass_done_idx_i  (st5.op.trk),
+      .old_done_i       (old_done),
+      .old_done_idx_i   (dt2_q.trk),
+      .cancel_i         (cancel),
+      .cancel_idx_i     (dt2_q.trk),
+      .lb_free_valid_i  (lb_high_valid),
+      .lb_free_i        (lb_high),
+      .lb_take_o        (lb_take_high),
+      .d2h_req_valid_o  (d2h_req_valid_o),
+      .d2h_req_ready_i  (d2h_req_ready_i),
+      .d2h_req_o        (d2h_req_o),
+      .h2d_rsp_valid_i  (h2d_rsp_valid_i),
+      .h2d_rsp_i        (h2d_rsp_i),
+      .rx_note_valid_i  (rx_note_valid_i),
+      .rx_note_i        (rx_note_i),
+      .pool_rd_valid_o  (pool_rd_valid_o),
+      .pool_rd_ready_i  (pool_rd_ready_i),
+      .pool_rd_o        (pool_rd_o),
+      .pool_data_valid_i(pool_data_valid_i),
+      .pool_data_i      (pool_data_i),
+      .hbm_rd_valid_o   (hbm_rd_valid_o),
+      .hbm_rd_ready_i   (hbm_rd_ready_i),
+      .hbm_rd_o         (hbm_rd_o),
+      .hbm_rsp_valid_i  (hbm_rsp_valid_i),
+      .hbm_rsp_i        (hbm_rsp_i),
+      .hbm_fill_lb_o    (hbm_fill_lb),
+      .bias_req_valid_o (bias_req_valid_o),
+      .bias_req_ready_i (bias_req_ready_i),
+      .bias_req_o       (bias_req_o),
+      .bias_rsp_valid_i (bias_rsp_valid_i),
+      .bias_rsp_i       (bias_rsp_i),
+      .pull_valid_o     (pull_valid_o),
+      .pull_ready_i     (pull_ready_i),
+      .pull_o           (pull_o),
+      .wdata_valid_i    (wdata_valid_i),
+      .wdata_i          (wdata_i),
+      .busy_count_o     (trk_count)
+  );
+
+  // The buffer of a fill is known before the read goes out, so fills are never refused
+  assign hbm_rsp_ready_o = 1'b1;
+
+  // LINE BUFFERS
+  logic             lb_release;
+  line_data_t       lb_rsp_data;
+  logic             lb_rsp_poison;
+  logic             old_fill;
+  logic             old_poison;
+  logic       [3:0] lb_free_count;
+
+  hdc_line_buf u_line_buf (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .free_low_valid_o (lb_low_valid),
+      .free_low_o       (lb_low),
+      .free_high_valid_o(lb_high_valid),
+      .free_high_o      (lb_high),
+      .take_low_i       (lb_take_low),
+      .take_high_i      (lb_take_high),
+      .release_i        (lb_release),
+      .release_lb_i     (dt2_q.lb),
+      .free_count_o     (lb_free_count),
+      .pool_valid_i     (pool_data_valid_i),
+      .pool_i           (pool_data_i),
+      .hbm_valid_i      (hbm_rsp_valid_i),
+      .hbm_lb_i         (hbm_fill_lb),
+      .hbm_poison_i     (hbm_rsp_i.poison),
+      .hbm_data_i       (hbm_rsp_i.data),
+      .old_valid_i      (old_fill),
+      .old_lb_i         (dt2_q.lb),
+      .old_poison_i     (old_poison),
+      .old_data_i       (array_data),
+      .old_bad_i        (array_uncorrectable),
+      .wdata_valid_i    (wdata_valid_i),
+      .wdata_i          (wdata_i),
+      .read_lb_i        (lb_read),
+      .read_data_o      (lb_read_data),
+      .read_poison_o    (lb_read_poison),
+      .read_bad_o       (lb_read_bad),
+      .rsp_lb_i         (dt2_q.lb),
+      .rsp_data_o       (lb_rsp_data),
+      .rsp_poison_o     (lb_rsp_poison)
+  );
+
+  // DATA ARRAY
+
+  hdc_data_array #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_data (
+      .clk_i          (clk_i),
+      .req_i          (data_req),
+      .we_i           (data_we),
+      .line_i         ({st5.set[SET_BITS-1:0], data_way[WAY_BITS-1:0]}),
+      .wdata_i        (lb_read_data),
+      .wbad_i         (data_wbad),
+      .data_o         (array_data),
+      .corrected_o    (array_corrected),
+      .uncorrectable_o(array_uncorrectable),
+      .syndrome_o     (array_syndrome)
+  );
+
+  // DATA STAGES
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dt1_q <= '0;
+      dt2_q <= '0;
+    end else begin
+      dt1_q <= data_op;
+      dt2_q <= dt1_q;
+    end
+  end
+
+  logic       read_kind;
+  logic       bad_data;
+  logic       fixed_data;
+  logic       replay_data;
+  logic       rsp_push;
+  logic       rsp_poison;
+  line_data_t rsp_data;
+  logic       fix_push;
+  logic       fix_push_poison;
+
+  assign read_kind = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD, DT_VICTIM});
+  assign bad_data = read_kind && (|array_uncorrectable);
+  assign fixed_data = read_kind && (|array_corrected);
+
+  // A clean line that cannot be read is dropped and fetched again; a dirty one
+  // is marked poisoned and its data goes on.
+  assign replay_data = bad_data && (dt2_q.kind != DT_VICTIM) && dt2_q.clean && !dt2_q.tag_poison;
+
+  always_comb begin
+    rsp_push = 1'b0;
+    rsp_poison = contain_i;
+    rsp_data = array_data;
+    park_data = 1'b0;
+    park_data_rec = '{op: dt2_q.op, reason: WAIT_READY, wake_trk: '0, wake_vb: '0};
+    park_data_rec.op.rsp_res = 1'b0;
+    old_fill = 1'b0;
+    old_poison = dt2_q.tag_poison || bad_data;
+    old_done = 1'b0;
+    cancel = 1'b0;
+    lb_release = 1'b0;
+    fix_push = 1'b0;
+    fix_push_poison = 1'b0;
+    if (dt2_q.valid) begin
+      unique case (dt2_q.kind)
+        DT_READ: begin
+          if (replay_data) begin
+            park_data = 1'b1;
+            fix_push  = 1'b1;
+          end else begin
+            rsp_push = 1'b1;
+            rsp_poison = contain_i || dt2_q.tag_poison || bad_data;
+            fix_push = bad_data && !dt2_q.tag_poison;
+            fix_push_poison = 1'b1;
+          end
+        end
+        DT_OLD: begin
+          if (replay_data) begin
+            park_data = 1'b1;
+            fix_push = 1'b1;
+            cancel = 1'b1;
+            lb_release = 1'b1;
+          end else begin
+            old_fill = 1'b1;
+            old_done = 1'b1;
+          end
+        end
+        DT_PASS: begin
+          rsp_push   = 1'b1;
+          rsp_data   = (dt2_q.rsp.kind == PRSP_READ) ? lb_rsp_data : '0;
+          rsp_poison = contain_i || (dt2_q.rsp.kind == PRSP_READ && lb_rsp_poison);
+          lb_release = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign unreserve_wait_data = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD}) &&
+                               dt2_q.op.wait_res && !park_data;
+  assign free_wait_data = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD}) &&
+                          dt2_q.op.wait_held && !park_data;
+
+  // RESPONSES
+  hdc_bank_rsp u_rsp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .room_o          (rsp_room),
+      .reserve_i       (s1_rsp_reserve),
+      .unreserve_late_i(unreserve_rsp),
+      .unreserve_data_i(park_data && dt2_q.kind == DT_READ),
+      .push_i          (rsp_push),
+      .push_head_i     (dt2_q.rsp),
+      .push_poison_i   (rsp_poison),
+      .push_data_i     (rsp_data),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_ready_i     (rsp_ready_i),
+      .rsp_o           (rsp_o)
+  );
+
+  // FIX-UP QUEUE
+  // A full queue drops the request, because the replayed operation finds the
+  // error again and asks once more.
+  logic       [FIXUPS-1:0] fix_valid_q;
+  logic       [FIXUPS-1:0] fix_issued_q;
+  line_addr_t [FIXUPS-1:0] fix_line_q;
+  logic       [FIXUPS-1:0] fix_poison_q;
+  fix_idx_t                fix_head;
+  fix_idx_t                fix_free;
+  logic                    fix_room;
+  logic                    fix_known;
+
+  always_comb begin
+    fix_valid = 1'b0;
+    fix_head  = '0;
+    fix_room  = 1'b0;
+    fix_free  = '0;
+    fix_known = 1'b0;
+    for (int entry = FIXUPS - 1; entry >= 0; entry--) begin
+      if (fix_valid_q[entry] && !fix_issued_q[entry]) begin
+        fix_valid = 1'b1;
+        fix_head  = fix_idx_t'(entry);
+      end
+      if (!fix_valid_q[entry]) begin
+        fix_room = 1'b1;
+        fix_free = fix_idx_t'(entry);
+      end
+      if (fix_valid_q[entry] && fix_line_q[entry] == dt2_q.op.req.addr &&
+          fix_poison_q[entry] == fix_push_poison) begin
+        fix_known = 1'b1;
+      end
+    end
+    fix_op = '0;
+    fix_op.cls = OPC_TRACKER;
+    fix_op.kind = BOP_FIXUP;
+    fix_op.req.addr = fix_line_q[fix_head];
+    fix_op.fix = fix_head;
+    fix_op.fix_poison = fix_poison_q[fix_head];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_valid_q  <= '0;
+      fix_issued_q <= '0;
+      fix_line_q   <= '0;
+      fix_poison_q <= '0;
+    end else begin
+      if (fix_take) begin
+        fix_issued_q[fix_head] <= 1'b1;
+      end
+      if (fix_back) begin
+        fix_issued_q[st5.op.fix] <= 1'b0;
+      end
+      if (fix_done) begin
+        fix_valid_q[st5.op.fix] <= 1'b0;
+      end
+      if (fix_push && fix_room && !fix_known) begin
+        fix_valid_q[fix_free]  <= 1'b1;
+        fix_issued_q[fix_free] <= 1'b0;
+        fix_line_q[fix_free]   <= dt2_q.op.req.addr;
+        fix_poison_q[fix_free] <= fix_push_poison;
+      end
+    end
+  end
+
+  // VICTIM BUFFER OUTPUTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vb_alloc_valid_o <= 1'b0;
+      vb_alloc_o <= '0;
+      vb_data_valid_o <= 1'b0;
+      vb_data_o <= '0;
+    end else begin
+      vb_alloc_valid_o <= vb_alloc;
+      if (vb_alloc) begin
+        vb_alloc_o <= vb_alloc_rec;
+      end
+      vb_data_valid_o <= dt2_q.valid && dt2_q.kind == DT_VICTIM;
+      if (dt2_q.valid && dt2_q.kind == DT_VICTIM) begin
+        vb_data_o.idx <= dt2_q.vb;
+        vb_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
+        vb_data_o.data <= array_data;
+      end
+    end
+  end
+
+  // ERRORS
+  // A line already marked poisoned was written with bad granules on purpose
+  // and is not reported again.
+  err_event_t err_data;
+  logic fatal_q;
+
+  always_comb begin
+    err_data = '0;
+    if ((bad_data || fixed_data) && !dt2_q.tag_poison) begin
+      err_data.valid = 1'b1;
+      err_data.cls   = bad_data ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+      err_data.src   = ESRC_DATA;
+      err_data.unit  = 4'(BANK);
+      for (int granule = GRANULES - 1; granule >= 0; granule--) begin
+        if (array_uncorrectable[granule] || array_corrected[granule]) begin
+          err_data.syndrome = array_syndrome[granule];
+        end
+      end
+      err_data.addr = (dt2_q.kind == DT_VICTIM) ? '0 : dt2_q.op.req.addr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_tag_o <= '0;
+      err_data_o <= '0;
+      fatal_q <= 1'b0;
+    end else begin
+      err_tag_o  <= err_tag;
+      err_data_o <= err_data;
+      if (fatal_set) begin
+        fatal_q <= 1'b1;
+      end
+    end
+  end
+
+  assign fatal_o = fatal_q;
+
+  // CHECKS
+
+  `HDC_ASSERT(wait_never_overflows_a, int'(wait_used) <= WAIT_ENTRIES)
+  `HDC_ASSERT(tracker_count_a, int'(trk_count) <= TRACKERS)
+  `HDC_ASSERT(line_buffer_count_a, int'(lb_free_count) <= LINE_BUFFERS)
+  `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !init_done_o)
+  `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp_o)
+  `HDC_ASSERT_STABLE(pull_stable_a, pull_valid_o, pull_ready_i, pull_o)
+  `HDC_ASSERT_STABLE(d2h_stable_a, d2h_req_valid_o, d2h_req_ready_i, d2h_req_o)
+  `HDC_ASSERT_STABLE(pool_stable_a, pool_rd_valid_o, pool_rd_ready_i, pool_rd_o)
+  `HDC_ASSERT_STABLE(hbm_stable_a, hbm_rd_valid_o, hbm_rd_ready_i, hbm_rd_o)
+  `HDC_ASSERT_STABLE(bias_stable_a, bias_req_valid_o, bias_req_ready_i, bias_req_o)
+  `HDC_ASSERT_KNOWN(outputs_known_a, {init_done_o, req_ready_o, rsp_valid_o, pull_valid_o,
+                                      d2h_req_valid_o, pool_rd_valid_o, hbm_rd_valid_o,
+                                      hbm_rsp_ready_o, bias_req_valid_o, vb_alloc_valid_o,
+                                      vb_data_valid_o, err_tag_o.valid, err_data_o.valid, fatal_o})
+  `HDC_ASSERT_KNOWN(rsp_known_a, rsp_valid_o ? rsp_o : '0)
+  `HDC_ASSERT_KNOWN(d2h_known_a, d2h_req_valid_o ? d2h_req_o : '0)
+  `HDC_ASSERT_NEVER(fatal_cleared_a, $past(fatal_o) && !fatal_o)
+  `HDC_ASSERT_NEVER(data_and_tag_write_a,
+                    data_we && !tag_we && trk_view.install && st5.valid && !st5.replay)
+  `HDC_ASSERT_INIT(vb_entries_a, VB_ENTRIES <= (1 << VB_IDX_W))
+  `HDC_ASSERT_INIT(bank_a, BANK < CFG.banks)
+
+endmodule

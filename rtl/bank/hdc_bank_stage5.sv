@@ -1,0 +1,386 @@
+// Tag pipeline stage 5: way select and the action of every operation kind.
+
+`include "hdc_assert.svh"
+
+module hdc_bank_stage5
+  import hdc_pkg::*;
+  import hdc_bank_pkg::*;
+#(
+    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
+    parameter int unsigned BANK = 0
+) (
+    input logic    clk_i,  // checks only
+    input logic    rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the fields each operation kind needs are read
+    input stage5_t st5_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Trackers
+    input logic                     trk_room_i,
+    input trk_idx_t                 trk_free_i,
+    input logic      [TRACKERS-1:0] mergeable_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the fields a pass needs are read
+    input trk_view_t                view_i,       // tracker of a pass
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Line buffers
+    input  logic          lb_free_valid_i,
+    input  lb_idx_t       lb_free_i,
+    output lb_idx_t       lb_read_o,
+    input  logic          lb_poison_i,
+    input  granule_mask_t lb_bad_i,
+
+    // Victim buffer grants
+    input vb_grant_t dirty_grant_i,
+    input vb_grant_t notice_grant_i,
+
+    // Tag row
+    output logic                     tag_we_o,
+    output tag_word_t [MAX_WAYS-1:0] tag_row_o,
+    output logic                     replay_o,
+
+    // Wait buffer and slots
+    output logic       park_o,
+    output wait_park_t park_rec_o,
+    output logic       unreserve_wait_o,
+    output logic       free_wait_o,
+    output logic       unreserve_rsp_o,
+
+    // Tracker actions
+    output logic       alloc_o,
+    output trk_alloc_t alloc_rec_o,
+    output logic       lb_take_o,
+    output logic       merge_o,
+    output merge_t     merge_target_o,
+    output logic       pass_back_o,
+    output logic       pass_done_o,
+    output logic       fix_back_o,
+    output logic       fix_done_o,
+
+    // Victim buffer
+    output logic      vb_alloc_o,
+    output vb_alloc_t vb_alloc_rec_o,
+
+    // Pseudo-LRU and data array
+    output logic          plru_update_o,
+    output way_t          plru_way_o,
+    output logic          data_req_o,
+    output logic          data_we_o,
+    output way_t          data_way_o,
+    output granule_mask_t data_wbad_o,
+    output data_op_t      data_op_o,
+
+    // Errors
+    output err_event_t err_tag_o,
+    output logic       fatal_o
+);
+
+  localparam int unsigned TAG_BITS = CFG.tag_bits;
+  localparam int unsigned BANK_BITS = CFG.bank_bits;
+  localparam int unsigned SET_BITS = CFG.set_bits;
+
+  bank_op_t op;
+  logic is_port;
+  logic tag_error;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only state, poison and bias of the hit word are read
+  tag_word_t hit_word;
+  // verilator lint_on UNUSEDSIGNAL
+  tag_word_t victim_word;
+  logic hit_host_owned;
+  logic victim_host_owned;
+  logic victim_valid;
+  logic victim_dirty;
+  logic victim_notice;
+  logic keeps_data_slot;
+  line_addr_t victim_line;
+
+  assign op = st5_i.op;
+  assign is_port = (op.kind == BOP_READ) || (op.kind == BOP_WRITE);
+  assign tag_error = st5_i.row_fixed || (|st5_i.row_bad);
+  assign hit_word = st5_i.hit_word;
+  assign victim_word = st5_i.victim_word;
+  assign hit_host_owned = !st5_i.devmem || hit_word.bias == BIAS_HOST;
+  assign victim_host_owned = !st5_i.victim_devmem || victim_word.bias == BIAS_HOST;
+  assign victim_valid = victim_word.state != MESI_I;
+  assign victim_dirty = victim_word.state == MESI_M;
+  assign victim_notice = victim_word.state == MESI_E && victim_host_owned;
+  assign victim_line = {victim_word.tag[TAG_BITS-1:0], st5_i.set[SET_BITS-1:0], BANK_BITS'(BANK)};
+  assign lb_read_o = view_i.lb;
+
+  always_comb begin
+    tag_we_o = 1'b0;
+    tag_row_o = st5_i.row;
+    replay_o = 1'b0;
+    park_o = 1'b0;
+    park_rec_o = '{op: op, reason: WAIT_READY, wake_trk: '0, wake_vb: '0};
+    alloc_o = 1'b0;
+    alloc_rec_o = '0;
+    alloc_rec_o.req = op.req;
+    lb_take_o = 1'b0;
+    merge_o = 1'b0;
+    merge_target_o = '{port: op.req.port, rob: op.req.rob};
+    pass_back_o = 1'b0;
+    pass_done_o = 1'b0;
+    fix_back_o = 1'b0;
+    fix_done_o = 1'b0;
+    vb_alloc_o = 1'b0;
+    vb_alloc_rec_o = '{idx: '0, kind: VB_CLEAN_NOTICE, addr: victim_line};
+    plru_update_o = 1'b0;
+    plru_way_o = st5_i.hit_way;
+    data_req_o = 1'b0;
+    data_we_o = 1'b0;
+    data_way_o = st5_i.hit_way;
+    data_wbad_o = '0;
+    data_op_o = '0;
+    data_op_o.op = op;
+    data_op_o.clean = (hit_word.state == MESI_S) || (hit_word.state == MESI_E);
+    data_op_o.host_owned = hit_host_owned;
+    data_op_o.tag_poison = hit_word.poison;
+    data_op_o.trk = op.trk;
+    err_tag_o = '0;
+    fatal_o = 1'b0;
+
+    if (st5_i.valid) begin
+      if (st5_i.replay || tag_error) begin
+        // REPLAY
+        // A corrected row is written back first, and the operation runs again.
+        // Parking needs no replay of younger operations, because the tail of
+        // each line is passed to stages 3 and 4 directly.
+        if (tag_error && !st5_i.replay && st5_i.tag_slot) begin
+          tag_we_o = 1'b1;
+          err_tag_o = '{
+              valid: 1'b1,
+              cls: (|st5_i.row_bad) ? ERR_FATAL : ERR_CORRECTABLE,
+              src: ESRC_TAG,
+              unit: 4'(BANK),
+              syndrome: st5_i.syndrome,
+              addr: op.req.addr
+          };
+          fatal_o = |st5_i.row_bad;
+        end
+        replay_o = tag_we_o;
+        if (is_port) begin
+          park_o = 1'b1;
+          park_rec_o.op = op;
+        end else if (op.kind == BOP_FIXUP) begin
+          fix_back_o = 1'b1;
+        end else begin
+          pass_back_o = 1'b1;
+        end
+      end else begin
+        unique case (op.kind)
+          BOP_INSTALL, BOP_WRITE_PASS: begin
+            // INSTALL AND WRITE PASS
+            pass_done_o = 1'b1;
+            replay_o = 1'b1;
+            if (view_i.install) begin
+              tag_we_o = 1'b1;
+              if (op.kind == BOP_WRITE_PASS) begin
+                tag_row_o[view_i.way].state = MESI_M;
+              end else begin
+                tag_row_o[view_i.way] = '0;
+                tag_row_o[view_i.way].tag[TAG_BITS-1:0] = op.req.addr[LINE_ADDR_W-1-:TAG_BITS];
+                tag_row_o[view_i.way].state = view_i.state;
+                tag_row_o[view_i.way].bias = view_i.bias;
+              end
+              tag_row_o[view_i.way].poison = lb_poison_i;
+              plru_update_o = 1'b1;
+              plru_way_o = view_i.way;
+              data_req_o = 1'b1;
+              data_we_o = 1'b1;
+              data_way_o = view_i.way;
+              data_wbad_o = lb_bad_i;
+            end
+            data_op_o.valid = 1'b1;
+            data_op_o.kind = DT_PASS;
+            data_op_o.lb = view_i.lb;
+            if (view_i.is_write) begin
+              data_op_o.rsp.kind = PRSP_WRITE;
+              data_op_o.rsp.last = '0;
+              data_op_o.rsp.target[0] = '{
+                  port: view_i.req.port,
+                  slot: rob_slot_t'(view_i.req.wslot)
+              };
+            end else begin
+              data_op_o.rsp.kind = PRSP_READ;
+              data_op_o.rsp.last = view_i.merges;
+              data_op_o.rsp.target[0] = '{port: view_i.req.port, slot: view_i.req.rob};
+              for (int merge = 0; merge < MERGES; merge++) begin
+                data_op_o.rsp.target[merge+1] = '{
+                    port: view_i.merge[merge].port,
+                    slot: view_i.merge[merge].rob
+                };
+              end
+            end
+          end
+
+          BOP_FIXUP: begin
+            // FIX-UP AFTER AN UNCORRECTABLE DATA ERROR
+            fix_done_o = 1'b1;
+            if (st5_i.hit && op.fix_poison && hit_word.state == MESI_M) begin
+              tag_we_o = 1'b1;
+              tag_row_o[st5_i.hit_way].poison = 1'b1;
+            end else if (st5_i.hit && !op.fix_poison && hit_word.state != MESI_M) begin
+              if (hit_word.state == MESI_E && hit_host_owned) begin
+                if (notice_grant_i.valid) begin
+                  tag_we_o = 1'b1;
+                  tag_row_o[st5_i.hit_way] = '0;
+                  vb_alloc_o = 1'b1;
+                  vb_alloc_rec_o = '{
+                      idx: notice_grant_i.idx,
+                      kind: VB_CLEAN_NOTICE,
+                      addr: op.req.addr
+                  };
+                end else begin
+                  fix_done_o = 1'b0;
+                  fix_back_o = 1'b1;
+                end
+              end else begin
+                tag_we_o = 1'b1;
+                tag_row_o[st5_i.hit_way] = '0;
+              end
+            end
+            replay_o = tag_we_o;
+          end
+
+          default: begin
+            // PORT READ OR WRITE
+            if (st5_i.pred_valid) begin
+              park_o = 1'b1;
+            end else if (st5_i.vb_hit) begin
+              park_o = 1'b1;
+              park_rec_o.reason = WAIT_VICTIM;
+              park_rec_o.wake_vb = st5_i.vb_idx;
+            end else if (st5_i.trk_hit) begin
+              if (op.kind == BOP_READ && mergeable_i[st5_i.trk_idx]) begin
+                merge_o = 1'b1;
+              end else begin
+                park_o = 1'b1;
+                park_rec_o.reason = WAIT_TRACKER;
+                park_rec_o.wake_trk = st5_i.trk_idx;
+              end
+            end else if (st5_i.hit && op.kind == BOP_READ) begin
+              // Read hit
+              plru_update_o = 1'b1;
+              data_req_o = 1'b1;
+              data_op_o.valid = 1'b1;
+              data_op_o.kind = DT_READ;
+              data_op_o.rsp.kind = PRSP_READ;
+              data_op_o.rsp.target[0] = '{port: op.req.port, slot: op.req.rob};
+            end else if (st5_i.hit && hit_word.state != MESI_S) begin
+              // Write hit in E or M: the tracker locks the line
+              if (!trk_room_i) begin
+                park_o = 1'b1;
+                park_rec_o.reason = WAIT_ANY_TRACKER;
+              end else if (!lb_free_valid_i) begin
+                park_o = 1'b1;
+                park_rec_o.reason = WAIT_LINE_BUFFER;
+              end else begin
+                alloc_o = 1'b1;
+                alloc_rec_o.kind = TRK_WRITE_LOCK;
+                alloc_rec_o.way = st5_i.hit_way;
+                alloc_rec_o.has_way = 1'b1;
+                alloc_rec_o.partial_hit = op.req.partial;
+                alloc_rec_o.has_lb = 1'b1;
+                alloc_rec_o.lb = lb_free_i;
+                lb_take_o = 1'b1;
+                replay_o = 1'b1;
+                if (op.req.partial) begin
+                  data_req_o = 1'b1;
+                  data_op_o.valid = 1'b1;
+                  data_op_o.kind = DT_OLD;
+                  data_op_o.lb = lb_free_i;
+                  data_op_o.trk = trk_free_i;
+                end
+              end
+            end else begin
+              // Miss, or a write to an S line
+              logic upgrade;
+              logic no_alloc;
+              upgrade  = st5_i.hit;
+              no_alloc = op.kind == BOP_READ && !op.req.alloc && !st5_i.devmem;
+              if (!trk_room_i) begin
+                park_o = 1'b1;
+                park_rec_o.reason = WAIT_ANY_TRACKER;
+              end else if (op.kind == BOP_WRITE && !lb_free_valid_i) begin
+                park_o = 1'b1;
+                park_rec_o.reason = WAIT_LINE_BUFFER;
+              end else if (!upgrade && !no_alloc && !st5_i.victim_ok) begin
+                park_o = 1'b1;
+                park_rec_o.reason = WAIT_TRACKER;
+                park_rec_o.wake_trk = st5_i.set_trk;
+              end else if (!upgrade && !no_alloc && victim_dirty && !dirty_grant_i.valid) begin
+                park_o = 1'b1;
+                park_rec_o.reason = WAIT_DIRTY_GRANT;
+              end else if (!upgrade && !no_alloc && victim_notice && !notice_grant_i.valid) begin
+                park_o = 1'b1;
+                park_rec_o.reason = WAIT_NOTICE_GRANT;
+              end else begin
+                alloc_o  = 1'b1;
+                replay_o = 1'b1;
+                if (st5_i.devmem) begin
+                  alloc_rec_o.kind = TRK_FREE;
+                end else if (op.kind == BOP_WRITE) begin
+                  alloc_rec_o.kind = TRK_RD_OWN;
+                end else if (no_alloc) begin
+                  alloc_rec_o.kind = TRK_RD_CURR;
+                end else begin
+                  alloc_rec_o.kind = TRK_RD_SHARED;
+                end
+                alloc_rec_o.has_way = !no_alloc;
+                alloc_rec_o.way = upgrade ? st5_i.hit_way : st5_i.victim_way;
+                if (op.kind == BOP_WRITE) begin
+                  alloc_rec_o.has_lb = 1'b1;
+                  alloc_rec_o.lb = lb_free_i;
+                  lb_take_o = 1'b1;
+                end
+
+                // Victim leaves the set now, dirty data through the data stages
+                if (!upgrade && !no_alloc && victim_valid) begin
+                  tag_we_o = 1'b1;
+                  tag_row_o[st5_i.victim_way] = '0;
+                  if (victim_dirty) begin
+                    vb_alloc_o = 1'b1;
+                    vb_alloc_rec_o.idx = dirty_grant_i.idx;
+                    vb_alloc_rec_o.kind = victim_host_owned ? VB_DIRTY_HOST : VB_DIRTY_DEVICE;
+                    data_req_o = 1'b1;
+                    data_way_o = st5_i.victim_way;
+                    data_op_o.valid = 1'b1;
+                    data_op_o.kind = DT_VICTIM;
+                    data_op_o.vb = dirty_grant_i.idx;
+                    data_op_o.tag_poison = victim_word.poison;
+                  end else if (victim_notice) begin
+                    vb_alloc_o = 1'b1;
+                    vb_alloc_rec_o.idx = notice_grant_i.idx;
+                  end
+                end
+              end
+            end
+
+          end
+        endcase
+      end
+    end
+
+    // SLOTS
+    // A read or a partial write hit keeps its wait slot until the data stages
+    // show that no replay is needed.
+    keeps_data_slot = data_op_o.valid && (data_op_o.kind == DT_READ || data_op_o.kind == DT_OLD);
+    unreserve_wait_o = st5_i.valid && op.wait_res && !park_o && !keeps_data_slot;
+    free_wait_o = st5_i.valid && op.wait_held && !park_o && !keeps_data_slot;
+    unreserve_rsp_o = st5_i.valid && op.rsp_res &&
+                      !(data_op_o.valid && (data_op_o.kind == DT_READ || data_op_o.kind == DT_PASS));
+    park_rec_o.op.rsp_res = 1'b0;
+  end
+
+  // CHECKS
+  `HDC_ASSERT_NEVER(write_without_slot_a, tag_we_o && !st5_i.tag_slot)
+  `HDC_ASSERT_NEVER(alloc_and_park_a, alloc_o && park_o)
+  `HDC_ASSERT_NEVER(victim_without_grant_a,
+                    vb_alloc_o && !(dirty_grant_i.valid || notice_grant_i.valid))
+  `HDC_ASSERT_NEVER(park_pass_a, park_o && !is_port)
+
+endmodule

@@ -1,0 +1,185 @@
+// Bank line buffers: fills and write data merged byte by byte.
+
+`include "hdc_assert.svh"
+
+module hdc_line_buf
+  import hdc_pkg::*;
+  import hdc_bank_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation: stage 5 takes the lowest free buffer, trackers the highest
+    output logic    free_low_valid_o,
+    output lb_idx_t free_low_o,
+    output logic    free_high_valid_o,
+    output lb_idx_t free_high_o,
+    input  logic    take_low_i,
+    input  logic    take_high_i,
+    input  logic    release_i,
+    input  lb_idx_t release_lb_i,
+    output logic [3:0] free_count_o,
+
+    // Fills, merged under the bytes not yet written
+    input logic          pool_valid_i,
+    input pool_data_t    pool_i,
+    input logic          hbm_valid_i,
+    input lb_idx_t       hbm_lb_i,
+    input logic          hbm_poison_i,
+    input line_data_t    hbm_data_i,
+    input logic          old_valid_i,   // old line read by a partial write hit
+    input lb_idx_t       old_lb_i,
+    input logic          old_poison_i,
+    input line_data_t    old_data_i,
+    input granule_mask_t old_bad_i,
+
+    // Write data from the port
+    input logic     wdata_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The bank field was used by the crossbar to route the data
+    input wr_data_t wdata_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Reads for the data array write and the response
+    input  lb_idx_t       read_lb_i,
+    output line_data_t    read_data_o,
+    output logic          read_poison_o,
+    output granule_mask_t read_bad_o,
+    input  lb_idx_t       rsp_lb_i,
+    output line_data_t    rsp_data_o,
+    output logic          rsp_poison_o
+);
+
+  localparam int unsigned GRANULE_BYTES = GRANULE_BITS / 8;
+
+  logic          [LINE_BUFFERS-1:0] busy_q;
+  line_data_t    [LINE_BUFFERS-1:0] data_q;
+  line_mask_t    [LINE_BUFFERS-1:0] mask_q;
+  logic          [LINE_BUFFERS-1:0] write_poison_q;
+  logic          [LINE_BUFFERS-1:0] fill_poison_q;
+  granule_mask_t [LINE_BUFFERS-1:0] bad_q;
+  logic          [LINE_BUFFERS-1:0] final_poison;
+
+  // FREE BUFFERS
+  always_comb begin
+    free_low_valid_o = 1'b0;
+    free_low_o = '0;
+    free_high_valid_o = 1'b0;
+    free_high_o = '0;
+    free_count_o = '0;
+    for (int lb = LINE_BUFFERS - 1; lb >= 0; lb--) begin
+      if (!busy_q[lb]) begin
+        free_low_valid_o = 1'b1;
+        free_low_o = lb_idx_t'(lb);
+      end
+    end
+    for (int lb = 0; lb < LINE_BUFFERS; lb++) begin
+      if (!busy_q[lb]) begin
+        free_high_o  = lb_idx_t'(lb);
+        free_count_o = free_count_o + 4'd1;
+      end
+    end
+    free_high_valid_o = (free_count_o >= 4'd2);
+  end
+
+  // STATE AND MERGE
+  for (genvar lb = 0; lb < LINE_BUFFERS; lb++) begin : gen_lb
+    logic       fill_valid;
+    line_data_t fill_data;
+    logic       fill_poison;
+    logic       write_valid;
+    logic       take;
+
+    assign take = (take_low_i && free_low_o == lb_idx_t'(lb)) ||
+                  (take_high_i && free_high_o == lb_idx_t'(lb));
+
+    always_comb begin
+      fill_valid  = 1'b0;
+      fill_data   = '0;
+      fill_poison = 1'b0;
+      if (pool_valid_i && pool_i.lb == lb_idx_t'(lb)) begin
+        fill_valid  = 1'b1;
+        fill_data   = pool_i.data;
+        fill_poison = pool_i.poison;
+      end else if (hbm_valid_i && hbm_lb_i == lb_idx_t'(lb)) begin
+        fill_valid  = 1'b1;
+        fill_data   = hbm_data_i;
+        fill_poison = hbm_poison_i;
+      end else if (old_valid_i && old_lb_i == lb_idx_t'(lb)) begin
+        fill_valid  = 1'b1;
+        fill_data   = old_data_i;
+        fill_poison = old_poison_i;
+      end
+    end
+
+    assign write_valid = wdata_valid_i && (wdata_i.lb == lb_idx_t'(lb));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q[lb] <= 1'b0;
+        mask_q[lb] <= '0;
+        write_poison_q[lb] <= 1'b0;
+        fill_poison_q[lb] <= 1'b0;
+        bad_q[lb] <= '0;
+      end else if (take) begin
+        busy_q[lb] <= 1'b1;
+        mask_q[lb] <= '0;
+        write_poison_q[lb] <= 1'b0;
+        fill_poison_q[lb] <= 1'b0;
+        bad_q[lb] <= '0;
+      end else begin
+        if (release_i && release_lb_i == lb_idx_t'(lb)) begin
+          busy_q[lb] <= 1'b0;
+        end
+        if (write_valid) begin
+          mask_q[lb] <= mask_q[lb] | wdata_i.mask;
+          write_poison_q[lb] <= write_poison_q[lb] | wdata_i.poison;
+        end
+        if (fill_valid) begin
+          fill_poison_q[lb] <= fill_poison;
+        end
+        if (old_valid_i && old_lb_i == lb_idx_t'(lb)) begin
+          bad_q[lb] <= old_bad_i;
+        end
+      end
+    end
+
+    // A fill lands under the bytes that no write has covered yet, so the
+    // result is the same whichever of the two arrives first.
+    always_ff @(posedge clk_i) begin
+      for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
+        if (write_valid && wdata_i.mask[byte_index]) begin
+          data_q[lb][byte_index*8+:8] <= wdata_i.data[byte_index*8+:8];
+        end else if (fill_valid && !mask_q[lb][byte_index]) begin
+          data_q[lb][byte_index*8+:8] <= fill_data[byte_index*8+:8];
+        end
+      end
+    end
+
+    // A full-line write replaces a poisoned fill; a partial one keeps it
+    assign final_poison[lb] = write_poison_q[lb] || (fill_poison_q[lb] && !(&mask_q[lb]));
+  end
+
+  // READ PORTS
+  always_comb begin
+    read_data_o   = data_q[read_lb_i];
+    read_poison_o = final_poison[read_lb_i];
+    for (int granule = 0; granule < GRANULES; granule++) begin
+      read_bad_o[granule] = bad_q[read_lb_i][granule] &&
+          !(&mask_q[read_lb_i][granule*GRANULE_BYTES+:GRANULE_BYTES]);
+    end
+  end
+
+  assign rsp_data_o   = data_q[rsp_lb_i];
+  assign rsp_poison_o = final_poison[rsp_lb_i];
+
+  // CHECKS
+  `HDC_ASSERT_NEVER(take_busy_a,
+                    (take_low_i && !free_low_valid_o) || (take_high_i && !free_high_valid_o))
+  `HDC_ASSERT_NEVER(release_free_a, release_i && !busy_q[release_lb_i])
+  `HDC_ASSERT_NEVER(write_free_a, wdata_valid_i && !busy_q[wdata_i.lb])
+  `HDC_ASSERT_NEVER(pool_free_a, pool_valid_i && !busy_q[pool_i.lb])
+  `HDC_ASSERT_NEVER(hbm_free_a, hbm_valid_i && !busy_q[hbm_lb_i])
+  `HDC_ASSERT(count_a, free_count_o == 4'(LINE_BUFFERS - $countones(busy_q)))
+
+endmodule

@@ -1,0 +1,475 @@
+// Tag pipeline stages 2 to 4: tag RAM, syndromes, lookups, compare and victim choice.
+
+`include "hdc_assert.svh"
+
+module hdc_tag_pipe
+  import hdc_pkg::*;
+  import hdc_bank_pkg::*;
+#(
+    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
+    parameter int unsigned BANK = 0,
+    parameter int unsigned VB_ENTRIES = 32
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  csr_cfg_t csr_i,
+    output logic     init_done_o,
+
+    // Stage 1
+    input logic     s1_valid_i,
+    input bank_op_t s1_op_i,
+
+    // Tag row write from stage 5
+    input logic                     tag_we_i,
+    input tag_word_t [MAX_WAYS-1:0] tag_row_i,
+
+    // Stage-5 actions seen by younger operations
+    input logic       replay_i,
+    input set_t       replay_set_i,
+    input logic       park_new_i,
+    input line_addr_t park_line_i,
+    input wait_idx_t  park_idx_i,
+    input logic       free_i,
+    input wait_idx_t  free_idx_i,
+    input logic       free_data_i,
+    input wait_idx_t  free_data_idx_i,
+
+    // Stage-3 lookups
+    output line_addr_t                  lookup_line_o,
+    input  logic                        trk_hit_i,
+    input  trk_idx_t                    trk_idx_i,
+    input  logic       [  MAX_WAYS-1:0] reserved_i,
+    input  logic                        set_busy_i,
+    input  trk_idx_t                    set_trk_i,
+    input  logic                        wait_valid_i,
+    input  wait_idx_t                   wait_tail_i,
+    input  vb_view_t   [VB_ENTRIES-1:0] vb_view_i,
+
+    // Pseudo-LRU update from stage 5
+    input logic plru_update_i,
+    input set_t plru_set_i,
+    input way_t plru_way_i,
+
+    output stage5_t st5_o
+);
+
+  localparam int unsigned WAYS = CFG.ways;
+  localparam int unsigned SETS = CFG.sets_per_bank;
+  localparam int unsigned TAG_BITS = CFG.tag_bits;
+  localparam int unsigned BANK_BITS = CFG.bank_bits;
+  localparam int unsigned SET_BITS = CFG.set_bits;
+  localparam int unsigned WORD_DATA_W = TAG_BITS + 4;  // tag, state, poison, bias
+  localparam int unsigned WORD_W = WORD_DATA_W + TAG_CHECK_W;
+  localparam int unsigned ROW_W = WAYS * WORD_W;
+  localparam int unsigned NODES = WAYS - 1;
+  localparam hdc_secded_pkg::matrix_t COLUMNS = hdc_secded_pkg::hsiao_columns(WORD_DATA_W);
+
+  typedef logic [WORD_DATA_W-1:0] word_data_t;
+  typedef logic [TAG_CHECK_W-1:0] word_check_t;
+
+  typedef struct packed {
+    logic     valid;
+    logic     replay;
+    bank_op_t op;
+    set_t     set;
+  } stage_t;
+
+  function automatic word_data_t pack_word(tag_word_t word);
+    return {word.tag[TAG_BITS-1:0], word.state, word.poison, word.bias};
+  endfunction
+
+  function automatic tag_word_t unpack_word(word_data_t data);
+    tag_word_t word;
+    word = '0;
+    word.tag[TAG_BITS-1:0] = data[WORD_DATA_W-1-:TAG_BITS];
+    word.state = mesi_e'(data[3:2]);
+    word.poison = data[1];
+    word.bias = bias_e'(data[0]);
+    return word;
+  endfunction
+
+  // Victim by the tree, steered away from subtrees without a candidate
+  function automatic way_t plru_victim(logic [NODES-1:0] bits, logic [WAYS-1:0] candidates);
+    int unsigned node;
+    int unsigned base;
+    int unsigned size;
+    logic left_has;
+    logic right_has;
+    logic go_right;
+    node = 0;
+    base = 0;
+    size = WAYS;
+    for (int level = 0; level < $clog2(WAYS); level++) begin
+      left_has  = 1'b0;
+      right_has = 1'b0;
+      for (int way = 0; way < WAYS; way++) begin
+        if (way >= int'(base) && way < int'(base + size / 2) && candidates[way]) left_has = 1'b1;
+        if (way >= int'(base + size / 2) && way < int'(base + size) && candidates[way]) begin
+          right_has = 1'b1;
+        end
+      end
+      go_right = !bits[node];
+      if (go_right && !right_has) go_right = 1'b0;
+      if (!go_right && !left_has) go_right = 1'b1;
+      node = 2 * node + 1 + int'(go_right);
+      size = size / 2;
+      if (go_right) base = base + size;
+    end
+    return way_t'(base);
+  endfunction
+
+  // INITIALIZATION
+  // An all-zero word is invalid and its check bits are zero, so a zero row is clean.
+  logic init_busy_q;
+  set_t init_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_set_q  <= '0;
+    end else if (init_busy_q) begin
+      init_set_q <= init_set_q + set_t'(1);
+      if (int'(init_set_q) == SETS - 1) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_busy_q;
+
+  // TAG RAM
+  stage_t st2_q, st3_q, st4_q;
+  logic ram_req;
+  logic ram_we;
+  set_t ram_set;
+  logic [ROW_W-1:0] ram_wdata;
+  logic [ROW_W-1:0] ram_rdata;
+  set_t s1_set;
+
+  assign s1_set = set_t'(s1_op_i.req.addr[BANK_BITS+:SET_BITS]);
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      word_data_t  data;
+      word_check_t check;
+      data = pack_word(tag_row_i[way]);
+      for (int row = 0; row < TAG_CHECK_W; row++) begin
+        logic parity;
+        parity = 1'b0;
+        for (int bit_index = 0; bit_index < WORD_DATA_W; bit_index++) begin
+          if (COLUMNS[bit_index][row]) parity = parity ^ data[bit_index];
+        end
+        check[row] = parity;
+      end
+      ram_wdata[way*WORD_W+:WORD_W] = {check, data};
+    end
+    if (init_busy_q) begin
+      ram_wdata = '0;
+    end
+  end
+
+  assign ram_req = init_busy_q || tag_we_i || s1_valid_i;
+  assign ram_we  = init_busy_q || tag_we_i;
+  assign ram_set = init_busy_q ? init_set_q : (tag_we_i ? st5_o.set : s1_set);
+
+  hdc_ram_sp #(
+      .DEPTH(SETS),
+      .WIDTH(ROW_W)
+  ) u_tag_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_set[$clog2(SETS)-1:0]),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // STAGE 2: SRAM READ
+  logic [ROW_W-1:0] raw_row_q;
+
+  function automatic logic kill(logic valid, set_t set);
+    return replay_i && valid && set == replay_set_i;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st2_q <= '0;
+      st3_q <= '0;
+      st4_q <= '0;
+    end else begin
+      st2_q.valid <= s1_valid_i;
+      st2_q.op <= s1_op_i;
+      st2_q.set <= s1_set;
+      st2_q.replay <= replay_i && s1_valid_i && s1_set == replay_set_i;
+      st3_q <= st2_q;
+      st3_q.replay <= st2_q.replay || kill(st2_q.valid, st2_q.set);
+      st4_q <= st3_q;
+      st4_q.replay <= st3_q.replay || kill(st3_q.valid, st3_q.set);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    raw_row_q <= ram_rdata;
+  end
+
+  // STAGE 3: SYNDROMES AND LOOKUPS
+  word_check_t [WAYS-1:0] syndrome3;
+  word_check_t [WAYS-1:0] syndrome_q;
+  logic [ROW_W-1:0] raw4_q;
+  logic devmem3;
+  logic trk_hit_q;
+  trk_idx_t trk_idx_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Ways above the build's count are never reserved
+  logic [MAX_WAYS-1:0] reserved_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic set_busy_q;
+  trk_idx_t set_trk_q;
+  logic pred_valid4_q;
+  wait_idx_t pred4_q;
+  logic vb_hit3;
+  vb_idx_t vb_idx3;
+  logic vb_hit_q;
+  vb_idx_t vb_idx_q;
+  logic devmem_q;
+  logic [NODES-1:0] plru_bits;
+  logic [NODES-1:0] plru_q;
+  logic pred_valid3;
+  wait_idx_t pred3;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      word_data_t  data;
+      word_check_t check;
+      data  = raw_row_q[way*WORD_W+:WORD_DATA_W];
+      check = raw_row_q[way*WORD_W+WORD_DATA_W+:TAG_CHECK_W];
+      for (int row = 0; row < TAG_CHECK_W; row++) begin
+        logic parity;
+        parity = check[row];
+        for (int bit_index = 0; bit_index < WORD_DATA_W; bit_index++) begin
+          if (COLUMNS[bit_index][row]) parity = parity ^ data[bit_index];
+        end
+        syndrome3[way][row] = parity;
+      end
+    end
+  end
+
+  assign lookup_line_o = st3_q.op.req.addr;
+  assign devmem3 = is_devmem(csr_i, st3_q.op.req.addr);
+
+  always_comb begin
+    vb_hit3 = 1'b0;
+    vb_idx3 = '0;
+    for (int vb = 0; vb < VB_ENTRIES; vb++) begin
+      if (vb_view_i[vb].valid && vb_view_i[vb].addr == st3_q.op.req.addr) begin
+        vb_hit3 = 1'b1;
+        vb_idx3 = vb_idx_t'(vb);
+      end
+    end
+  end
+
+  // A released operation heads its line, so only new operations look for a
+  // predecessor. An operation parking now becomes the tail of its line.
+  always_comb begin
+    pred_valid3 = wait_valid_i && !st3_q.op.wait_held;
+    pred3 = wait_tail_i;
+    if ((free_i && free_idx_i == pred3) || (free_data_i && free_data_idx_i == pred3)) begin
+      pred_valid3 = 1'b0;
+    end
+    if (park_new_i && park_line_i == st3_q.op.req.addr && !st3_q.op.wait_held) begin
+      pred_valid3 = 1'b1;
+      pred3 = park_idx_i;
+    end
+  end
+
+  hdc_plru #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_plru (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_set_i  (st3_q.set),
+      .read_bits_o (plru_bits),
+      .update_i    (plru_update_i),
+      .update_set_i(plru_set_i),
+      .update_way_i(plru_way_i)
+  );
+
+  always_ff @(posedge clk_i) begin
+    raw4_q <= raw_row_q;
+    syndrome_q <= syndrome3;
+    trk_hit_q <= trk_hit_i;
+    trk_idx_q <= trk_idx_i;
+    reserved_q <= reserved_i;
+    set_busy_q <= set_busy_i;
+    set_trk_q <= set_trk_i;
+    vb_hit_q <= vb_hit3;
+    vb_idx_q <= vb_idx3;
+    devmem_q <= devmem3;
+    plru_q <= plru_bits;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_valid4_q <= 1'b0;
+      pred4_q <= '0;
+    end else begin
+      pred_valid4_q <= pred_valid3;
+      pred4_q <= pred3;
+    end
+  end
+
+  // STAGE 4: CORRECT, COMPARE AND CHOOSE THE VICTIM
+  tag_word_t [MAX_WAYS-1:0] row4;
+  logic [MAX_WAYS-1:0] bad4;
+  logic fixed4;
+  logic [7:0] syndrome4;
+  logic [WAYS-1:0] hits4;
+  logic hit4;
+  way_t hit_way4;
+  logic [WAYS-1:0] candidates;
+  logic [WAYS-1:0] invalid_candidates;
+  logic [WAYS-1:0] raw_invalid4;
+  logic victim_ok4;
+  way_t victim_way4;
+  line_addr_t victim_line4;
+  logic pred_valid4;
+  wait_idx_t pred4;
+  logic tag_slot4;
+  logic needs_victim4;
+  logic [TAG_BITS-1:0] op_tag4;
+
+  assign op_tag4 = st4_q.op.req.addr[LINE_ADDR_W-1-:TAG_BITS];
+
+  always_comb begin
+    row4 = '0;
+    bad4 = '0;
+    fixed4 = 1'b0;
+    syndrome4 = '0;
+    hits4 = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      word_data_t data;
+      logic flipped;
+      data = raw4_q[way*WORD_W+:WORD_DATA_W];
+      flipped = 1'b0;
+      for (int bit_index = 0; bit_index < WORD_DATA_W; bit_index++) begin
+        if (syndrome_q[way] == COLUMNS[bit_index][TAG_CHECK_W-1:0]) begin
+          data[bit_index] = !data[bit_index];
+          flipped = 1'b1;
+        end
+      end
+      if (flipped || $onehot(syndrome_q[way])) begin
+        fixed4 = 1'b1;
+        syndrome4 = 8'(syndrome_q[way]);
+      end else if (|syndrome_q[way]) begin
+        bad4[way] = 1'b1;
+        syndrome4 = 8'(syndrome_q[way]);
+      end
+      row4[way] = unpack_word(data);
+      if (bad4[way]) begin
+        row4[way] = '0;
+      end
+      hits4[way] = !bad4[way] && row4[way].state != MESI_I &&
+                   row4[way].tag[TAG_BITS-1:0] == op_tag4;
+    end
+  end
+
+  always_comb begin
+    hit4 = |hits4;
+    hit_way4 = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (hits4[way]) hit_way4 = way_t'(way);
+    end
+  end
+
+  // Victim from the raw state bits, in parallel with the compare
+  always_comb begin
+    candidates = ~reserved_q[WAYS-1:0];
+    for (int way = 0; way < WAYS; way++) begin
+      raw_invalid4[way] = (raw4_q[way*WORD_W+2+:2] == MESI_I);
+      invalid_candidates[way] = candidates[way] && raw_invalid4[way];
+    end
+    victim_ok4  = |candidates;
+    victim_way4 = plru_victim(plru_q, candidates);
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (invalid_candidates[way]) victim_way4 = way_t'(way);
+    end
+  end
+
+  assign victim_line4 = {
+    row4[victim_way4].tag[TAG_BITS-1:0], st4_q.set[SET_BITS-1:0], BANK_BITS'(BANK)
+  };
+
+  always_comb begin
+    pred_valid4 = pred_valid4_q;
+    pred4 = pred4_q;
+    if ((free_i && free_idx_i == pred4) || (free_data_i && free_data_idx_i == pred4)) begin
+      pred_valid4 = 1'b0;
+    end
+    if (park_new_i && park_line_i == st4_q.op.req.addr && !st4_q.op.wait_held) begin
+      pred_valid4 = 1'b1;
+      pred4 = park_idx_i;
+    end
+  end
+
+  // Stage 1 is left empty for the write that stage 5 may make
+  assign needs_victim4 = !(st4_q.op.kind == BOP_READ && !st4_q.op.req.alloc && !devmem_q);
+  always_comb begin
+    tag_slot4 = 1'b0;
+    if (st4_q.valid && !st4_q.replay && !kill(st4_q.valid, st4_q.set)) begin
+      if (fixed4 || (|bad4)) begin
+        tag_slot4 = 1'b1;
+      end else begin
+        unique case (st4_q.op.kind)
+          BOP_INSTALL, BOP_WRITE_PASS: tag_slot4 = 1'b1;
+          BOP_FIXUP: tag_slot4 = hit4;
+          default: begin
+            tag_slot4 = !hit4 && !trk_hit_q && !pred_valid4 && !vb_hit_q && needs_victim4 &&
+                victim_ok4 && !raw_invalid4[victim_way4[$clog2(WAYS)-1:0]];
+          end
+        endcase
+      end
+    end
+  end
+
+  // STAGE 5 REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st5_o <= '0;
+    end else begin
+      st5_o.valid <= st4_q.valid;
+      st5_o.replay <= st4_q.replay || kill(st4_q.valid, st4_q.set);
+      st5_o.op <= st4_q.op;
+      st5_o.set <= st4_q.set;
+      st5_o.tag_slot <= tag_slot4;
+      st5_o.hit <= hit4;
+      st5_o.hit_way <= hit_way4;
+      st5_o.hit_word <= row4[hit_way4];
+      st5_o.row <= row4;
+      st5_o.row_bad <= bad4;
+      st5_o.row_fixed <= fixed4;
+      st5_o.syndrome <= syndrome4;
+      st5_o.victim_ok <= victim_ok4;
+      st5_o.victim_way <= victim_way4;
+      st5_o.victim_word <= row4[victim_way4];
+      st5_o.victim_devmem <= is_devmem(csr_i, victim_line4);
+      st5_o.trk_hit <= trk_hit_q;
+      st5_o.trk_idx <= trk_idx_q;
+      st5_o.set_trk_valid <= set_busy_q;
+      st5_o.set_trk <= set_trk_q;
+      st5_o.pred_valid <= pred_valid4;
+      st5_o.pred <= pred4;
+      st5_o.vb_hit <= vb_hit_q;
+      st5_o.vb_idx <= vb_idx_q;
+      st5_o.devmem <= devmem_q;
+    end
+  end
+
+  // CHECKS
+  `HDC_ASSERT_NEVER(stage1_during_write_a, s1_valid_i && (tag_we_i || init_busy_q))
+  `HDC_ASSERT_NEVER(write_without_slot_a, tag_we_i && !(st5_o.valid && st5_o.tag_slot))
+  `HDC_ASSERT_KNOWN(stage_valid_known_a, {st2_q.valid, st3_q.valid, st4_q.valid, st5_o.valid})
+  `HDC_ASSERT_INIT(word_code_a, hdc_secded_pkg::check_bits(WORD_DATA_W) == TAG_CHECK_W)
+  `HDC_ASSERT_INIT(ways_a, WAYS <= MAX_WAYS && SET_BITS <= SET_W)
+
+endmodule

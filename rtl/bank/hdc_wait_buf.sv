@@ -1,0 +1,248 @@
+// Wait buffer: parked operations, released per line in arrival order.
+
+`include "hdc_assert.svh"
+
+module hdc_wait_buf
+  import hdc_pkg::*;
+  import hdc_bank_pkg::*;
+#(
+    parameter int unsigned KEPT = 3,  // entries port traffic may never take
+    parameter int unsigned VB_ENTRIES = 32,
+    localparam int unsigned COUNT_W = $clog2(WAIT_ENTRIES + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Reservations taken at stage 1
+    output logic port_room_o,
+    input  logic reserve_i,
+    input  logic unreserve_late_i,  // reservation given back at stage 5
+    input  logic unreserve_data_i,  // reservation given back after the data stages
+
+    // Same-line lookup at stage 3
+    input  line_addr_t lookup_line_i,
+    output logic       lookup_valid_o,
+    output wait_idx_t  lookup_tail_o,
+
+    // Parking at stage 5, with the predecessor found by the lookup
+    input  logic       park_i,
+    input  wait_park_t park_i_rec,
+    input  logic       park_pred_valid_i,
+    input  wait_idx_t  park_pred_i,
+    output wait_idx_t  park_idx_o,
+
+    // Parking after the data stages (replay on an uncorrectable data error)
+    input logic       park_data_i,
+    input wait_park_t park_data_rec_i,
+
+    // A released operation leaves without parking again
+    input logic      free_i,
+    input wait_idx_t free_idx_i,
+    input logic      free_data_i,
+    input wait_idx_t free_data_idx_i,
+
+    // Release to the arbiter
+    output logic     release_valid_o,
+    output bank_op_t release_op_o,
+    input  logic     release_take_i,
+
+    // Wake conditions
+    input logic     [  TRACKERS-1:0] trk_busy_i,
+    input logic                      trk_room_i,
+    input logic                      dirty_grant_i,
+    input logic                      notice_grant_i,
+    input logic                      lb_room_i,
+    input vb_view_t [VB_ENTRIES-1:0] vb_view_i,
+
+    output logic [COUNT_W-1:0] used_o
+);
+
+  logic       [WAIT_ENTRIES-1:0] valid_q;
+  logic       [WAIT_ENTRIES-1:0] flight_q;
+  logic       [WAIT_ENTRIES-1:0] pred_valid_q;
+  logic       [WAIT_ENTRIES-1:0] tail_q;
+  wait_idx_t  [WAIT_ENTRIES-1:0] pred_q;
+  wait_park_t [WAIT_ENTRIES-1:0] park_q;
+  logic       [WAIT_ENTRIES-1:0] awake;
+  logic       [WAIT_ENTRIES-1:0] eligible;
+  logic       [     COUNT_W-1:0] reserved_q;
+  logic       [     COUNT_W-1:0] valid_count;
+  wait_idx_t                     new_idx;
+  logic                          new_valid;
+  wait_idx_t                     data_idx;
+  logic                          data_idx_valid;
+  wait_idx_t                     rotate_q;
+  wait_idx_t                     release_idx;
+
+  // FREE ENTRIES
+  always_comb begin
+    new_valid = 1'b0;
+    new_idx = '0;
+    data_idx_valid = 1'b0;
+    data_idx = '0;
+    for (int entry = WAIT_ENTRIES - 1; entry >= 0; entry--) begin
+      if (!valid_q[entry]) begin
+        new_valid = 1'b1;
+        new_idx   = wait_idx_t'(entry);
+      end
+    end
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      if (!valid_q[entry] && !(park_i && !park_i_rec.op.wait_held && new_idx == wait_idx_t'(entry))) begin
+        data_idx_valid = 1'b1;
+        data_idx = wait_idx_t'(entry);
+      end
+    end
+  end
+
+  assign park_idx_o = park_i_rec.op.wait_held ? park_i_rec.op.wait_idx : new_idx;
+
+  // RESERVATIONS
+  assign valid_count = COUNT_W'($countones(valid_q));
+  assign used_o = valid_count + reserved_q;
+  assign port_room_o = (int'(used_o) + int'(KEPT)) < int'(WAIT_ENTRIES);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= reserved_q + COUNT_W'(reserve_i) - COUNT_W'(unreserve_late_i) -
+          COUNT_W'(unreserve_data_i) - COUNT_W'(park_i && park_i_rec.op.wait_res) -
+          COUNT_W'(park_data_i && park_data_rec_i.op.wait_res);
+    end
+  end
+
+  // LOOKUP
+  always_comb begin
+    lookup_valid_o = 1'b0;
+    lookup_tail_o  = '0;
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      if (valid_q[entry] && tail_q[entry] && park_q[entry].op.req.addr == lookup_line_i) begin
+        lookup_valid_o = 1'b1;
+        lookup_tail_o  = wait_idx_t'(entry);
+      end
+    end
+  end
+
+  // WAKE
+  always_comb begin
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      unique case (park_q[entry].reason)
+        WAIT_READY: awake[entry] = 1'b1;
+        WAIT_TRACKER: awake[entry] = !trk_busy_i[park_q[entry].wake_trk];
+        WAIT_ANY_TRACKER: awake[entry] = trk_room_i;
+        WAIT_VICTIM: begin
+          awake[entry] = 1'b1;
+          for (int vb = 0; vb < VB_ENTRIES; vb++) begin
+            if (vb_idx_t'(vb) == park_q[entry].wake_vb && vb_view_i[vb].valid &&
+                vb_view_i[vb].addr == park_q[entry].op.req.addr) begin
+              awake[entry] = 1'b0;
+            end
+          end
+        end
+        WAIT_DIRTY_GRANT: awake[entry] = dirty_grant_i;
+        WAIT_NOTICE_GRANT: awake[entry] = notice_grant_i;
+        WAIT_LINE_BUFFER: awake[entry] = lb_room_i;
+        default: awake[entry] = 1'b1;
+      endcase
+      eligible[entry] = valid_q[entry] && !flight_q[entry] && !pred_valid_q[entry] && awake[entry];
+    end
+  end
+
+  // RELEASE, rotating priority
+  always_comb begin
+    release_valid_o = 1'b0;
+    release_idx = '0;
+    for (int step = WAIT_ENTRIES - 1; step >= 0; step--) begin
+      wait_idx_t entry;
+      entry = rotate_q + wait_idx_t'(step);
+      if (eligible[entry]) begin
+        release_valid_o = 1'b1;
+        release_idx = entry;
+      end
+    end
+    release_op_o = park_q[release_idx].op;
+    release_op_o.cls = OPC_WAIT;
+    release_op_o.wait_held = 1'b1;
+    release_op_o.wait_idx = release_idx;
+    release_op_o.wait_res = 1'b0;
+    release_op_o.rsp_res = 1'b0;
+  end
+
+  // ENTRY STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      flight_q <= '0;
+      pred_valid_q <= '0;
+      tail_q <= '0;
+      pred_q <= '0;
+      park_q <= '0;
+      rotate_q <= '0;
+    end else begin
+      if (release_take_i) begin
+        flight_q[release_idx] <= 1'b1;
+        rotate_q <= release_idx + wait_idx_t'(1);
+      end
+
+      for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+        if ((free_i && free_idx_i == wait_idx_t'(entry)) ||
+            (free_data_i && free_data_idx_i == wait_idx_t'(entry))) begin
+          valid_q[entry]  <= 1'b0;
+          flight_q[entry] <= 1'b0;
+          tail_q[entry]   <= 1'b0;
+        end
+        if ((free_i && pred_q[entry] == free_idx_i) ||
+            (free_data_i && pred_q[entry] == free_data_idx_i)) begin
+          pred_valid_q[entry] <= 1'b0;
+        end
+      end
+
+      if (park_i) begin
+        if (park_i_rec.op.wait_held) begin
+          flight_q[park_idx_o] <= 1'b0;
+          park_q[park_idx_o]   <= park_i_rec;
+        end else begin
+          valid_q[new_idx] <= 1'b1;
+          flight_q[new_idx] <= 1'b0;
+          tail_q[new_idx] <= 1'b1;
+          park_q[new_idx] <= park_i_rec;
+          pred_q[new_idx] <= park_pred_i;
+          pred_valid_q[new_idx] <= park_pred_valid_i && valid_q[park_pred_i] &&
+              !(free_i && free_idx_i == park_pred_i) &&
+              !(free_data_i && free_data_idx_i == park_pred_i);
+          if (park_pred_valid_i) begin
+            tail_q[park_pred_i] <= 1'b0;
+          end
+        end
+      end
+
+      if (park_data_i) begin
+        if (park_data_rec_i.op.wait_held) begin
+          flight_q[park_data_rec_i.op.wait_idx] <= 1'b0;
+          park_q[park_data_rec_i.op.wait_idx]   <= park_data_rec_i;
+        end else begin
+          valid_q[data_idx] <= 1'b1;
+          flight_q[data_idx] <= 1'b0;
+          tail_q[data_idx] <= 1'b1;
+          park_q[data_idx] <= park_data_rec_i;
+          pred_valid_q[data_idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // CHECKS
+  `HDC_ASSERT(never_overflow_a, int'(used_o) <= int'(WAIT_ENTRIES))
+  `HDC_ASSERT_NEVER(park_full_a, park_i && !park_i_rec.op.wait_held && !new_valid)
+  `HDC_ASSERT_NEVER(park_data_full_a,
+                    park_data_i && !park_data_rec_i.op.wait_held && !data_idx_valid)
+  `HDC_ASSERT_NEVER(park_unreserved_a,
+                    park_i && !park_i_rec.op.wait_held && !park_i_rec.op.wait_res)
+  `HDC_ASSERT_NEVER(reserve_full_a, reserve_i && int'(used_o) >= int'(WAIT_ENTRIES))
+  `HDC_ASSERT_NEVER(release_take_idle_a, release_take_i && !release_valid_o)
+  `HDC_ASSERT_NEVER(free_idle_a, free_i && !(valid_q[free_idx_i] && flight_q[free_idx_i]))
+  `HDC_ASSERT_NEVER(
+      park_held_idle_a,
+      park_i && park_i_rec.op.wait_held && !(valid_q[park_i_rec.op.wait_idx] && flight_q[park_i_rec.op.wait_idx]))
+
+endmodule
