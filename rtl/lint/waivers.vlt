@@ -6,11 +6,15 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lib/hdc_ram_pkg.sv"
 
 // The assertion macros sample the reset in disable iff, which Verilator counts as a synchronous use of an
 // asynchronous reset. Reset itself is only used asynchronously.
+lint_off -rule SYNCASYNCNET -file "*rtl/*" -match "*rst_n*"
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/hdc_rst_sync.sv"
-lint_off -rule SYNCASYNCNET -file "*rtl/top/hdc_top.sv"
 
-// Inputs of the units that are not yet present at the top level; listed in the README's known issues.
+// Error events wait for the error log, and the host memory port inputs for the host memory engine.
+// Both units are not yet present and are listed in the README's known issues.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hdc_top.sv"
+
+// The simulation models fill a row from whole 32-bit words of the hook's seeded pattern.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/hdc_ram_*.sv" -match "*pattern*"
 
 // Package functions take the whole configuration or register struct and read only the fields they need.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*"

@@ -163,6 +163,9 @@ module hdc_top
     output logic containment_o
 );
 
+  localparam int unsigned BANKS = CFG.banks;
+  localparam int unsigned VB_ENTRIES = CFG.dirty_victims + CFG.clean_notices;
+
   // RESET
   logic rst_n;
 
@@ -177,6 +180,12 @@ module hdc_top
   logic contain;
   logic init_done;
   logic fatal;
+  logic [BANKS-1:0] bank_init_done;
+  logic [BANKS-1:0] bank_fatal;
+  logic bias_fatal;
+
+  assign init_done = &bank_init_done;
+  assign fatal = (|bank_fatal) | bias_fatal;
 
   hdc_regs #(
       .CFG(CFG)
@@ -202,39 +211,450 @@ module hdc_top
 
   assign containment_o = contain;
 
-  // UNITS NOT YET PRESENT
-  // Their outputs are held idle until they land.
-  assign init_done = 1'b0;
-  assign fatal = 1'b0;
-  assign acc_awready_o = '0;
-  assign acc_wready_o = '0;
-  assign acc_bvalid_o = '0;
-  assign acc_bid_o = '0;
-  assign acc_bresp_o = '0;
-  assign acc_arready_o = '0;
-  assign acc_rvalid_o = '0;
-  assign acc_rid_o = '0;
-  assign acc_rdata_o = '0;
-  assign acc_rresp_o = '0;
-  assign acc_rlast_o = '0;
-  assign acc_ruser_o = '0;
+  // ACCELERATOR PORTS
+  logic       [PORTS-1:0] port_req_valid;
+  logic       [PORTS-1:0] port_req_ready;
+  line_req_t  [PORTS-1:0] port_req;
+  logic       [PORTS-1:0] port_rsp_valid;
+  port_rsp_t  [PORTS-1:0] port_rsp;
+  logic       [PORTS-1:0] port_pull_valid;
+  logic       [PORTS-1:0] port_pull_ready;
+  wr_pull_t   [PORTS-1:0] port_pull;
+  logic       [PORTS-1:0] port_wdata_valid;
+  logic       [PORTS-1:0] port_wdata_ready;
+  wr_data_t   [PORTS-1:0] port_wdata;
+  err_event_t [PORTS-1:0] port_err;
 
-  assign host_d2h_req_valid_o = 1'b0;
-  assign host_d2h_req_op_o = '0;
-  assign host_d2h_req_tag_o = '0;
-  assign host_d2h_req_addr_o = '0;
-  assign host_d2h_rsp_valid_o = 1'b0;
-  assign host_d2h_rsp_op_o = '0;
-  assign host_d2h_rsp_tag_o = '0;
-  assign host_d2h_data_valid_o = 1'b0;
-  assign host_d2h_data_kind_o = 1'b0;
-  assign host_d2h_data_tag_o = '0;
-  assign host_d2h_data_poison_o = 1'b0;
-  assign host_d2h_data_data_o = '0;
-  assign host_h2d_snp_credit_o = 1'b0;
-  assign host_h2d_rsp_credit_o = 1'b0;
-  assign host_h2d_data_credit_o = 1'b0;
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    hdc_ingress #(
+        .CFG (CFG),
+        .PORT(port)
+    ) u_ingress (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .enable_i     (init_done),
+        .contain_i    (contain),
+        .awvalid_i    (acc_awvalid_i[port]),
+        .awready_o    (acc_awready_o[port]),
+        .awid_i       (acc_awid_i[port]),
+        .awaddr_i     (acc_awaddr_i[port]),
+        .awlen_i      (acc_awlen_i[port]),
+        .awsize_i     (acc_awsize_i[port]),
+        .awburst_i    (acc_awburst_i[port]),
+        .awlock_i     (acc_awlock_i[port]),
+        .awcache_i    (acc_awcache_i[port]),
+        .awprot_i     (acc_awprot_i[port]),
+        .awqos_i      (acc_awqos_i[port]),
+        .wvalid_i     (acc_wvalid_i[port]),
+        .wready_o     (acc_wready_o[port]),
+        .wdata_i      (acc_wdata_i[port]),
+        .wstrb_i      (acc_wstrb_i[port]),
+        .wlast_i      (acc_wlast_i[port]),
+        .wuser_i      (acc_wuser_i[port]),
+        .bvalid_o     (acc_bvalid_o[port]),
+        .bready_i     (acc_bready_i[port]),
+        .bid_o        (acc_bid_o[port]),
+        .bresp_o      (acc_bresp_o[port]),
+        .arvalid_i    (acc_arvalid_i[port]),
+        .arready_o    (acc_arready_o[port]),
+        .arid_i       (acc_arid_i[port]),
+        .araddr_i     (acc_araddr_i[port]),
+        .arlen_i      (acc_arlen_i[port]),
+        .arsize_i     (acc_arsize_i[port]),
+        .arburst_i    (acc_arburst_i[port]),
+        .arlock_i     (acc_arlock_i[port]),
+        .arcache_i    (acc_arcache_i[port]),
+        .arprot_i     (acc_arprot_i[port]),
+        .arqos_i      (acc_arqos_i[port]),
+        .rvalid_o     (acc_rvalid_o[port]),
+        .rready_i     (acc_rready_i[port]),
+        .rid_o        (acc_rid_o[port]),
+        .rdata_o      (acc_rdata_o[port]),
+        .rresp_o      (acc_rresp_o[port]),
+        .rlast_o      (acc_rlast_o[port]),
+        .ruser_o      (acc_ruser_o[port]),
+        .req_valid_o  (port_req_valid[port]),
+        .req_ready_i  (port_req_ready[port]),
+        .req_o        (port_req[port]),
+        .rsp_valid_i  (port_rsp_valid[port]),
+        .rsp_i        (port_rsp[port]),
+        .pull_valid_i (port_pull_valid[port]),
+        .pull_ready_o (port_pull_ready[port]),
+        .pull_i       (port_pull[port]),
+        .wdata_valid_o(port_wdata_valid[port]),
+        .wdata_ready_i(port_wdata_ready[port]),
+        .wdata_o      (port_wdata[port]),
+        .err_o        (port_err[port])
+    );
+  end
 
+  // CROSSBAR
+  logic      [BANKS-1:0] bank_req_valid;
+  logic      [BANKS-1:0] bank_req_ready;
+  line_req_t [BANKS-1:0] bank_req;
+  logic      [BANKS-1:0] bank_rsp_valid;
+  logic      [BANKS-1:0] bank_rsp_ready;
+  port_rsp_t [BANKS-1:0] bank_rsp;
+  logic      [BANKS-1:0] bank_pull_valid;
+  logic      [BANKS-1:0] bank_pull_ready;
+  wr_pull_t  [BANKS-1:0] bank_pull;
+  logic      [BANKS-1:0] bank_wdata_valid;
+  wr_data_t  [BANKS-1:0] bank_wdata;
+
+  hdc_xbar #(
+      .CFG(CFG)
+  ) u_xbar (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .port_req_valid_i  (port_req_valid),
+      .port_req_ready_o  (port_req_ready),
+      .port_req_i        (port_req),
+      .bank_req_valid_o  (bank_req_valid),
+      .bank_req_ready_i  (bank_req_ready),
+      .bank_req_o        (bank_req),
+      .bank_rsp_valid_i  (bank_rsp_valid),
+      .bank_rsp_ready_o  (bank_rsp_ready),
+      .bank_rsp_i        (bank_rsp),
+      .port_rsp_valid_o  (port_rsp_valid),
+      .port_rsp_o        (port_rsp),
+      .bank_pull_valid_i (bank_pull_valid),
+      .bank_pull_ready_o (bank_pull_ready),
+      .bank_pull_i       (bank_pull),
+      .port_pull_valid_o (port_pull_valid),
+      .port_pull_ready_i (port_pull_ready),
+      .port_pull_o       (port_pull),
+      .port_wdata_valid_i(port_wdata_valid),
+      .port_wdata_ready_o(port_wdata_ready),
+      .port_wdata_i      (port_wdata),
+      .bank_wdata_valid_o(bank_wdata_valid),
+      .bank_wdata_o      (bank_wdata)
+  );
+
+  // BANKS
+  logic        [     BANKS-1:0] d2h_req_valid;
+  logic        [     BANKS-1:0] d2h_req_ready;
+  d2h_req_t    [     BANKS-1:0] d2h_req;
+  logic        [     BANKS-1:0] h2d_rsp_valid;
+  h2d_rsp_t    [     BANKS-1:0] h2d_rsp;
+  logic        [     BANKS-1:0] rx_note_valid;
+  rx_note_t    [     BANKS-1:0] rx_note;
+  logic        [     BANKS-1:0] pool_rd_valid;
+  logic        [     BANKS-1:0] pool_rd_ready;
+  pool_rd_t    [     BANKS-1:0] pool_rd;
+  logic        [     BANKS-1:0] pool_data_valid;
+  pool_data_t  [     BANKS-1:0] pool_data;
+  logic        [     BANKS-1:0] hbm_rd_valid;
+  logic        [     BANKS-1:0] hbm_rd_ready;
+  hbm_rd_req_t [     BANKS-1:0] hbm_rd;
+  logic        [     BANKS-1:0] hbm_rsp_valid;
+  logic        [     BANKS-1:0] hbm_rsp_ready;
+  hbm_rd_rsp_t [     BANKS-1:0] hbm_rsp;
+  logic        [     BANKS-1:0] bias_req_valid;
+  logic        [     BANKS-1:0] bias_req_ready;
+  bias_req_t   [     BANKS-1:0] bias_req;
+  logic        [     BANKS-1:0] bias_rsp_valid;
+  bias_rsp_t   [     BANKS-1:0] bias_rsp;
+  vb_grant_t   [     BANKS-1:0] vb_dirty_grant;
+  vb_grant_t   [     BANKS-1:0] vb_notice_grant;
+  logic        [     BANKS-1:0] vb_alloc_valid;
+  vb_alloc_t   [     BANKS-1:0] vb_alloc;
+  logic        [     BANKS-1:0] vb_data_valid;
+  vb_data_t    [     BANKS-1:0] vb_data;
+  vb_view_t    [VB_ENTRIES-1:0] vb_view;
+  logic                         vb_retire_valid;
+  line_addr_t                   vb_retire_addr;
+  err_event_t  [     BANKS-1:0] bank_err_tag;
+  err_event_t  [     BANKS-1:0] bank_err_data;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    hdc_bank #(
+        .CFG (CFG),
+        .BANK(bank)
+    ) u_bank (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_n),
+        .csr_i            (csr),
+        .contain_i        (contain),
+        .init_done_o      (bank_init_done[bank]),
+        .req_valid_i      (bank_req_valid[bank]),
+        .req_ready_o      (bank_req_ready[bank]),
+        .req_i            (bank_req[bank]),
+        .rsp_valid_o      (bank_rsp_valid[bank]),
+        .rsp_ready_i      (bank_rsp_ready[bank]),
+        .rsp_o            (bank_rsp[bank]),
+        .pull_valid_o     (bank_pull_valid[bank]),
+        .pull_ready_i     (bank_pull_ready[bank]),
+        .pull_o           (bank_pull[bank]),
+        .wdata_valid_i    (bank_wdata_valid[bank]),
+        .wdata_i          (bank_wdata[bank]),
+        .d2h_req_valid_o  (d2h_req_valid[bank]),
+        .d2h_req_ready_i  (d2h_req_ready[bank]),
+        .d2h_req_o        (d2h_req[bank]),
+        .h2d_rsp_valid_i  (h2d_rsp_valid[bank]),
+        .h2d_rsp_i        (h2d_rsp[bank]),
+        .rx_note_valid_i  (rx_note_valid[bank]),
+        .rx_note_i        (rx_note[bank]),
+        .pool_rd_valid_o  (pool_rd_valid[bank]),
+        .pool_rd_ready_i  (pool_rd_ready[bank]),
+        .pool_rd_o        (pool_rd[bank]),
+        .pool_data_valid_i(pool_data_valid[bank]),
+        .pool_data_i      (pool_data[bank]),
+        .hbm_rd_valid_o   (hbm_rd_valid[bank]),
+        .hbm_rd_ready_i   (hbm_rd_ready[bank]),
+        .hbm_rd_o         (hbm_rd[bank]),
+        .hbm_rsp_valid_i  (hbm_rsp_valid[bank]),
+        .hbm_rsp_ready_o  (hbm_rsp_ready[bank]),
+        .hbm_rsp_i        (hbm_rsp[bank]),
+        .bias_req_valid_o (bias_req_valid[bank]),
+        .bias_req_ready_i (bias_req_ready[bank]),
+        .bias_req_o       (bias_req[bank]),
+        .bias_rsp_valid_i (bias_rsp_valid[bank]),
+        .bias_rsp_i       (bias_rsp[bank]),
+        .vb_dirty_grant_i (vb_dirty_grant[bank]),
+        .vb_notice_grant_i(vb_notice_grant[bank]),
+        .vb_alloc_valid_o (vb_alloc_valid[bank]),
+        .vb_alloc_o       (vb_alloc[bank]),
+        .vb_data_valid_o  (vb_data_valid[bank]),
+        .vb_data_o        (vb_data[bank]),
+        .vb_view_i        (vb_view),
+        .vb_retire_valid_i(vb_retire_valid),
+        .vb_retire_addr_i (vb_retire_addr),
+        .err_tag_o        (bank_err_tag[bank]),
+        .err_data_o       (bank_err_data[bank]),
+        .fatal_o          (bank_fatal[bank])
+    );
+  end
+
+  // HOST LINK
+  logic       vb_req_valid;
+  logic       vb_req_ready;
+  d2h_req_t   vb_req;
+  logic       vb_rsp_valid;
+  h2d_rsp_t   vb_rsp;
+  logic       vb_d2h_data_valid;
+  logic       vb_d2h_data_ready;
+  d2h_data_t  vb_d2h_data;
+  err_event_t link_err;
+
+  hdc_link #(
+      .CFG(CFG)
+  ) u_link (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .enable_i              (init_done),
+      .contain_i             (contain),
+      .host_d2h_req_valid_o  (host_d2h_req_valid_o),
+      .host_d2h_req_op_o     (host_d2h_req_op_o),
+      .host_d2h_req_tag_o    (host_d2h_req_tag_o),
+      .host_d2h_req_addr_o   (host_d2h_req_addr_o),
+      .host_d2h_req_credit_i (host_d2h_req_credit_i),
+      .host_d2h_rsp_valid_o  (host_d2h_rsp_valid_o),
+      .host_d2h_rsp_op_o     (host_d2h_rsp_op_o),
+      .host_d2h_rsp_tag_o    (host_d2h_rsp_tag_o),
+      .host_d2h_rsp_credit_i (host_d2h_rsp_credit_i),
+      .host_d2h_data_valid_o (host_d2h_data_valid_o),
+      .host_d2h_data_kind_o  (host_d2h_data_kind_o),
+      .host_d2h_data_tag_o   (host_d2h_data_tag_o),
+      .host_d2h_data_poison_o(host_d2h_data_poison_o),
+      .host_d2h_data_data_o  (host_d2h_data_data_o),
+      .host_d2h_data_credit_i(host_d2h_data_credit_i),
+      .host_h2d_snp_valid_i  (host_h2d_snp_valid_i),
+      .host_h2d_snp_op_i     (host_h2d_snp_op_i),
+      .host_h2d_snp_tag_i    (host_h2d_snp_tag_i),
+      .host_h2d_snp_addr_i   (host_h2d_snp_addr_i),
+      .host_h2d_snp_credit_o (host_h2d_snp_credit_o),
+      .host_h2d_rsp_valid_i  (host_h2d_rsp_valid_i),
+      .host_h2d_rsp_op_i     (host_h2d_rsp_op_i),
+      .host_h2d_rsp_tag_i    (host_h2d_rsp_tag_i),
+      .host_h2d_rsp_credit_o (host_h2d_rsp_credit_o),
+      .host_h2d_data_valid_i (host_h2d_data_valid_i),
+      .host_h2d_data_tag_i   (host_h2d_data_tag_i),
+      .host_h2d_data_poison_i(host_h2d_data_poison_i),
+      .host_h2d_data_data_i  (host_h2d_data_data_i),
+      .host_h2d_data_credit_o(host_h2d_data_credit_o),
+      .bank_req_valid_i      (d2h_req_valid),
+      .bank_req_ready_o      (d2h_req_ready),
+      .bank_req_i            (d2h_req),
+      .bank_rsp_valid_o      (h2d_rsp_valid),
+      .bank_rsp_o            (h2d_rsp),
+      .bank_rx_note_valid_o  (rx_note_valid),
+      .bank_rx_note_o        (rx_note),
+      .bank_pool_rd_valid_i  (pool_rd_valid),
+      .bank_pool_rd_ready_o  (pool_rd_ready),
+      .bank_pool_rd_i        (pool_rd),
+      .bank_pool_data_valid_o(pool_data_valid),
+      .bank_pool_data_o      (pool_data),
+      .vb_req_valid_i        (vb_req_valid),
+      .vb_req_ready_o        (vb_req_ready),
+      .vb_req_i              (vb_req),
+      .vb_rsp_valid_o        (vb_rsp_valid),
+      .vb_rsp_o              (vb_rsp),
+      .vb_data_valid_i       (vb_d2h_data_valid),
+      .vb_data_ready_o       (vb_d2h_data_ready),
+      .vb_data_i             (vb_d2h_data),
+      .err_o                 (link_err)
+  );
+
+  // VICTIM BUFFER
+  logic        vb_hbm_wr_valid;
+  logic        vb_hbm_wr_ready;
+  hbm_wr_req_t vb_hbm_wr;
+  logic        vb_hbm_wr_rsp_valid;
+  hbm_wr_rsp_t vb_hbm_wr_rsp;
+  err_event_t  vb_err;
+
+  hdc_victim_buf #(
+      .CFG(CFG)
+  ) u_victim_buf (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .csr_i              (csr),
+      .contain_i          (contain),
+      .bank_dirty_grant_o (vb_dirty_grant),
+      .bank_notice_grant_o(vb_notice_grant),
+      .bank_alloc_valid_i (vb_alloc_valid),
+      .bank_alloc_i       (vb_alloc),
+      .bank_data_valid_i  (vb_data_valid),
+      .bank_data_i        (vb_data),
+      .view_o             (vb_view),
+      .retire_valid_o     (vb_retire_valid),
+      .retire_addr_o      (vb_retire_addr),
+      .d2h_req_valid_o    (vb_req_valid),
+      .d2h_req_ready_i    (vb_req_ready),
+      .d2h_req_o          (vb_req),
+      .h2d_rsp_valid_i    (vb_rsp_valid),
+      .h2d_rsp_i          (vb_rsp),
+      .d2h_data_valid_o   (vb_d2h_data_valid),
+      .d2h_data_ready_i   (vb_d2h_data_ready),
+      .d2h_data_o         (vb_d2h_data),
+      .hbm_wr_valid_o     (vb_hbm_wr_valid),
+      .hbm_wr_ready_i     (vb_hbm_wr_ready),
+      .hbm_wr_o           (vb_hbm_wr),
+      .hbm_wr_rsp_valid_i (vb_hbm_wr_rsp_valid),
+      .hbm_wr_rsp_i       (vb_hbm_wr_rsp),
+      .err_o              (vb_err)
+  );
+
+  // BIAS LOOKUP
+  logic        bias_hbm_rd_valid;
+  logic        bias_hbm_rd_ready;
+  hbm_rd_req_t bias_hbm_rd;
+  logic        bias_hbm_rd_rsp_valid;
+  hbm_rd_rsp_t bias_hbm_rd_rsp;
+  logic        bias_hbm_wr_valid;
+  logic        bias_hbm_wr_ready;
+  hbm_wr_req_t bias_hbm_wr;
+  logic        bias_hbm_wr_rsp_valid;
+  hbm_wr_rsp_t bias_hbm_wr_rsp;
+  err_event_t  bias_err;
+
+  hdc_bias #(
+      .CFG(CFG)
+  ) u_bias (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .csr_i             (csr),
+      .bank_req_valid_i  (bias_req_valid),
+      .bank_req_ready_o  (bias_req_ready),
+      .bank_req_i        (bias_req),
+      .bank_rsp_valid_o  (bias_rsp_valid),
+      .bank_rsp_o        (bias_rsp),
+      .hbm_rd_valid_o    (bias_hbm_rd_valid),
+      .hbm_rd_ready_i    (bias_hbm_rd_ready),
+      .hbm_rd_o          (bias_hbm_rd),
+      .hbm_rd_rsp_valid_i(bias_hbm_rd_rsp_valid),
+      .hbm_rd_rsp_i      (bias_hbm_rd_rsp),
+      .hbm_wr_valid_o    (bias_hbm_wr_valid),
+      .hbm_wr_ready_i    (bias_hbm_wr_ready),
+      .hbm_wr_o          (bias_hbm_wr),
+      .hbm_wr_rsp_valid_i(bias_hbm_wr_rsp_valid),
+      .hbm_wr_rsp_i      (bias_hbm_wr_rsp),
+      .err_o             (bias_err),
+      .fatal_o           (bias_fatal)
+  );
+
+  // DEVICE MEMORY
+  // The host memory engine is not present yet, so its client ports are tied off.
+  logic        hm_hbm_rd_ready;
+  logic        hm_hbm_rd_rsp_valid;
+  hbm_rd_rsp_t hm_hbm_rd_rsp;
+  logic        hm_hbm_wr_ready;
+  logic        hm_hbm_wr_rsp_valid;
+  hbm_wr_rsp_t hm_hbm_wr_rsp;
+
+  hdc_dmi #(
+      .CFG(CFG)
+  ) u_dmi (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .contain_i          (contain),
+      .bank_rd_valid_i    (hbm_rd_valid),
+      .bank_rd_ready_o    (hbm_rd_ready),
+      .bank_rd_i          (hbm_rd),
+      .bank_rsp_valid_o   (hbm_rsp_valid),
+      .bank_rsp_ready_i   (hbm_rsp_ready),
+      .bank_rsp_o         (hbm_rsp),
+      .vb_wr_valid_i      (vb_hbm_wr_valid),
+      .vb_wr_ready_o      (vb_hbm_wr_ready),
+      .vb_wr_i            (vb_hbm_wr),
+      .vb_wr_rsp_valid_o  (vb_hbm_wr_rsp_valid),
+      .vb_wr_rsp_o        (vb_hbm_wr_rsp),
+      .bias_rd_valid_i    (bias_hbm_rd_valid),
+      .bias_rd_ready_o    (bias_hbm_rd_ready),
+      .bias_rd_i          (bias_hbm_rd),
+      .bias_rd_rsp_valid_o(bias_hbm_rd_rsp_valid),
+      .bias_rd_rsp_o      (bias_hbm_rd_rsp),
+      .bias_wr_valid_i    (bias_hbm_wr_valid),
+      .bias_wr_ready_o    (bias_hbm_wr_ready),
+      .bias_wr_i          (bias_hbm_wr),
+      .bias_wr_rsp_valid_o(bias_hbm_wr_rsp_valid),
+      .bias_wr_rsp_o      (bias_hbm_wr_rsp),
+      .hm_rd_valid_i      (1'b0),
+      .hm_rd_ready_o      (hm_hbm_rd_ready),
+      .hm_rd_i            ('0),
+      .hm_rd_rsp_valid_o  (hm_hbm_rd_rsp_valid),
+      .hm_rd_rsp_ready_i  (1'b1),
+      .hm_rd_rsp_o        (hm_hbm_rd_rsp),
+      .hm_wr_valid_i      (1'b0),
+      .hm_wr_ready_o      (hm_hbm_wr_ready),
+      .hm_wr_i            ('0),
+      .hm_wr_rsp_valid_o  (hm_hbm_wr_rsp_valid),
+      .hm_wr_rsp_o        (hm_hbm_wr_rsp),
+      .hbm_awvalid_o      (hbm_awvalid_o),
+      .hbm_awready_i      (hbm_awready_i),
+      .hbm_awid_o         (hbm_awid_o),
+      .hbm_awaddr_o       (hbm_awaddr_o),
+      .hbm_awlen_o        (hbm_awlen_o),
+      .hbm_awsize_o       (hbm_awsize_o),
+      .hbm_awburst_o      (hbm_awburst_o),
+      .hbm_wvalid_o       (hbm_wvalid_o),
+      .hbm_wready_i       (hbm_wready_i),
+      .hbm_wdata_o        (hbm_wdata_o),
+      .hbm_wstrb_o        (hbm_wstrb_o),
+      .hbm_wlast_o        (hbm_wlast_o),
+      .hbm_wuser_o        (hbm_wuser_o),
+      .hbm_bvalid_i       (hbm_bvalid_i),
+      .hbm_bready_o       (hbm_bready_o),
+      .hbm_bid_i          (hbm_bid_i),
+      .hbm_bresp_i        (hbm_bresp_i),
+      .hbm_arvalid_o      (hbm_arvalid_o),
+      .hbm_arready_i      (hbm_arready_i),
+      .hbm_arid_o         (hbm_arid_o),
+      .hbm_araddr_o       (hbm_araddr_o),
+      .hbm_arlen_o        (hbm_arlen_o),
+      .hbm_arsize_o       (hbm_arsize_o),
+      .hbm_arburst_o      (hbm_arburst_o),
+      .hbm_rvalid_i       (hbm_rvalid_i),
+      .hbm_rready_o       (hbm_rready_o),
+      .hbm_rid_i          (hbm_rid_i),
+      .hbm_rdata_i        (hbm_rdata_i),
+      .hbm_rresp_i        (hbm_rresp_i),
+      .hbm_rlast_i        (hbm_rlast_i),
+      .hbm_ruser_i        (hbm_ruser_i)
+  );
+
+  // HOST MEMORY PORT
+  // The host memory engine is a later unit; the port gives no ready until it lands.
   assign hm_rd_req_ready_o = 1'b0;
   assign hm_wr_req_ready_o = 1'b0;
   assign hm_rd_cpl_valid_o = 1'b0;
@@ -245,26 +665,8 @@ module hdc_top
   assign hm_wr_cpl_valid_o = 1'b0;
   assign hm_wr_cpl_tag_o = '0;
 
-  assign hbm_awvalid_o = 1'b0;
-  assign hbm_awid_o = '0;
-  assign hbm_awaddr_o = '0;
-  assign hbm_awlen_o = '0;
-  assign hbm_awsize_o = '0;
-  assign hbm_awburst_o = '0;
-  assign hbm_wvalid_o = 1'b0;
-  assign hbm_wdata_o = '0;
-  assign hbm_wstrb_o = '0;
-  assign hbm_wlast_o = 1'b0;
-  assign hbm_wuser_o = '0;
-  assign hbm_bready_o = 1'b0;
-  assign hbm_arvalid_o = 1'b0;
-  assign hbm_arid_o = '0;
-  assign hbm_araddr_o = '0;
-  assign hbm_arlen_o = '0;
-  assign hbm_arsize_o = '0;
-  assign hbm_arburst_o = '0;
-  assign hbm_rready_o = 1'b0;
-
+  // ERROR LOG
+  // Correctable and uncorrectable events are counted by the error log, a later unit.
   assign irq_correctable_o = 1'b0;
   assign irq_uncorrectable_o = 1'b0;
 

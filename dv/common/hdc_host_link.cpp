@@ -1,0 +1,438 @@
+#include "hdc_host_link.h"
+
+#include <algorithm>
+
+namespace hdc {
+
+const char* d2h_req_name(unsigned op) {
+  static const char* names[] = {"RdShared", "RdOwn", "RdCurr", "RdOwnNoData", "CleanEvict", "DirtyEvict", "Reserved6", "Reserved7"};
+  return names[op & 7];
+}
+
+const char* d2h_rsp_name(unsigned op) {
+  static const char* names[] = {"RspIHitI", "RspIHitSE", "RspSHitSE", "RspIFwdM", "RspSFwdM", "RspVHitV", "RspVFwdV", "Reserved7"};
+  return names[op & 7];
+}
+
+static const char* go_name(unsigned op) {
+  static const char* names[] = {"GO-I", "GO-S", "GO-E", "GO-M", "WritePull", "WritePullDrop", "Reserved6", "Reserved7"};
+  return names[op & 7];
+}
+
+// Channel numbers of the sent list
+enum { kChanSnoop = 0, kChanResponse = 1, kChanData = 2 };
+
+HostLink::HostLink(Checker& chk, Rng& rng, const LinkLimits& limits) : chk_(chk), rng_(rng), limits_(limits) {
+  h2d_limit_ = {limits.snoop, limits.response, limits.data};
+  reset();
+}
+
+void HostLink::reset() {
+  for (auto& r : requests_) r = Request();
+  for (auto& s : snoops_) s = Snoop();
+  for (auto& [line, r] : records_) {
+    r.busy = false;
+    r.snooped = false;
+    r.forwarded = false;
+    r.state = 0;
+  }
+  rsp_queue_.clear();
+  data_queue_.clear();
+  snp_queue_.clear();
+  sent_.clear();
+  d2h_credits_ = {0, 0, 0};
+  d2h_owed_ = {knobs.req_credits, knobs.rsp_credits, knobs.data_credits};
+  h2d_credits_ = {0, 0, 0};
+  out = LinkOut();
+}
+
+Line HostLink::pattern(uint64_t line) {
+  Line l;
+  for (unsigned i = 0; i < kLineWords; i++) l.w[i] = (line * 0xc2b2ae3d27d4eb4full) ^ (uint64_t(i) << 60) ^ 0x484f'5354'0000'0000ull;
+  return l;
+}
+
+MemLine HostLink::read(uint64_t line) const {
+  auto it = memory_.find(line);
+  if (it != memory_.end()) return it->second;
+  MemLine l;
+  l.data = pattern(line);
+  return l;
+}
+
+void HostLink::write(uint64_t line, const Line& data, bool poison) { memory_[line] = {data, poison}; }
+
+const HostLine* HostLink::record(uint64_t line) const {
+  auto it = records_.find(line);
+  return it == records_.end() ? nullptr : &it->second;
+}
+
+bool HostLink::device_owns(uint64_t line) const {
+  const HostLine* r = record(line);
+  return r && r->state >= 2;
+}
+
+bool HostLink::quiet() const {
+  for (auto& r : requests_)
+    if (r.live) return false;
+  for (auto& s : snoops_)
+    if (s.live) return false;
+  return rsp_queue_.empty() && data_queue_.empty() && snp_queue_.empty() && sent_.empty();
+}
+
+bool HostLink::snoop(unsigned op, uint64_t line) {
+  HostLine& r = rec(line);
+  if (r.snooped) return false;
+  for (unsigned i = 0; i < 256; i++) {
+    unsigned tag = (next_snoop_tag_ + i) & 255;
+    if (snoops_[tag].live) continue;
+    next_snoop_tag_ = tag + 1;
+    snoops_[tag] = Snoop();
+    snoops_[tag].live = true;
+    snoops_[tag].op = op;
+    snoops_[tag].line = line;
+    r.snooped = true;
+    snp_queue_.push_back({chk_.cycle, op, tag, line});
+    return true;
+  }
+  return false;
+}
+
+// D2H REQUESTS
+
+void HostLink::take_request(unsigned op, unsigned tag, uint64_t line) {
+  requests++;
+  request_count[op & 7]++;
+  chk_.debug("D2H %s tag 0x%03x line 0x%llx", d2h_req_name(op), tag, (unsigned long long)line);
+  if (op > kDirtyEvict) {
+    chk_.error("D2H request with reserved opcode %u, tag 0x%03x", op, tag);
+    return;
+  }
+  bool evict = op == kCleanEvict || op == kDirtyEvict;
+  unsigned index = tag & 31;
+  if (!evict) {
+    unsigned bank = (tag >> 5) & 7;
+    chk_.check((tag >> 8) == 0 && bank < limits_.banks, "%s with tag 0x%03x, not a tracker tag", d2h_req_name(op), tag);
+    chk_.check(bank == (line & (limits_.banks - 1)), "%s of line 0x%llx from a tracker of bank %u, not the line's bank",
+               d2h_req_name(op), (unsigned long long)line, bank);
+  } else if (op == kDirtyEvict) {
+    chk_.check((tag >> 5) == 0x8 && index < limits_.dirty_victims, "DirtyEvict with tag 0x%03x, not a dirty victim tag", tag);
+  } else {
+    chk_.check((tag >> 5) == 0x8 && index >= 16 && index < 16 + limits_.clean_notices,
+               "CleanEvict with tag 0x%03x, not a clean-evict notice tag", tag);
+  }
+  Request& q = requests_[tag & 511];
+  if (q.live) {
+    chk_.error("%s reuses tag 0x%03x while its %s of line 0x%llx is outstanding", d2h_req_name(op), tag, d2h_req_name(q.op),
+               (unsigned long long)q.line);
+    return;
+  }
+
+  unsigned where = home ? home(line) : kHostMemory;
+  static const char* home_names[] = {"host memory", "a host-bias device line", "a device-bias line"};
+  bool home_ok = false;
+  switch (op) {
+    case kRdShared:
+    case kRdOwn:
+    case kRdCurr:
+      home_ok = where == kHostMemory;
+      break;
+    case kRdOwnNoData:
+      home_ok = where == kHostBiasDevice;
+      break;
+    default:
+      home_ok = where != kDeviceBias;
+  }
+  chk_.check(home_ok, "%s of line 0x%llx, which is %s", d2h_req_name(op), (unsigned long long)line, home_names[where]);
+
+  HostLine& r = rec(line);
+  chk_.check(!r.busy, "%s of line 0x%llx while another request or eviction of the line is outstanding", d2h_req_name(op),
+             (unsigned long long)line);
+  switch (op) {
+    case kRdShared:
+    case kRdCurr:
+    case kRdOwn:
+      chk_.check(r.state <= 1, "%s of line 0x%llx that the device holds in %s", d2h_req_name(op), (unsigned long long)line,
+                 r.state == 3 ? "M" : "E");
+      break;
+    case kRdOwnNoData:
+      chk_.check(r.state == 0, "RdOwnNoData of line 0x%llx that the device already holds", (unsigned long long)line);
+      break;
+    case kCleanEvict: {
+      chk_.check(r.state == 2, "CleanEvict of line 0x%llx that the host granted in state %u, not E", (unsigned long long)line,
+                 r.state);
+      MemLine m = read(line);
+      if (check_data && where == kHostMemory) check_data(line, m.data, m.poison, "memory under a CleanEvict");
+      break;
+    }
+    case kDirtyEvict:
+      chk_.check(r.state >= 2, "DirtyEvict of line 0x%llx that the device does not own", (unsigned long long)line);
+      break;
+  }
+
+  q = Request();
+  q.live = true;
+  q.op = op;
+  q.line = line;
+  q.issued = chk_.cycle;
+  r.busy = true;
+  r.forwarded = false;
+
+  uint64_t now = chk_.cycle;
+  if (evict) {
+    rsp_queue_.push_back({now + knobs.evict_latency + rng_.below(knobs.jitter + 1), op == kCleanEvict ? kGoI : kWritePull,
+                          tag, line});
+    return;
+  }
+  uint64_t start = now + knobs.latency + rng_.below(knobs.jitter + 1);
+  uint64_t gap = rng_.below(knobs.gap + 1);
+  bool data_first = rng_.chance(knobs.data_first);
+  unsigned go = kGoE;
+  if (op == kRdShared) go = rng_.chance(knobs.go_e_for_shared) ? kGoE : kGoS;
+  if (op == kRdOwn) go = rng_.chance(knobs.go_m_for_own) ? kGoM : kGoE;
+  if (op == kRdCurr) go = kGoI;
+  rsp_queue_.push_back({data_first ? start + gap : start, go, tag, line});
+  if (op != kRdOwnNoData) data_queue_.push_back({data_first ? start : start + gap, 0, tag, line});
+  else q.data_sent = true;
+}
+
+// D2H SNOOP RESPONSES AND DATA
+
+void HostLink::take_response(unsigned op, unsigned tag) {
+  Snoop& s = snoops_[tag & 255];
+  if (!s.live || s.responded) {
+    chk_.error("%s with snoop tag 0x%02x that has no snoop waiting for it", d2h_rsp_name(op), tag);
+    return;
+  }
+  if (op > kRspVFwdV) chk_.error("snoop response with reserved opcode %u", op);
+  s.responded = true;
+  s.rsp = op;
+  s.fwd = op == kRspIFwdM || op == kRspSFwdM || op == kRspVFwdV;
+
+  // Allowed answers for what the host granted
+  unsigned where = home ? home(s.line) : kHostMemory;
+  uint32_t allowed = 1u << kRspIHitI;
+  if (where != kDeviceBias) {
+    if (s.state_before == 1) {
+      allowed |= 1u << (s.op == kSnpData ? kRspSHitSE : s.op == kSnpInv ? kRspIHitSE : kRspVHitV);
+    } else if (s.state_before >= 2) {
+      if (s.op == kSnpData) allowed |= (1u << kRspSHitSE) | (1u << kRspSFwdM) | (1u << kRspIFwdM);
+      if (s.op == kSnpInv) allowed |= (1u << kRspIHitSE) | (1u << kRspIFwdM);
+      if (s.op == kSnpCur) allowed |= (1u << kRspVHitV) | (1u << kRspVFwdV);
+    }
+  }
+  static const char* snp_names[] = {"SnpData", "SnpInv", "SnpCur", "Reserved"};
+  chk_.check((allowed >> op) & 1, "%s of line 0x%llx answered %s, host granted state %u", snp_names[s.op & 3],
+             (unsigned long long)s.line, d2h_rsp_name(op), s.state_before);
+
+  HostLine& r = rec(s.line);
+  bool clean_claim = op == kRspSHitSE || op == kRspIHitSE || op == kRspVHitV;
+  if (clean_claim && s.state_before >= 2 && check_data) {
+    MemLine m = read(s.line);
+    if (where == kHostMemory) check_data(s.line, m.data, m.poison, "memory under a clean snoop answer");
+  }
+  if (op == kRspIHitI || op == kRspIHitSE || op == kRspIFwdM) {
+    r.state = 0;
+    if (op == kRspIFwdM) r.forwarded = true;
+  } else if (op == kRspSHitSE || op == kRspSFwdM) {
+    r.state = 1;
+  }
+  if (!s.fwd && s.data_seen) chk_.error("snoop tag 0x%02x sent data and then %s, which forwards none", tag, d2h_rsp_name(op));
+  if (!s.fwd || s.data_seen) retire_snoop(tag);
+}
+
+void HostLink::retire_snoop(unsigned tag) {
+  Snoop& s = snoops_[tag & 255];
+  rec(s.line).snooped = false;
+  s.live = false;
+}
+
+void HostLink::take_data(unsigned kind, unsigned tag, bool poison, const Line& data) {
+  if (kind == kSnoopData) {
+    Snoop& s = snoops_[tag & 255];
+    if (tag > 255 || !s.live || s.data_seen || (s.responded && !s.fwd)) {
+      chk_.error("SNOOP data with tag 0x%03x that no snoop expects", tag);
+      return;
+    }
+    s.data_seen = true;
+    if (check_data) check_data(s.line, data, poison, "snoop data");
+    if (home && home(s.line) == kHostBiasDevice) {
+      if (write_back) write_back(s.line, data, poison);
+    } else {
+      write(s.line, data, poison);
+    }
+    if (s.responded) retire_snoop(tag);
+    return;
+  }
+  Request& q = requests_[tag & 511];
+  if (!q.live || q.op != kDirtyEvict || !q.pulled) {
+    chk_.error("EVICT data with tag 0x%03x that has no WritePull waiting for data", tag);
+    return;
+  }
+  HostLine& r = rec(q.line);
+  if (!q.drop_data) {
+    if (check_data) check_data(q.line, data, poison, "EVICT data");
+    if (home && home(q.line) == kHostBiasDevice) {
+      if (write_back) write_back(q.line, data, poison);
+    } else {
+      write(q.line, data, poison);
+    }
+  }
+  q.live = false;
+  r.busy = false;
+}
+
+// EDGE
+
+void HostLink::edge(const LinkIn& in) {
+  // D2H MESSAGES
+  auto spend = [&](unsigned channel, const char* name) {
+    if (d2h_credits_[channel] == 0) {
+      chk_.error("D2H %s sent without a credit", name);
+      return;
+    }
+    d2h_credits_[channel]--;
+    d2h_owed_[channel]++;
+  };
+  if (in.req_valid) {
+    spend(0, "request");
+    handshakes++;
+    take_request(in.req_op, in.req_tag, in.req_addr);
+  }
+  if (in.rsp_valid) {
+    spend(1, "snoop response");
+    handshakes++;
+    take_response(in.rsp_op, in.rsp_tag);
+  }
+  if (in.data_valid) {
+    spend(2, "data");
+    handshakes++;
+    take_data(in.data_kind, in.data_tag, in.data_poison, in.data);
+  }
+
+  // H2D CREDITS FROM THE DEVICE
+  bool pulses[3] = {in.snp_credit, in.rsp_credit, in.data_credit};
+  static const char* h2d_names[] = {"snoop", "response", "data"};
+  for (unsigned c = 0; c < 3; c++) {
+    if (!pulses[c]) continue;
+    h2d_credits_[c]++;
+    chk_.check(h2d_credits_[c] <= h2d_limit_[c], "device returned H2D %s credits beyond its %u", h2d_names[c], h2d_limit_[c]);
+  }
+
+  // H2D MESSAGES SEEN BY THE DEVICE AT THIS EDGE
+  for (auto& [channel, m] : sent_) {
+    handshakes++;
+    if (channel == kChanSnoop) {
+      snoops_sent++;
+      continue;
+    }
+    Request& q = requests_[m.tag];
+    HostLine& r = rec(q.line);
+    if (channel == kChanData) {
+      q.data_sent = true;
+      data_sent++;
+      data_cycles.push_back(chk_.cycle);
+    } else if (m.op == kGoI && q.op == kCleanEvict) {
+      q.live = false;
+      r.state = 0;
+      r.busy = false;
+    } else if (m.op <= kGoM) {
+      q.go_sent = true;
+      if (m.op != kGoI) r.state = m.op;
+      if (m.op >= kGoE && on_granted) on_granted(q.line);
+    } else if (m.op == kWritePull) {
+      q.pulled = true;
+      r.state = 0;
+    } else {
+      q.live = false;
+      r.state = 0;
+      r.busy = false;
+    }
+    if (q.op <= kRdOwnNoData && q.go_sent && q.data_sent) {
+      q.live = false;
+      r.busy = false;
+    }
+  }
+  sent_.clear();
+
+  drive();
+}
+
+void HostLink::drive() {
+  uint64_t now = chk_.cycle;
+
+  // D2H CREDIT PULSES
+  bool* credit[3] = {&out.req_credit, &out.rsp_credit, &out.data_credit};
+  for (unsigned c = 0; c < 3; c++) {
+    *credit[c] = false;
+    if (d2h_owed_[c] && !rng_.chance(knobs.credit_stall)) {
+      *credit[c] = true;
+      d2h_owed_[c]--;
+      d2h_credits_[c]++;
+    }
+  }
+
+  // H2D RESPONSE
+  // The earliest due message goes first. A WritePull turns into WritePullDrop
+  // once the line's data has been forwarded by a snoop.
+  auto pick = [&](std::deque<Message>& queue) -> int {
+    int best = -1;
+    for (size_t i = 0; i < queue.size(); i++)
+      if (queue[i].due <= now && (best < 0 || queue[i].due < queue[best].due)) best = int(i);
+    return best;
+  };
+  out.rsp_valid = false;
+  int i = pick(rsp_queue_);
+  if (i >= 0 && h2d_credits_[kChanResponse] && !rng_.chance(knobs.send_stall)) {
+    Message m = rsp_queue_[i];
+    rsp_queue_.erase(rsp_queue_.begin() + i);
+    if (m.op == kWritePull && rec(m.line).forwarded) {
+      m.op = kWritePullDrop;
+      requests_[m.tag].drop_data = true;
+    }
+    h2d_credits_[kChanResponse]--;
+    out.rsp_valid = true;
+    out.rsp_op = m.op;
+    out.rsp_tag = m.tag;
+    sent_.push_back({kChanResponse, m});
+    chk_.debug("H2D %s tag 0x%03x", go_name(m.op), m.tag);
+  }
+
+  // H2D DATA
+  out.data_valid = false;
+  i = pick(data_queue_);
+  if (i >= 0 && h2d_credits_[kChanData] && !rng_.chance(knobs.send_stall)) {
+    Message m = data_queue_[i];
+    data_queue_.erase(data_queue_.begin() + i);
+    h2d_credits_[kChanData]--;
+    MemLine l = read(m.line);
+    out.data_valid = true;
+    out.data_tag = m.tag;
+    out.data = l.data;
+    out.data_poison = l.poison || poison_fills.count(m.line);
+    sent_.push_back({kChanData, m});
+  }
+
+  // H2D SNOOPS
+  if (knobs.snoop_rate > 0 && !snoop_lines.empty() && h2d_credits_[kChanSnoop] > snp_queue_.size() &&
+      rng_.chance(knobs.snoop_rate)) {
+    uint64_t line = snoop_lines[rng_.below(snoop_lines.size())];
+    HostLine& r = rec(line);
+    if (!r.busy && !r.snooped) snoop(unsigned(rng_.below(3)), line);
+  }
+  out.snp_valid = false;
+  if (!snp_queue_.empty() && h2d_credits_[kChanSnoop] && !rng_.chance(knobs.send_stall)) {
+    Message m = snp_queue_.front();
+    snp_queue_.pop_front();
+    h2d_credits_[kChanSnoop]--;
+    Snoop& s = snoops_[m.tag];
+    s.state_before = rec(m.line).state;
+    out.snp_valid = true;
+    out.snp_op = m.op;
+    out.snp_tag = m.tag;
+    out.snp_addr = m.line;
+    sent_.push_back({kChanSnoop, m});
+  }
+}
+
+}  // namespace hdc

@@ -1,0 +1,180 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <set>
+#include <unordered_map>
+#include <vector>
+
+#include "hdc_check.h"
+#include "hdc_types.h"
+
+namespace hdc {
+
+// OPCODES
+enum D2hReq : unsigned { kRdShared = 0, kRdOwn = 1, kRdCurr = 2, kRdOwnNoData = 3, kCleanEvict = 4, kDirtyEvict = 5 };
+enum H2dRsp : unsigned { kGoI = 0, kGoS = 1, kGoE = 2, kGoM = 3, kWritePull = 4, kWritePullDrop = 5 };
+enum H2dSnp : unsigned { kSnpData = 0, kSnpInv = 1, kSnpCur = 2 };
+enum D2hRsp : unsigned {
+  kRspIHitI = 0,
+  kRspIHitSE = 1,
+  kRspSHitSE = 2,
+  kRspIFwdM = 3,
+  kRspSFwdM = 4,
+  kRspVHitV = 5,
+  kRspVFwdV = 6
+};
+enum DataKind : unsigned { kEvictData = 0, kSnoopData = 1 };
+enum Home : unsigned { kHostMemory = 0, kHostBiasDevice = 1, kDeviceBias = 2 };
+
+const char* d2h_req_name(unsigned op);
+const char* d2h_rsp_name(unsigned op);
+
+struct LinkIn {  // block outputs
+  bool req_valid = false;
+  unsigned req_op = 0, req_tag = 0;
+  uint64_t req_addr = 0;
+  bool rsp_valid = false;
+  unsigned rsp_op = 0, rsp_tag = 0;
+  bool data_valid = false;
+  unsigned data_kind = 0, data_tag = 0;
+  bool data_poison = false;
+  Line data;
+  bool snp_credit = false, rsp_credit = false, data_credit = false;
+};
+
+struct LinkOut {  // host model outputs
+  bool req_credit = false, rsp_credit = false, data_credit = false;
+  bool snp_valid = false;
+  unsigned snp_op = 0, snp_tag = 0;
+  uint64_t snp_addr = 0;
+  bool rsp_valid = false;
+  unsigned rsp_op = 0, rsp_tag = 0;
+  bool data_valid = false;
+  unsigned data_tag = 0;
+  bool data_poison = false;
+  Line data;
+};
+
+struct LinkKnobs {
+  unsigned latency = 213;  // request to the earlier of GO and data, 400 ns
+  unsigned jitter = 8;
+  double data_first = 0.5;  // chance that data leads GO
+  unsigned gap = 4;  // largest distance between GO and data
+  double go_e_for_shared = 0.0;  // chance of GO-E for RdShared
+  double go_m_for_own = 0.5;  // chance of GO-M for RdOwn
+  unsigned req_credits = 64, rsp_credits = 32, data_credits = 32;  // D2H credits the host hands out
+  double credit_stall = 0.0;  // chance of holding back a credit pulse
+  double send_stall = 0.0;  // chance of holding back an H2D message
+  double snoop_rate = 0.0;  // chance per cycle of a snoop, once the device gives snoop credits
+  unsigned evict_latency = 40;  // eviction to WritePull or WritePullDrop
+};
+
+struct LinkLimits {  // the device's H2D credits, from the build
+  unsigned snoop = 32, response = 8, data = 32;
+  unsigned banks = 8, dirty_victims = 16, clean_notices = 16;
+};
+
+// Host record of one line that the device may hold
+struct HostLine {
+  unsigned state = 0;  // 0 I, 1 S, 2 E, 3 M as granted
+  bool busy = false;  // request or eviction outstanding
+  bool forwarded = false;  // RspIFwdM seen since the DirtyEvict
+  bool snooped = false;  // a snoop is in flight
+};
+
+// Host link controller and home agent. It owns the host memory image, grants
+// lines to the device, answers evictions and checks every D2H message.
+class HostLink {
+ public:
+  HostLink(Checker& chk, Rng& rng, const LinkLimits& limits);
+
+  void edge(const LinkIn& in);
+  void reset();  // drops every credit and message in flight, keeps memory and records of lines
+
+  // HOST MEMORY IMAGE
+  // Lines never written read as a pattern of their address.
+  MemLine read(uint64_t line) const;
+  void write(uint64_t line, const Line& data, bool poison);
+  static Line pattern(uint64_t line);
+  std::set<uint64_t> poison_fills;  // lines whose H2D data is sent poisoned
+
+  // SNOOPS
+  // The host snoops only lines on this list, and only while the device
+  // returns snoop credits.
+  std::vector<uint64_t> snoop_lines;
+  bool snoop(unsigned op, uint64_t line);  // queue one snoop now
+
+  // Wiring into the environment
+  std::function<unsigned(uint64_t line)> home;
+  std::function<void(uint64_t line, const Line& data, bool poison, const char* what)> check_data;
+  std::function<void(uint64_t line, const Line& data, bool poison)> write_back;  // host-bias device line to HBM
+  std::function<void(uint64_t line)> on_granted;  // GO-E or GO-M sent
+
+  LinkOut out;
+  LinkKnobs knobs;
+  const HostLine* record(uint64_t line) const;
+  bool device_owns(uint64_t line) const;
+  bool quiet() const;  // nothing outstanding in either direction
+  unsigned snoop_credits() const { return h2d_credits_[0]; }
+
+  // MEASUREMENT
+  uint64_t handshakes = 0;
+  uint64_t data_sent = 0, requests = 0, snoops_sent = 0;
+  std::vector<uint64_t> data_cycles;  // cycle of every H2D data message
+  std::array<uint64_t, 8> request_count{};
+
+ private:
+  struct Message {
+    uint64_t due;
+    unsigned op;
+    unsigned tag;
+    uint64_t line;
+  };
+  struct Request {
+    bool live = false;
+    unsigned op = 0;
+    uint64_t line = 0;
+    uint64_t issued = 0;
+    bool go_sent = false, data_sent = false, answered = false;
+    bool pulled = false;  // WritePull sent, EVICT data owed
+    bool drop_data = false;  // EVICT data to be discarded
+  };
+  struct Snoop {
+    bool live = false;
+    unsigned op = 0;
+    uint64_t line = 0;
+    bool responded = false;
+    bool fwd = false;  // data owed
+    bool data_seen = false;
+    unsigned rsp = 0;
+    unsigned state_before = 0;
+  };
+
+  void take_request(unsigned op, unsigned tag, uint64_t line);
+  void take_response(unsigned op, unsigned tag);
+  void take_data(unsigned kind, unsigned tag, bool poison, const Line& data);
+  void retire_snoop(unsigned tag);
+  void drive();
+  HostLine& rec(uint64_t line) { return records_[line]; }
+
+  Checker& chk_;
+  Rng& rng_;
+  LinkLimits limits_;
+  std::unordered_map<uint64_t, MemLine> memory_;
+  std::unordered_map<uint64_t, HostLine> records_;
+  std::array<Request, 512> requests_{};
+  std::array<Snoop, 256> snoops_{};
+  std::deque<Message> rsp_queue_, data_queue_, snp_queue_;
+  std::vector<std::pair<unsigned, Message>> sent_;  // driven now, seen by the device at the next edge
+  std::array<unsigned, 3> d2h_credits_{};  // held by the device: request, response, data
+  std::array<unsigned, 3> d2h_owed_{};  // pulses still to give
+  std::array<unsigned, 3> h2d_credits_{};  // held by the host: snoop, response, data
+  std::array<unsigned, 3> h2d_limit_{};
+  unsigned next_snoop_tag_ = 0;
+};
+
+}  // namespace hdc

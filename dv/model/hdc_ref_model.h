@@ -1,0 +1,110 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <set>
+#include <unordered_map>
+#include <vector>
+
+#include "hdc_axi.h"
+#include "hdc_check.h"
+#include "hdc_hbm.h"
+#include "hdc_hm_driver.h"
+#include "hdc_host_link.h"
+#include "hdc_types.h"
+
+namespace hdc {
+
+struct BuildInfo {
+  unsigned ports = 4;
+  unsigned bus_bytes = 64;
+  unsigned banks = 8;
+  unsigned bank_bits = 3;
+  unsigned set_bits = 7;
+  unsigned ways = 16;
+  LinkLimits link;
+  unsigned hm_trackers = 64;
+
+  static BuildInfo large();
+  static BuildInfo small();
+  unsigned sets() const { return banks << set_bits; }
+  uint64_t set_of(uint64_t line) const { return line & (sets() - 1); }  // bank and set together
+};
+
+// Transaction-level reference model of the whole block. It keeps the data and
+// poison of every line that the test touched as a list of versions, one for
+// each write performed on it, and predicts every read from them.
+class RefModel {
+ public:
+  RefModel(Checker& chk, const BuildInfo& build, HostLink& host, HbmModel& hbm);
+
+  // DEVICE MEMORY WINDOW AND BIAS
+  uint64_t devmem_base = 0, devmem_size = 0, bias_table_base = 0;  // bytes
+  bool in_window(uint64_t line) const;
+  bool device_bias(uint64_t line) const;
+  unsigned home(uint64_t line) const;
+  uint64_t hbm_addr(uint64_t line) const { return (line << kLineShift) - devmem_base; }
+  void set_bias(uint64_t page_index, bool device);  // writes the table in the HBM image
+
+  // PORT EVENTS
+  void axi_addr(AxiTxn& t);  // AR or AW handshake
+  void axi_done(AxiTxn& t);  // last R beat or B
+  void hm_accept(HmAccess& a);
+  void hm_done(HmAccess& a);
+
+  // DATA LEAVING THE CACHE
+  void check_line(uint64_t line, const Line& data, bool poison, const char* what);
+  void hbm_read(unsigned id, uint64_t addr);
+  void hbm_write(unsigned id, uint64_t addr, const Line& data, uint64_t strb, bool poison);
+
+  // ERRORS
+  void poison_line(uint64_t line);  // a dirty line that took an uncorrectable error
+  void lose_lines();  // fatal tag error: data of every line is no longer checked
+  bool containment = false;
+  uint64_t containment_since = 0;
+
+  // FINAL IMAGES
+  // Every touched line must be in its memory with the data of its last version.
+  unsigned check_images();
+  void forget(uint64_t line);  // a line whose write was lost in a reset
+  void resync(const std::set<uint64_t>& uncertain);  // after a reset, memory is the truth again
+  const std::set<uint64_t>& touched() const { return touched_; }
+  MemLine current(uint64_t line);
+
+  // STATISTICS
+  uint64_t reads_checked = 0, writes_done = 0, beats_checked = 0, poisoned_beats = 0;
+  uint64_t images_checked = 0;
+  bool allow_any_poison = false;  // reads after a reset or fatal error
+
+ private:
+  struct Version {
+    MemLine value;
+    uint64_t serial;  // write that made it, zero for the initial value
+  };
+  struct LineState {
+    std::vector<Version> versions;  // oldest first, the last is current
+    size_t floor = 0;  // oldest version that can still be seen
+    bool unchecked = false;  // lost by a fatal error or a reset
+  };
+  struct WriteOp {
+    uint64_t line;
+    uint64_t serial;
+  };
+
+  LineState& state(uint64_t line);
+  MemLine initial(uint64_t line) const;
+  void apply(uint64_t line, const Line& data, LineMask mask, bool poison, bool set_clear_by_mask, uint64_t serial);
+  bool matches(const MemLine& v, const Line& data, bool poison) const;
+
+  Checker& chk_;
+  BuildInfo build_;
+  HostLink& host_;
+  HbmModel& hbm_;
+  std::unordered_map<uint64_t, LineState> lines_;
+  std::set<uint64_t> touched_;
+  std::map<const AxiTxn*, std::vector<WriteOp>> open_writes_;
+  std::map<unsigned, std::vector<WriteOp>> open_hm_writes_;
+  uint64_t write_serial_ = 0;
+};
+
+}  // namespace hdc

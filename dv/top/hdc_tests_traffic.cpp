@@ -1,0 +1,237 @@
+#include <algorithm>
+
+#include "hdc_ram_hook.h"
+#include "hdc_tb.h"
+
+namespace hdc {
+
+static unsigned max_size() { return kLarge ? 6 : 5; }
+static unsigned line_beats() { return 64 / (kPortBits / 8) - 1; }
+
+// RANDOM TRAFFIC
+
+// Lines that crowd a few sets, so misses, hits, evictions and set conflicts all happen
+static std::vector<uint64_t> traffic_lines(Env& env, unsigned host_sets, unsigned device_pages) {
+  std::vector<uint64_t> lines;
+  uint64_t stride = env.build.sets();
+  for (unsigned s = 0; s < host_sets; s++)
+    for (unsigned k = 0; k < env.build.ways + 4; k++) lines.push_back((kHostBase >> kLineShift) + 17 * s + k * stride);
+  for (unsigned p = 0; p < device_pages; p++)
+    for (unsigned n = 0; n < 64; n += 5) lines.push_back((kDevmemBase >> kLineShift) + p * 64 * 5 + n);
+  return lines;
+}
+
+static bool random_traffic(Env& env, unsigned bursts, double stall) {
+  for (unsigned page = 0; page < 64; page++) env.model.set_bias(page * 5, page % 3 != 0);
+  for (auto& p : env.ports) {
+    p->knobs.addr_idle = stall;
+    p->knobs.w_idle = stall;
+    p->knobs.r_stall = stall;
+    p->knobs.b_stall = stall;
+  }
+  env.host.knobs.credit_stall = stall;
+  env.host.knobs.send_stall = stall / 2;
+  env.host.knobs.latency = 60;
+  env.host.knobs.jitter = 40;
+  env.host.knobs.gap = 30;
+  env.host.knobs.go_e_for_shared = 0.3;
+  env.host.knobs.req_credits = 4 + unsigned(env.rng.below(28));
+  env.hbm.knobs.ready_stall = stall;
+  env.hbm.knobs.response_idle = stall;
+  if (!env.start()) return false;
+
+  std::vector<uint64_t> lines = traffic_lines(env, 6, 12);
+  unsigned issued = 0;
+  while (issued < bursts && !env.chk.stop()) {
+    for (unsigned p = 0; p < kPorts && issued < bursts; p++) {
+      if (env.ports[p]->reads_in_flight() + env.ports[p]->writes_in_flight() > 24) continue;
+      env.random_burst(p, env.rng.chance(0.45), lines, 0.02);
+      issued++;
+    }
+    env.cycles(1 + env.rng.below(6));
+  }
+  if (!env.quiesce(400000)) return false;
+  env.chk.info("random traffic: %u bursts, %llu host requests, %llu HBM reads, %llu HBM writes", bursts,
+               (unsigned long long)env.host.requests, (unsigned long long)env.hbm.reads, (unsigned long long)env.hbm.writes);
+  return env.drain();
+}
+
+HDC_TEST(random_light) { return random_traffic(env, 1500, 0.0); }
+HDC_TEST(random_stall) { return random_traffic(env, 1500, 0.3); }
+
+// RAM ERRORS
+// Which row holds a line is not visible at the ports, so a bit is flipped in
+// every row of every matching RAM. The test keeps one valid line in the
+// cache, so only that line is hit by the error.
+
+static std::vector<int> find_rams(Env& env, bool tag) {
+  std::vector<int> found;
+  for (int i = 0; i < hdc_ram_count(); i++) {
+    int depth = hdc_ram_depth(i), width = hdc_ram_width(i);
+    bool data_array = width == 576 && depth == int(128 * env.build.ways);
+    bool tag_array = depth == 128 && width % int(env.build.ways) == 0 && width / int(env.build.ways) >= 36 &&
+                     width / int(env.build.ways) <= 48;
+    if (tag ? tag_array : data_array) found.push_back(i);
+  }
+  if (found.size() != env.build.banks)
+    env.chk.error("found %zu %s arrays among %d RAMs, expected one per bank (%u)", found.size(), tag ? "tag" : "data",
+                  hdc_ram_count(), env.build.banks);
+  return found;
+}
+
+// Bits 0 and 16 of a row share a code word whether the row keeps each word
+// whole or interleaves words bit by bit.
+static bool flip_all_rows(Env& env, bool tag, bool double_bit) {
+  std::vector<int> rams = find_rams(env, tag);
+  if (rams.empty()) return false;
+  for (int ram : rams) {
+    for (int row = 0; row < hdc_ram_depth(ram); row++) {
+      std::string path = hdc_ram_path(ram);
+      env.chk.check(hdc_ram_flip_request(path.c_str(), row, 0) == 0, "flip request refused for %s", path.c_str());
+      if (double_bit) hdc_ram_flip_request(path.c_str(), row, 16);
+    }
+  }
+  env.step();
+  return true;
+}
+
+static AxiTxnPtr read_line(Env& env, uint64_t line, unsigned port = 0) {
+  return env.read(port, 0, line << kLineShift, line_beats(), max_size(), kIncr, 0xf);
+}
+
+HDC_TEST(tag_single_bit_replay) {
+  if (!env.start()) return false;
+  uint64_t a = (kHostBase >> kLineShift) + 11, b = a + env.build.sets();
+  read_line(env, a);
+  env.write(0, 1, b << kLineShift, line_beats(), max_size());
+  if (!env.quiesce()) return false;
+  if (!flip_all_rows(env, true, false)) return false;
+
+  // Back-to-back same-set accesses on every port, the first meets the error
+  for (unsigned p = 0; p < kPorts; p++) {
+    read_line(env, p & 1 ? b : a, p);
+    env.write(p, 2, (a << kLineShift) + 8 * p, 0, 3);
+  }
+  if (!env.quiesce()) return false;
+  env.chk.check(!env.containment_seen, "a single-bit tag error raised containment");
+  return env.drain();
+}
+
+HDC_TEST(tag_uncorrectable) {
+  if (!env.start()) return false;
+  uint64_t a = (kHostBase >> kLineShift) + 21;
+  read_line(env, a);
+  if (!env.quiesce()) return false;
+  if (!flip_all_rows(env, true, true)) return false;
+  uint64_t start = env.cycle();
+  read_line(env, a);
+  if (!env.quiesce()) return false;
+  env.chk.check(env.containment_seen, "an uncorrectable tag error did not raise containment_o");
+  env.chk.check(env.containment_cycle <= start + 40, "containment_o rose %llu cycles after the access",
+                (unsigned long long)(env.containment_cycle - start));
+  uint32_t status = env.apb_read(reg::kStatus);
+  env.chk.check((status & reg::kStatusFatal) && (status & reg::kStatusContainment), "STATUS 0x%08x lacks FATAL and CONTAINMENT",
+                status);
+  env.model.lose_lines();
+
+  // Everything after containment is poisoned, and every port keeps answering
+  for (unsigned p = 0; p < kPorts; p++) {
+    read_line(env, a + p * 3, p);
+    env.write(p, 4, (a + 64 + p) << kLineShift, line_beats(), max_size());
+    read_line(env, (kDevmemBase >> kLineShift) + p, p);
+  }
+  if (!env.quiesce()) return false;
+  env.chk.check(env.top->containment_o, "containment_o fell before reset");
+  return true;
+}
+
+static bool data_error_case(Env& env, bool dirty, bool double_bit, bool partial_write) {
+  if (!env.start()) return false;
+  uint64_t line = (kHostBase >> kLineShift) + 33;
+  if (dirty)
+    env.write(0, 1, line << kLineShift, line_beats(), max_size());
+  else
+    read_line(env, line);
+  if (!env.quiesce()) return false;
+  if (!flip_all_rows(env, false, double_bit)) return false;
+  if (double_bit && dirty) env.model.poison_line(line);
+  uint64_t shared = env.host.request_count[kRdShared];
+  if (partial_write) env.write(kPorts - 1, 5, (line << kLineShift) + 40, 0, 3);
+  read_line(env, line, kPorts - 1);
+  if (!env.quiesce()) return false;
+  if (double_bit && !dirty)
+    env.chk.check(env.host.request_count[kRdShared] + env.host.request_count[kRdOwn] > shared,
+                  "an uncorrectable error in a clean line did not refetch it");
+  read_line(env, line);
+  if (!env.quiesce()) return false;
+  return env.drain();
+}
+
+HDC_TEST(data_single_bit_clean) { return data_error_case(env, false, false, false); }
+HDC_TEST(data_single_bit_dirty) { return data_error_case(env, true, false, false); }
+HDC_TEST(data_uncorrectable_clean) { return data_error_case(env, false, true, false); }
+HDC_TEST(data_uncorrectable_dirty) { return data_error_case(env, true, true, false); }
+HDC_TEST(partial_write_uncorrectable_clean) { return data_error_case(env, false, true, true); }
+HDC_TEST(partial_write_uncorrectable_dirty) { return data_error_case(env, true, true, true); }
+
+// HOST DATA CHANNEL BANDWIDTH
+// Every port streams one-line reads of lines that miss. The share is taken
+// over the middle 80% of the H2D data messages, so the 400 ns start and the
+// tail do not count.
+
+static double bandwidth(Env& env, unsigned sharing, bool data_first, unsigned lines_per_port) {
+  env.host.knobs.latency = 213;
+  env.host.knobs.jitter = 0;
+  env.host.knobs.gap = data_first ? 28 : 2;
+  env.host.knobs.data_first = data_first ? 1.0 : 0.0;
+  env.host.knobs.go_e_for_shared = 0.0;
+  env.host.knobs.req_credits = 255;
+  env.host.knobs.data_credits = 64;
+  if (!env.start()) return -1;
+  env.watchdog = 5000;
+  uint64_t base = (kHostBase >> kLineShift) + 0x100000;
+  for (unsigned n = 0; n < lines_per_port; n++)
+    for (unsigned p = 0; p < kPorts; p++) {
+      unsigned group = p / sharing;
+      uint64_t line = base + uint64_t(group) * lines_per_port + n;
+      env.read(p, n % 16, line << kLineShift, line_beats(), max_size());
+    }
+  if (!env.quiesce(2000000)) return -1;
+  const auto& t = env.host.data_cycles;
+  if (t.size() < 100) {
+    env.chk.error("only %zu H2D data messages were sent", t.size());
+    return -1;
+  }
+  size_t lo = t.size() / 10, hi = t.size() - t.size() / 10;
+  double share = double(hi - lo) / double(t[hi] - t[lo]);
+  env.chk.info("%zu H2D data messages, middle 80%% from cycle %llu to %llu", t.size(), (unsigned long long)t[lo],
+               (unsigned long long)t[hi]);
+  return share;
+}
+
+HDC_TEST(host_bandwidth) {
+  double share = bandwidth(env, 1, false, 2048);
+  env.print_figure("H2D data share, 4 ports, 400 ns", share * 100, "%", ">= 85");
+  env.chk.check(share >= 0.85, "H2D data channel share %.1f%%, target 85%%", share * 100);
+  return share >= 0;
+}
+
+HDC_TEST(host_bandwidth_data_first) {
+  double share = bandwidth(env, 1, true, 2048);
+  env.print_figure("H2D data share, data before GO", share * 100, "%", "reported");
+  return share >= 0;
+}
+
+HDC_TEST(host_bandwidth_two_share) {
+  double share = bandwidth(env, 2, false, 2048);
+  env.print_figure("H2D data share, two ports per line", share * 100, "%", "reported");
+  return share >= 0;
+}
+
+HDC_TEST(host_bandwidth_four_share) {
+  double share = bandwidth(env, 4, false, 2048);
+  env.print_figure("H2D data share, four ports per line", share * 100, "%", "reported");
+  return share >= 0;
+}
+
+}  // namespace hdc
