@@ -6,8 +6,8 @@ requirements alone. Every finding below was worked through as a concrete
 case, and the architecture and the interface specification carry every fix.
 Rows 14 to 19 came from a second pass over the plan, and their outcome is
 stated as a rule in the interface specification. The last column names the
-test or run that must show the fault cannot happen. Every one of them is
-planned and none has run yet.
+test or run that must show the fault cannot happen. A test named there runs
+in make test; a row marked planned waits for the unit or test it names.
 
 .. list-table::
    :header-rows: 1
@@ -28,9 +28,12 @@ planned and none has run yet.
      - Every stage-5 action that changes what a lookup sees (tag write,
        tracker or victim allocation, lock release, parking) replays younger
        operations to the same set in stages 2 to 4, or bypasses into them.
-     - Bank test ``bank_write_snoop_same_line`` and top-level tests
-       ``top_write_snoop_m_line`` and ``top_two_port_partial_writes``
-       (planned)
+     - Two writes from two ports: bank tests ``bank-two-writes-large`` and
+       ``bank-two-writes-small``. The snoop case, bank test
+       ``bank_write_snoop_same_line`` and top-level test
+       ``top_write_snoop_m_line``, waits for the snoop engine (planned).
+       Top-level test ``top_two_port_partial_writes`` is not yet written
+       (planned).
    * - 2
      - A partial write misses and sends RdOwn. The host sends GO, a
        snoop-invalidate, then data. The install writes the fill without the
@@ -39,7 +42,10 @@ planned and none has run yet.
      - High
      - The fill and the write data are merged in a line buffer, and the
        install pass performs the write.
-     - Top-level test ``top_snoop_after_go_write_miss`` (planned)
+     - The merge of fill and write data: bank tests ``bank-write-large`` and
+       ``bank-write-small``. The snoop between GO and data, top-level test
+       ``top_snoop_after_go_write_miss`` from case model-01, waits for the
+       snoop engine (planned).
    * - 3
      - With 13 wait-buffer entries used and every tracker of the bank busy,
        four port requests admitted in four cycles all need an entry at stage
@@ -49,9 +55,10 @@ planned and none has run yet.
      - Every operation that can park reserves an entry at stage 1. A
        released entry keeps its slot until it passes stage 5. Entries are
        kept for self-snoops and maintenance.
-     - Bank test ``bank_wait_buffer_full`` with every line in one bank and
-       every tracker busy, and an assertion that the buffer never overflows
-       (planned)
+     - Port requests: bank tests ``bank-stride-large`` and
+       ``bank-stride-small``, every line in one bank and every tracker busy,
+       with the wait-buffer overflow assertions on. Replays with a loaded
+       buffer: row 17. Self-snoops wait for the host memory engine (planned).
    * - 4
      - A tracker installs a line in cycle *c*. A read of the line entering
        stage 1 in *c* + 1 still matches the tracker and parks against it, but
@@ -60,7 +67,8 @@ planned and none has run yet.
      - High
      - A tracker stops matching lookups in the cycle its last pass writes the
        tag row (rule HP-T-03).
-     - Bank test ``bank_read_after_install`` (planned)
+     - Bank tests ``bank-install-race-large`` and
+       ``bank-install-race-small``
    * - 5
      - A device-bias M line is evicted and its HBM write queued. A host read
        of the line misses and reads HBM ahead of the write, and a host
@@ -70,7 +78,7 @@ planned and none has run yet.
        retires. A flip's flush ends only when its victims have retired, a
        condition that row 1 of the second review widens.
      - Top-level test ``top_host_access_after_evict`` with long HBM write
-       latency (planned)
+       latency (planned, waits for the host memory engine)
    * - 6
      - An M line has a double-bit error in granule 5. A 4-byte write to
        granule 0 writes the tag, finds the error in the data stages and
@@ -81,8 +89,11 @@ planned and none has run yet.
        line is written poisoned with the bad granule left uncorrectable. A
        clean line is invalidated and the write replays as a miss, and the
        invalidation acts only if the line is still present and clean.
-     - Top-level test ``top_partial_write_data_error`` on an M and an E line,
-       then reads and a snoop of the line (planned)
+     - The write and the reads: bank tests ``bank-ecc-granule-large`` and
+       ``bank-ecc-granule-small`` on M, E and S lines, and
+       top-level tests ``top_partial_write_uncorrectable_clean`` and
+       ``top_partial_write_uncorrectable_dirty`` in both builds. The snoop
+       of the line waits for the snoop engine (planned).
    * - 7
      - In a device-to-host flip, a read of the page that passed the ingress
        before Hold waits in a bank input queue. Drain sees only trackers and
@@ -92,7 +103,8 @@ planned and none has run yet.
      - Drain waits for every device operation on the page accepted before
        Hold, wherever it is. A snapshot of outstanding slots at Hold is
        enough.
-     - Top-level test ``top_flip_drain_input_queue`` (planned)
+     - Top-level test ``top_flip_drain_input_queue`` (planned, waits for the
+       flip sequencer and its command queue)
    * - 8
      - Every tracker of a bank waits for GO on ownership requests of
        host-bias lines, and the host must first write a line back over the
@@ -104,7 +116,8 @@ planned and none has run yet.
        self-snoops. The host memory port has separate read and write
        channels, and a quarter of the host-memory trackers are kept for
        writes.
-     - Large-build stress test ``top_stress_host_bias_ownership`` (planned)
+     - Large-build stress test ``top_stress_host_bias_ownership`` (planned,
+       waits for the host memory engine)
    * - 9
      - Fills wait in a four-entry buffer per bank. A credit cannot name a
        bank, so only four credits are safe, and the 9-cycle credit loop
@@ -114,8 +127,11 @@ planned and none has run yet.
      - One receive pool in the host link interface (32 entries, small 16),
        one data credit per freed entry. Data moves to a bank line buffer only
        when its tracker has GO.
-     - Bandwidth test ``top_bw_stream_reads``, data before and after GO
-       (planned)
+     - Top-level tests ``top_host_bandwidth_large`` (data after GO, 85%
+       checked) and ``top_host_bandwidth_data_first_large`` (data up to 28
+       cycles before GO, figure printed, no target checked). Link tests
+       ``link_credits_large`` and ``link_credits_small`` check that data
+       credits and held pool entries never exceed the pool.
    * - 10
      - Stage 5 holds the first-invalid search, a masked pseudo-LRU walk, a
        16:1 state mux, the victim-buffer check and the write enables, about
@@ -124,7 +140,7 @@ planned and none has run yet.
      - The victim way is chosen in stage 4 beside the compare, and each bank
        holds one victim-buffer entry granted in advance.
      - Timing of the large build under ``make synth``, stage-5 paths listed
-       (planned)
+       (planned, waits for the synthesis target)
    * - 11
      - Two or four ports stream the same missing lines. Merged reads park in
        the wait buffer for about 225 cycles each, so 16 entries cap the bank
@@ -132,15 +148,20 @@ planned and none has run yet.
      - Medium
      - A tracker merges up to three later reads of its line, and the install
        delivers the line to each.
-     - Bandwidth test ``top_bw_shared_lines`` with two and four ports
-       (planned)
+     - The merge: bank tests ``bank-merge-large`` and ``bank-merge-small``,
+       one fill for 2 to 8 reads of a line. Top-level tests
+       ``top_host_bandwidth_two_share_large`` and
+       ``top_host_bandwidth_four_share_large`` stream shared lines and print
+       the share with no target checked.
    * - 12
      - The crossbar hop and the bank input queue had no cycle in the read-hit
        budget. Registering the hop gives 12 of 12 cycles, with no margin.
      - Medium
      - The data SRAM read and the syndrome share a stage, which gives 11 of
        12 with the hop registered.
-     - Latency test ``top_read_hit_latency`` (planned)
+     - Top-level tests ``top_idle_read_hit_latency_large`` and
+       ``top_idle_read_hit_latency_small``, and for the ingress and crossbar
+       cycles ``ingress_latency_large`` and ``ingress_latency_small``
    * - 13
      - In a host-to-device flip the host, after answering the last ownership
        request, reads a line of the page again. The read is served under host
@@ -150,7 +171,8 @@ planned and none has run yet.
      - Superseded by row 14. Host reads of the page from Hold on complete
        with keep = 0, and step 4 waits for earlier reads.
      - Top-level test ``top_flip_to_device_host_reads``, the reference model
-       checking that the host holds no device-bias line (planned)
+       checking that the host holds no device-bias line (planned, waits for
+       the flip sequencer and the host memory engine)
    * - 14
      - The fix of row 13 held host reads of the page until the bit changed.
        A home agent that keeps a read of a line open does not answer a
@@ -161,8 +183,9 @@ planned and none has run yet.
        looked up under the bit as it stands and complete with keep = 0, and
        step 4 starts only when every read of the page accepted before Hold
        has completed (rules BI-E-02 and BI-E-04).
-     - Host-port model under ``make model``, and top-level test
-       ``top_flip_to_device_host_reads`` (planned)
+     - Host-port model under ``make model`` (passes, case model-02). Top-level
+       test ``top_flip_to_device_host_reads`` waits for the flip sequencer
+       and the host memory engine (planned).
    * - 15
      - A snoop or eviction of a device memory line needs its bias. Looking it
        up in the bias cache at that point can miss and read HBM, which puts
@@ -173,8 +196,10 @@ planned and none has run yet.
        bias, and 7 check bits, rows of 688 bits large and 360 small), and in
        trackers and victim entries. Snoops and evictions use the stored bit
        (rule BI-L-02).
-     - Host-port model under ``make model``, and top-level test
-       ``top_snoop_device_bias_line`` (planned)
+     - Host-port model under ``make model`` passes, but a variant that uses
+       the page bit passes too, so the model does not show this fault.
+       Top-level test ``top_snoop_device_bias_line`` waits for the snoop
+       engine (planned).
    * - 16
      - In a host-to-device flip, a host write of the page looked up under host
        bias is still on its way to HBM when Switch releases a held device
@@ -184,8 +209,10 @@ planned and none has run yet.
      - Switch releases the held device requests only after every host write
        to the page looked up under the old bit has been acknowledged by HBM
        (rule BI-T-04).
-     - Host-port model under ``make model``, and top-level test
-       ``top_flip_host_write_in_flight`` with long HBM write latency (planned)
+     - Host-port model under ``make model`` (passes, case model-03).
+       Top-level test ``top_flip_host_write_in_flight`` with long HBM write
+       latency waits for the flip sequencer and the host memory engine
+       (planned).
    * - 17
      - A read released from the wait buffer gives its entry back at stage 5,
        and the data stages then find an uncorrectable error in a clean line.
@@ -194,8 +221,12 @@ planned and none has run yet.
      - High
      - An operation that reads the data array keeps its wait-buffer entry
        until the data correct stage shows that no replay is needed.
-     - Bank-pipeline model under ``make model``, and bank test
-       ``bank_replay_data_error_full_wait`` (planned)
+     - Bank tests ``bank-ecc-full-wait-large`` and
+       ``bank-ecc-full-wait-small``: reads parked behind stalled responses
+       meet double-bit errors in clean lines, with the wait-buffer assertions
+       on. The test does not check that the buffer is full when the error is
+       found. The bank-pipeline model is not yet part of ``make model``
+       (planned).
    * - 18
      - A single-bit upset in the poison bit of a reorder-buffer or victim
        entry clears the poison of a poisoned line, which then leaves
@@ -206,8 +237,14 @@ planned and none has run yet.
        and an uncorrectable mask error poisons the line. The other line RAMs
        kept the poison bit in three voted copies, which row 7 of the second
        review replaces.
-     - Top-level test ``top_line_ram_poison_upsets`` with bit flips in the
-       RAM models (planned)
+     - Poison bit: ``lib_secded`` for every single and double error of the
+       entry, and ``link_credits_*``, ``link_victim_*`` and
+       ``ingress_ecc_*``, which flip it alone and with another bit in the
+       receive pool, the victim data and the reorder buffer. Byte mask:
+       ``ingress_ecc_large`` and ``ingress_ecc_small``, one mask bit
+       corrected and two poisoning the line. Top-level test
+       ``top_line_ram_poison_upsets`` waits for the host memory and snoop
+       engines (planned).
    * - 19
      - Every tracker of a bank waits for GO on a RdOwnNoData whose answer
        needs a host write-back over the host memory port. Every host-memory
@@ -218,8 +255,13 @@ planned and none has run yet.
      - High
      - A host self-snoop passes parked port requests to its line that hold no
        tracker (rule BI-E-08), narrowed by row 10 of the second review.
-     - Bank-pipeline model under ``make model``, and the stress test of
-       row 8 (planned)
+     - Bank-pipeline model, not yet part of ``make model``, and the stress
+       test of row 8 (planned, waits for the host memory engine)
+
+Rows 1 to 4, 6, 9, 11, 12, 17 and 18 are now covered in whole or in part by
+tests that pass under ``make test``, and rows 14 and 16 by the host-port model
+under ``make model``. Where a cell names a part, the rest of the row is still
+planned. The verification plan gives the rules each planned test will check.
 
 Review of the changed architecture
 ----------------------------------
@@ -228,8 +270,8 @@ The architecture that came out of the first review (the receive pool, the
 bias bit in the tag word, host reads that are never held, replays from the
 data correct stage and self-snoops that pass parked requests) was reviewed
 again in the same way. Each fix below is stated as a rule in the interface
-specification or in the microarchitecture notes. Every test named here is
-planned and none has run yet.
+specification or in the microarchitecture notes. A test named here runs in
+make test; a row marked planned waits for the unit or test it names.
 
 .. list-table::
    :header-rows: 1
@@ -251,7 +293,7 @@ planned and none has run yet.
        operation made it. The victim buffer compares the page against every
        entry (rule BI-T-02).
      - Top-level test ``top_flip_to_host_prior_victim`` with long HBM write
-       latency (planned)
+       latency (planned, waits for the flip sequencer)
    * - 2
      - In Switch the bias-cache entry of the flipping word holds the new bit
        before the table write is acknowledged. A miss to another word can
@@ -267,7 +309,7 @@ planned and none has run yet.
        BI-E-09 and BI-X-05).
      - Top-level test ``top_flip_bias_entry_pinned``, with a conflicting
        word's miss, an injected bias-cache error and long HBM write latency
-       (planned)
+       (planned, waits for the flip sequencer)
    * - 3
      - A read hits an E line, and a full-line write from the same port to
        the line takes its lock one cycle later. The read then finds an
@@ -281,7 +323,7 @@ planned and none has run yet.
        of younger operations to its line, and the poison mark is written
        before any of them (rule HP-X-10).
      - Bank test ``bank_replay_younger_write_same_line`` on an E and an M
-       line (planned)
+       line (planned, not yet written)
    * - 4
      - A snoop parks on the write lock of a partial write hit. The write
        finds an uncorrectable error in the clean line, drops its lock and
@@ -290,7 +332,8 @@ planned and none has run yet.
      - High
      - Every release of a tracker, an abandoned lock included, wakes the
        snoops parked on it (rule HP-T-10).
-     - Bank test ``bank_snoop_parked_on_dropped_lock`` (planned)
+     - Bank test ``bank_snoop_parked_on_dropped_lock`` (planned, waits for
+       the snoop engine)
    * - 5
      - A snoop of a page line arrives after the flip's RdOwnNoData for the
        line has received GO-E. The snoop waits for an install, but a flip
@@ -299,7 +342,8 @@ planned and none has run yet.
      - A flip tracker stops matching lookups when its GO arrives, and the
        snoop is answered from the cache, RspIHitI after Flush (rules HP-T-11,
        HP-E-12 and HP-L-08).
-     - Top-level test ``top_snoop_flip_tracker_go`` (planned)
+     - Top-level test ``top_snoop_flip_tracker_go`` (planned, waits for the
+       snoop engine and the flip sequencer)
    * - 6
      - A burst accepted before Hold is still being split when Hold comes,
        and its remaining lines of the page have no slot yet. The Drain
@@ -314,7 +358,7 @@ planned and none has run yet.
        and does not make Drain depend on the port's free slots (rules
        BI-E-01 and BI-T-06).
      - Top-level test ``top_flip_drain_split_burst`` with a 16-line burst
-       across the page boundary (planned)
+       across the page boundary (planned, waits for the flip sequencer)
    * - 7
      - The poison bit of a line RAM entry was kept in three voted copies. A
        double-bit upset in them outvotes the one good copy, and a poisoned
@@ -325,8 +369,13 @@ planned and none has run yet.
        mask. In the write line buffer and the host memory line buffer it
        shares the SECDED code of the byte mask. A double-bit error poisons
        the line.
-     - Top-level test ``top_line_ram_poison_upsets`` with single and double
-       flips on the poison bit of every line RAM (planned)
+     - Receive pool, victim data and reorder buffer: ``link_credits_*``,
+       ``link_victim_*`` and ``ingress_ecc_*`` flip the poison bit alone and
+       with a bit of granule 0, and ``lib_secded`` checks every single and
+       double error of the entry. Write line buffer: ``ingress_ecc_*`` flips
+       the poison bit alone and two mask bits. Top-level test
+       ``top_line_ram_poison_upsets`` waits for the host memory and snoop
+       engines, whose buffers are not built (planned).
    * - 8
      - The host memory engine holds a host write until it is performed and a
        read's line until the host takes the completion, and the snoop engine
@@ -338,7 +387,8 @@ planned and none has run yet.
        snoop data buffer, 32 x 577 large) and protected like the write line
        buffer.
      - Top-level test ``top_buffer_upsets_host_memory_snoop`` with flips in
-       both RAMs while the host holds ready and D2H data credits low (planned)
+       both RAMs while the host holds ready and D2H data credits low
+       (planned, waits for the host memory and snoop engines)
    * - 9
      - A line write enters its bank before its W beats are complete and
        takes a lock and a line buffer. The master holds the remaining W
@@ -348,7 +398,7 @@ planned and none has run yet.
      - A line write is issued to its bank only when all its bytes are in the
        write line buffer.
      - Top-level test ``top_write_slow_wdata`` with W beats held back while
-       reads of the same and other lines run (planned)
+       reads of the same and other lines run (planned, not yet written)
    * - 10
      - A port request is parked on a line, and the host streams writes to
        the device-bias line over the host memory port. Each self-snoop
@@ -361,9 +411,9 @@ planned and none has run yet.
        request, as proposed, brings back the deadlock of row 19 of the first
        review once the host-memory trackers kept for writes all hold writes
        queued behind requests that were already passed.
-     - Bank-pipeline model under ``make model``, and bank test
+     - Bank-pipeline model, not yet part of ``make model``, and bank test
        ``bank_self_snoop_stream`` with a parked read and a stream of host
-       writes to its line (planned)
+       writes to its line (planned, waits for the host memory engine)
    * - 11
      - Drain waited for the snapshotted slots to free. A read slot frees
        only when its data leaves on R, so a port that holds RREADY low holds
@@ -374,7 +424,8 @@ planned and none has run yet.
        the reorder buffer, or the write pass done), not until its slot frees
        (rule BI-T-06).
      - Top-level test ``top_flip_drain_r_stall``, one port with RREADY low
-       while another port waits on the page (planned)
+       while another port waits on the page (planned, waits for the flip
+       sequencer)
    * - 12
      - Every receive pool entry holds data that waits for its GO. A host
        that keeps its H2D channels in one queue puts those GOs behind data
@@ -384,7 +435,7 @@ planned and none has run yet.
        (rule HP-E-24).
      - Host link model option with one H2D queue, checked to flag the
        violation, and top-level test ``top_h2d_pool_full_before_go``
-       (planned)
+       (planned, the option is not yet written)
    * - 13
      - A RdCurr tracker that holds GO-I installs nothing, yet the snoop
        engine parked snoops on any tracker with GO and no install. The snoop
@@ -392,7 +443,8 @@ planned and none has run yet.
      - Medium
      - A snoop parks only on a tracker that holds GO-S, GO-E or GO-M and
        will install its line (rules HP-E-12 and HP-L-08).
-     - Bank test ``bank_snoop_rdcurr_go_i`` (planned)
+     - Bank test ``bank_snoop_rdcurr_go_i`` (planned, waits for the snoop
+       engine)
    * - 14
      - Reads of one missing line that wait and hit after the install were
        said to return the same line as the merged reads. A host write whose
@@ -401,4 +453,9 @@ planned and none has run yet.
      - Low
      - The order table says that the waiting reads return the line with
        every write ordered between.
-     - Top-level test ``top_self_snoop_between_merged_reads`` (planned)
+     - Top-level test ``top_self_snoop_between_merged_reads`` (planned,
+       waits for the host memory engine)
+
+Row 7 is covered in part by unit tests that pass under ``make test``. Every
+other row waits for a unit that is not built yet or for a test that is not yet
+written.

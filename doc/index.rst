@@ -8,3 +8,4 @@ Horntail-DCOH
    microarchitecture
    protocol_models
    design_review
+   verification
