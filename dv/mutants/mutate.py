@@ -187,14 +187,16 @@ def run_one(row, timeout):
                                cwd=root, stdout=log, stderr=subprocess.STDOUT)
         if build.returncode != 0:
             return row, "does not build"
-        try:
-            result = subprocess.run(["make", "--no-print-directory", "test-" + row["test"]],
-                                    cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return row, "survived (wall-clock time-out, no kill)"
-    if result.returncode != 0:
-        return row, "killed"
+        # A row may name several tests; the first that fails kills the mutant.
+        for test in row["test"].split():
+            try:
+                result = subprocess.run(["make", "--no-print-directory", "test-" + test],
+                                        cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=timeout)
+            except subprocess.TimeoutExpired:
+                return row, f"survived (wall-clock time-out in {test}, no kill)"
+            if result.returncode != 0:
+                return row, f"killed by {test}"
     return row, "survived"
 
 
@@ -206,11 +208,11 @@ def run(args):
     survivors = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(lambda r: run_one(r, args.timeout), rows):
-            waived = row["note"].startswith("waived")
+            waived = row["note"].startswith(("waived", "equivalent"))
             print(f"mutant {row['id']:>3} {row['unit']:10} {row['file']}:{row['line']} "
                   f"{row['test']}: {outcome}{' (' + row['note'] + ')' if row['note'] else ''}",
                   flush=True)
-            if outcome != "killed" and not waived:
+            if not outcome.startswith("killed") and not waived:
                 survivors += 1
     print(f"{len(rows) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0
