@@ -8,13 +8,13 @@ package hdc_cfg_pkg;
   } hdc_build_e;
 
   typedef struct packed {
-    int unsigned sets;               // whole cache
+    int unsigned sets;                 // whole cache
     int unsigned ways;
     int unsigned banks;
-    int unsigned bank_bits;          // line address bits that select the bank
+    int unsigned bank_bits;            // line address bits that select the bank
     int unsigned sets_per_bank;
-    int unsigned set_bits;           // set index bits within a bank
-    int unsigned tag_bits;           // 48-bit physical address above set and bank
+    int unsigned set_bits;             // set index bits within a bank
+    int unsigned tag_bits;             // 48-bit physical address above set and bank
     int unsigned host_trackers;
     int unsigned trackers_per_bank;
     int unsigned self_snoop_trackers;  // per bank, kept for host self-snoops
@@ -24,17 +24,17 @@ package hdc_cfg_pkg;
     int unsigned snoop_credits;
     int unsigned rx_pool_entries;
     int unsigned h2d_rsp_credits;
-    int unsigned wait_entries;       // per bank
-    int unsigned wait_self_snoop;    // per bank, kept for host self-snoops
-    int unsigned wait_maint;         // per bank, kept for maintenance and flip passes
-    int unsigned line_buffers;       // per bank
+    int unsigned wait_entries;         // per bank
+    int unsigned wait_self_snoop;      // per bank, kept for host self-snoops
+    int unsigned wait_maint;           // per bank, kept for maintenance and flip passes
+    int unsigned line_buffers;         // per bank
     int unsigned ports;
     int unsigned port_data_bits;
     int unsigned port_ids;
-    int unsigned rob_entries;        // per port, line reads outstanding
-    int unsigned wlb_entries;        // per port, line writes outstanding
+    int unsigned rob_entries;          // per port, line reads outstanding
+    int unsigned wlb_entries;          // per port, line writes outstanding
     int unsigned bias_entries;
-    int unsigned bias_reads;         // bias table reads outstanding
+    int unsigned bias_reads;           // bias table reads outstanding
     int unsigned flip_queue;
   } hdc_cfg_t;
 

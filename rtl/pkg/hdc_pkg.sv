@@ -117,10 +117,10 @@ package hdc_pkg;
 
   // Write data request from a bank to a port's write line buffer
   typedef struct packed {
-    port_id_t port;
+    port_id_t  port;
     wlb_slot_t wslot;
-    bank_id_t bank;
-    lb_idx_t lb;
+    bank_id_t  bank;
+    lb_idx_t   lb;
   } wr_pull_t;
 
   typedef struct packed {
@@ -221,7 +221,7 @@ package hdc_pkg;
   // Move a pool entry into a bank line buffer; the entry is freed by the read
   typedef struct packed {
     pool_idx_t entry;
-    lb_idx_t lb;
+    lb_idx_t   lb;
   } pool_rd_t;
 
   typedef struct packed {
@@ -294,7 +294,7 @@ package hdc_pkg;
 
   typedef struct packed {
     trk_id_t tag;
-    bias_e bias;
+    bias_e   bias;
   } bias_rsp_t;
 
   // VICTIM BUFFER
