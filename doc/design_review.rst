@@ -225,8 +225,8 @@ in make test; a row marked planned waits for the unit or test it names.
        ``bank-ecc-full-wait-small``: reads parked behind stalled responses
        meet double-bit errors in clean lines, with the wait-buffer assertions
        on. The test does not check that the buffer is full when the error is
-       found. The bank-pipeline model is not yet part of ``make model``
-       (planned).
+       found. Bank-pipeline model under ``make model`` (passes, case
+       model-05).
    * - 18
      - A single-bit upset in the poison bit of a reorder-buffer or victim
        entry clears the poison of a poisoned line, which then leaves
@@ -255,12 +255,13 @@ in make test; a row marked planned waits for the unit or test it names.
      - High
      - A host self-snoop passes parked port requests to its line that hold no
        tracker (rule BI-E-08), narrowed by row 10 of the second review.
-     - Bank-pipeline model, not yet part of ``make model``, and the stress
-       test of row 8 (planned, waits for the host memory engine)
+     - Not model-checked, because the bank-pipeline model has no
+       self-snoops. The stress test of row 8 (planned, waits for the host
+       memory engine)
 
 Rows 1 to 4, 6, 9, 11, 12, 17 and 18 are now covered in whole or in part by
-tests that pass under ``make test``, and rows 14 and 16 by the host-port model
-under ``make model``. Where a cell names a part, the rest of the row is still
+tests that pass under ``make test``, rows 14 and 16 by the host-port model
+and row 17 by the bank-pipeline model under ``make model``. Where a cell names a part, the rest of the row is still
 planned. The verification plan gives the rules each planned test will check.
 
 Review of the changed architecture
@@ -270,7 +271,10 @@ The architecture that came out of the first review (the receive pool, the
 bias bit in the tag word, host reads that are never held, replays from the
 data correct stage and self-snoops that pass parked requests) was reviewed
 again in the same way. Each fix below is stated as a rule in the interface
-specification or in the microarchitecture notes. A test named here runs in
+specification or in the microarchitecture notes. Rows 15 to 21 did not come
+from a review pass. They are failing cases that the protocol models or their
+decisions settled, kept here so that every case has a row, and each fix is a
+numbered rule in the interface specification. A test named here runs in
 make test; a row marked planned waits for the unit or test it names.
 
 .. list-table::
@@ -322,8 +326,10 @@ make test; a row marked planned waits for the unit or test it names.
        until the correct stage has passed. A replaying reader re-enters ahead
        of younger operations to its line, and the poison mark is written
        before any of them (rule HP-X-10).
-     - Bank test ``bank_replay_younger_write_same_line`` on an E and an M
-       line (planned, not yet written)
+     - Bank-pipeline model under ``make model`` (passes, case model-05). Bank
+       test ``bank_replay_younger_write_same_line`` on an E and an M line
+       (planned, not yet written). Case model-05 at the top level (planned,
+       waits for the case replayer and its directed test)
    * - 4
      - A snoop parks on the write lock of a partial write hit. The write
        finds an uncorrectable error in the clean line, drops its lock and
@@ -411,9 +417,10 @@ make test; a row marked planned waits for the unit or test it names.
        request, as proposed, brings back the deadlock of row 19 of the first
        review once the host-memory trackers kept for writes all hold writes
        queued behind requests that were already passed.
-     - Bank-pipeline model, not yet part of ``make model``, and bank test
-       ``bank_self_snoop_stream`` with a parked read and a stream of host
-       writes to its line (planned, waits for the host memory engine)
+     - Not model-checked, because the bank-pipeline model has no
+       self-snoops. Bank test ``bank_self_snoop_stream`` with a parked read
+       and a stream of host writes to its line (planned, waits for the host
+       memory engine)
    * - 11
      - Drain waited for the snapshotted slots to free. A read slot frees
        only when its data leaves on R, so a port that holds RREADY low holds
@@ -456,6 +463,102 @@ make test; a row marked planned waits for the unit or test it names.
      - Top-level test ``top_self_snoop_between_merged_reads`` (planned,
        waits for the host memory engine)
 
-Row 7 is covered in part by unit tests that pass under ``make test``. Every
-other row waits for a unit that is not built yet or for a test that is not yet
-written.
+   * - 15
+     - In a host-to-device flip, a host read of the page looked up under host
+       bias still waits for HBM when Switch releases a held device write of
+       the line. The write completes under device bias, and the read then
+       returns data older than that write, an order that the reference model
+       cannot follow.
+     - High
+     - Switch releases the held device requests only after every host read
+       of the page looked up under the old bit has completed (rule BI-T-04).
+     - Host-port model under ``make model`` (passes, case model-04).
+       Top-level test ``top_flip_to_device_host_reads`` waits for the flip
+       sequencer and the host memory engine (planned).
+   * - 16
+     - The host sends GO-M for a RdOwn and then a snoop of the line, and the
+       link delivers the snoop first. The device answers RspIHitI from its
+       old state and then installs the line in M, while the host reads stale
+       memory.
+     - High
+     - The host and the link never deliver a snoop of a line ahead of an H2D
+       response sent earlier for that line (rule HP-E-26). The device side
+       is unchanged (rule HP-E-14).
+     - Host-port model under ``make model`` (passes, and a variant without
+       the rule fails, case model-01). A check in the host link model that
+       no snoop overtakes an earlier response of its line (planned, waits for
+       the snoop engine, because the host model sends no snoop before it)
+   * - 17
+     - A read miss of a host-bias device line receives GO-E for its
+       RdOwnNoData, and a snoop of the line arrives while the HBM read is in
+       flight. Answered from the cache, the snoop returns RspIHitI and the
+       host records the line as not held, and the device then installs E.
+       Both sides treat the line as their own, and a host write over the host
+       memory port leaves the device copy stale.
+     - High
+     - A RdOwnNoData tracker that holds GO-E parks snoops until its install,
+       like a tracker that waits for host data. A RdCurr tracker parks none
+       (rules HP-E-11, HP-E-12 and HP-L-08).
+     - Host-port model under ``make model`` passes with the rule, and no
+       variant without it was run. Top-level test
+       ``top_snoop_rdownnodata_hbm_read`` with long HBM read latency
+       (planned, waits for the snoop engine)
+   * - 18
+     - A snoop takes the data of a dirty victim that waits for its
+       write-pull, and the host then answers the DirtyEvict with WritePull.
+       The victim sends the line a second time, and the host writes stale
+       data over any write it has made to the line since.
+     - High
+     - After RspIFwdM the entry holds no ownership and the host answers
+       WritePullDrop. SnpCur is answered RspVFwdV, leaves the entry as it
+       is, and the host answers WritePull. A WritePull after a forwarding
+       snoop, or a WritePullDrop without one, is a protocol error (rules
+       HP-T-05 and HP-E-22).
+     - Host-port model under ``make model`` (passes, and reaches the cover
+       point of a snoop served from a dirty victim). Top-level test
+       ``top_snoop_dirty_victim`` waits for the snoop engine (planned).
+   * - 19
+     - An E line leaves with CleanEvict, and a snoop of the line crosses the
+       notice. The device answers RspIHitI and the host records the line as
+       not held. A home that checks its record before answering the
+       CleanEvict finds no copy and never sends GO-I, so the notice never
+       retires and the line cannot be requested again.
+     - High
+     - A snoop of a line held only by a clean-evict notice is answered
+       RspIHitI and leaves the notice, and the host answers CleanEvict with
+       GO-I whatever its record shows (rules HP-E-10 and HP-E-27).
+     - Host-port model under ``make model`` passes with the rule, and no
+       variant without it was run. Top-level test
+       ``top_snoop_clean_evict_notice`` (planned, waits for the snoop engine)
+   * - 20
+     - After a flip to device bias the host still records the device as
+       holding a line of the page in E. The device drops the line silently
+       under device bias, the page flips back to host bias, and a device
+       miss sends RdOwnNoData. A home that refuses a request from a recorded
+       owner never answers it.
+     - High
+     - The host answers RdOwnNoData with GO-E whatever its record shows
+       (rule HP-E-27).
+     - Host-port model under ``make model`` passes with the rule, and no
+       variant without it was run. Top-level test
+       ``top_flip_round_trip_rdownnodata`` (planned, waits for the flip
+       sequencer)
+   * - 21
+     - A partial write to an S line of a host-bias device page sends
+       RdOwnNoData. A snoop ahead of the GO invalidates the S copy, and the
+       host writes the line over the host memory port before it sends GO-E.
+       A tracker that merges the write into its S copy installs M over stale
+       data, and the host's write is lost.
+     - High
+     - The write is merged into HBM data read after the GO-E, or needs no
+       read when it covers the line, and the S copy is never reused (rule
+       HP-L-09).
+     - Host-port model under ``make model`` passes with the rule, and no
+       variant without it was run. Top-level test
+       ``top_partial_write_s_line_host_bias`` (planned, waits for the snoop
+       engine and the host memory engine)
+
+Row 7 is covered in part by unit tests that pass under ``make test``. Row 3
+is shown by the bank-pipeline model, and rows 15 to 21 pass the host-port
+model, under ``make model``. Every other test named here waits for a unit
+that is not built yet or for a test that is not yet written.

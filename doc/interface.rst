@@ -533,8 +533,8 @@ RdShared            GO-E        E
 RdOwn               GO-E, GO-M  M, with the write merged into the host data
 RdCurr              GO-I        Nothing installed, data returned to the port
 RdOwnNoData, read   GO-E        E, data read from HBM after the GO
-RdOwnNoData, write  GO-E        M, write merged into HBM data (no HBM read
-                                for a full-line write)
+RdOwnNoData, write  GO-E        M, write merged into HBM data read after the
+                                GO (no HBM read for a full-line write)
 RdOwnNoData, flip   GO-E        Nothing installed
 ==================  ==========  ================================================
 
@@ -542,9 +542,13 @@ A poisoned H2D data message installs the line poisoned.
 
 The device sends a read request for a line only when the line is not held in
 a state that serves the access, no other request or eviction of the line is
-outstanding, and no victim entry of the line is waiting to retire. A write
-to an S line sends RdOwn and uses the data that returns, so the old S copy
-is never merged.
+outstanding, and no victim entry of the line is waiting to retire.
+
+A write to an S line sends RdOwn for host memory and RdOwnNoData for a
+host-bias device line. The write is merged into the H2D data of the RdOwn,
+or into HBM data read after the GO-E of the RdOwnNoData, and the old S copy
+is never reused. A snoop that arrived before the GO may have invalidated
+that copy, and the host may have written the line since.
 
 Evictions
 ~~~~~~~~~
@@ -598,7 +602,8 @@ Snoops that meet a device request of the same line are resolved as follows:
   arrived.
 - The tracker has received GO-S, GO-E or GO-M and has not installed the line:
   the snoop waits until the install, then acts on the installed line. For a
-  write miss the install already contains the write.
+  write miss the install already contains the write. This includes a
+  RdOwnNoData tracker that holds GO-E and is still waiting for its HBM read.
 - The tracker has received GO-I (RdCurr): the snoop acts on the current state
   of the line, which is I.
 - The tracker is a flip's RdOwnNoData, which installs nothing: it stops
@@ -612,6 +617,18 @@ Snoops that meet a device request of the same line are resolved as follows:
 - A GO is presented in the same cycle as, or in an earlier cycle than, a
   snoop of the same line: the snoop is handled after the GO. A snoop
   presented in an earlier cycle than the GO is handled before it.
+
+The host must therefore never let a snoop of a line overtake an H2D response
+(a GO, WritePull or WritePullDrop) that it sent earlier for the same line.
+The H2D channels are not ordered against each other, and a snoop that
+overtakes the GO of a RdOwn would be answered RspIHitI from the old state.
+The device would then install the line in M while the host reads stale
+memory.
+
+A snoop of a line whose stored bias is device, or whose only trace in the
+device is a clean-evict notice, is answered RspIHitI and changes nothing in
+the device. The host answers such a CleanEvict with GO-I even though its
+record already shows the line as not held.
 
 A snoop never waits for a D2H request credit, an H2D message other than
 those named above, or an accelerator port.
@@ -631,6 +648,8 @@ model here) must:
 - Answer every request exactly as the request table allows.
 - Keep at most one snoop per line in flight, and use a snoop tag once until
   its answer is complete.
+- Never deliver a snoop of a line ahead of a GO, WritePull or WritePullDrop
+  that it sent earlier for that line.
 - Before sending GO-E for a RdOwnNoData, remove the line from every host
   cache, write any dirty copy to device memory over the host memory port,
   and receive that write's completion.
@@ -639,12 +658,18 @@ model here) must:
 - Handle one transaction per line at a time. The host does not act on a
   device request or eviction of a line while a snoop of that line is
   outstanding, and does not snoop a line while it waits for the EVICT data
-  of that line.
+  of that line. Its own host memory port access of a line counts as a
+  transaction until the access's completion has been received.
+- Answer a CleanEvict with GO-I and a RdOwnNoData with GO-E whatever its
+  record of the line shows. A CleanEvict can cross a snoop that the device
+  has already answered with RspIHitI, and a device-bias line leaves the
+  cache without a message, so the record can be stale in both cases.
 - Answer a DirtyEvict with WritePull while its record shows the device as
   owner of the line, and with WritePullDrop once it has received RspIFwdM
   for the line since the device became owner. A WritePull to a forwarded
   dirty victim is a host error.
 - Send GO and data only for a tag that has a request outstanding.
+- Keep no copy of a line from a host memory read completion with keep = 0.
 - Never hold an H2D response back for want of an H2D data credit. The
   receive pool can be full of data that waits for its GO, and that data
   leaves only when the GO arrives.
@@ -740,9 +765,17 @@ Outside the device memory window   All zero          0      1
 
 A read of a device-bias line is a self-snoop. It passes through the line's
 bank and leaves the cached line in its state. keep = 1 tells the host that
-it may keep a copy, and is given only for host-bias lines. A read of a page
-whose flip to device bias has started is answered with keep = 0 (see
+it may keep a copy, and is given only for host-bias lines. The host must not
+keep a copy of a line whose completion has keep = 0. A read of a page whose
+flip to device bias has started is answered with keep = 0 (see
 `Bias flips`_).
+
+Unless the line is M, the HBM read of a device-bias line is issued after the
+self-snoop and is not ordered against device writes that follow the
+self-snoop. The read can therefore return data older than a device write
+whose B handshake precedes the read's completion. A device-bias fill of the
+line that is in flight at the self-snoop is ordered first, and the
+self-snoop acts on the installed line.
 
 Writes
 ~~~~~~
@@ -874,7 +907,7 @@ Bias flips
 
 A flip changes the bias of one page. Flips are commanded through the flip
 command queue (an eight-entry queue whose registers come with a later unit,
-see `Registers`_), and run one at a time:
+see `Registers <register interface_>`_), and run one at a time:
 
 1. Hold. Every device line operation on the page that has not been issued
    to a bank is held at the head of its accelerator port, so that port's
@@ -1059,7 +1092,8 @@ every transfer and compares no data of a transfer that carries poison. A
 full-line write without poison defines the line again.
 
 A single-bit error never changes data, order or messages at the ports. The
-patrol scrubber checks tag rows only (see `Registers`_).
+patrol scrubber checks tag rows only (see
+`Registers <register interface_>`_).
 
 Containment
 ~~~~~~~~~~~
@@ -1080,6 +1114,8 @@ same RRESP and RUSER, so containment applies to a line only if it was high
 when the line's first beat was presented. Everything else
 goes on as before. Every channel keeps its credits and handshakes, every
 request is answered, and B responses stay OKAY.
+
+.. _register interface:
 
 Registers
 ---------
@@ -1219,7 +1255,12 @@ One line, two agents
        completes afterwards by its GO and data.
    * - Snoop and device request of one line, after GO-S, GO-E or GO-M
      - The snoop waits for the install and acts on the installed line. For a
-       write miss it sees the write.
+       write miss it sees the write. A RdOwnNoData that holds GO-E and waits
+       for its HBM read holds the snoop the same way. A RdCurr with GO-I
+       holds no snoop.
+   * - Snoop sent by the host after an H2D response of the line
+     - Never delivered ahead of that response, a duty of the host and the
+       link.
    * - GO and snoop of one line in one cycle
      - The GO is ordered first.
    * - Snoop and write to an E or M line
@@ -1229,11 +1270,14 @@ One line, two agents
        the eviction after the snoop, WritePullDrop if the snoop forwarded
        the data.
    * - Snoop and CleanEvict of one line
-     - RspIHitI.
+     - RspIHitI, and the notice is left as it is. The host answers the
+       CleanEvict with GO-I whatever its record shows.
    * - Host memory read and device write, device-bias line
      - The read returns the line wholly before or wholly after the write. It
        sees every device write whose B handshake precedes the read's request
-       handshake.
+       handshake. For a write whose B handshake is later the order is free,
+       even when that B handshake precedes the read's completion, because
+       the HBM read follows the self-snoop.
    * - Host memory write and device access, device-bias line
      - Performed in a free order, each one atomic. A device access ordered
        after the host write waits until HBM has acknowledged the write.
@@ -1447,12 +1491,13 @@ HP-E-08
    tagged with the snoop tag, and never for another response.
 
 HP-E-09
-   A snoop of a device-bias line is answered RspIHitI and leaves the line,
-   its tracker and its victim entry unchanged.
+   A snoop of a line whose stored bias is device is answered RspIHitI and
+   leaves the line, its tracker and its victim entry unchanged.
 
 HP-E-10
    A snoop of a line that is not held, or is held only by a clean-evict
-   notice or a forwarded dirty victim, is answered RspIHitI.
+   notice or a forwarded dirty victim, is answered RspIHitI and leaves the
+   notice or the victim entry as it is.
 
 HP-E-11
    A snoop of a line whose tracker has sent its request but has no GO, or
@@ -1460,7 +1505,9 @@ HP-E-11
 
 HP-E-12
    A snoop of a line whose tracker holds GO-S, GO-E or GO-M and will install
-   the line is answered only after the install, on the installed line.
+   the line is answered only after the install, on the installed line. This
+   includes a RdOwnNoData tracker that holds GO-E and waits for its HBM
+   read.
 
 HP-E-13
    A snoop of a line locked for a write is answered only after the write has
@@ -1501,10 +1548,11 @@ HP-E-21
    of its dirty data.
 
 HP-E-22
-   The host handles one transaction per line at a time. It answers a
-   DirtyEvict with WritePull while the device owns the line by its record,
-   and with WritePullDrop once it has received RspIFwdM for the line since
-   the device became owner.
+   The host handles one transaction per line at a time, and its own host
+   memory port access of a line counts as one until its completion has been
+   received. It answers a DirtyEvict with WritePull while the device owns the
+   line by its record, and with WritePullDrop once it has received RspIFwdM
+   for the line since the device became owner.
 
 HP-E-23
    The host accesses a host-bias device line over the host memory port only
@@ -1518,6 +1566,15 @@ HP-E-25
    From the GO-E of a flip's RdOwnNoData the host records the device as
    holding the line in E, until a snoop of the line is answered, the device
    requests the line, or the flip is reported done.
+
+HP-E-26
+   The host presents a snoop of a line no earlier than every GO, WritePull
+   and WritePullDrop for that line that it sent before the snoop. The two
+   may be presented in one cycle (HP-E-14).
+
+HP-E-27
+   The host answers CleanEvict with GO-I and RdOwnNoData with GO-E whatever
+   its record of the line shows.
 
 Host port legal entry
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1552,6 +1609,12 @@ HP-L-07
 HP-L-08
    A snoop waits only from a tracker that holds GO-S, GO-E or GO-M and will
    install its line but has not yet, or from a write lock.
+
+HP-L-09
+   A line held in S that a write upgrades is installed from the H2D data of
+   its RdOwn, or from an HBM read issued after the GO-E of its RdOwnNoData
+   (none for a full-line write), with the write merged in. The S copy is
+   never reused.
 
 Host port error handling
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1720,6 +1783,17 @@ BI-E-12
 BI-E-13
    A host memory access to a device-bias line whose fill from HBM is in
    flight is ordered after that fill, and acts on the installed line.
+
+BI-E-14
+   A host memory read of a device-bias line sees every device write to the
+   line whose B handshake precedes the read's request handshake, and returns
+   the line wholly before or wholly after any other device write. The order
+   against a device write whose B handshake is later is free, also when that
+   B handshake precedes the read's completion.
+
+BI-E-15
+   The host keeps no copy of a line from a host memory read completion with
+   keep = 0.
 
 Bias legal entry
 ~~~~~~~~~~~~~~~~

@@ -180,9 +180,10 @@ Snoops and the victim buffer
 
 The snoop engine takes a snoop in, sends it through the line's bank, and
 parks it when stage 5 finds a tracker that holds GO-S, GO-E or GO-M and will
-install its line, or a write lock. A RdCurr tracker with GO-I and a flip
-tracker never hold a snoop. A parked snoop replays at snoop priority
-whenever the tracker it parked on is released. That includes a write lock
+install its line, or a write lock. A RdOwnNoData tracker parks snoops from
+its GO-E on, while its HBM read is still in flight. A RdCurr tracker with
+GO-I and a flip tracker never hold a snoop. A parked snoop replays at snoop
+priority whenever the tracker it parked on is released. That includes a write lock
 dropped because its write replays after a data error, which never reaches a
 write pass. A snoop that finds a dirty victim awaiting write-pull is served
 by the victim buffer, which keeps the entry's data until the host's
@@ -250,8 +251,11 @@ separate completion queues, and keeps a quarter of its trackers for writes.
 It orders host accesses per line in handshake order. A host-bias access goes
 straight to HBM. A device-bias access is a self-snoop pass through the bank,
 which holds a tracker as a lock until the HBM write is acknowledged, so a
-device miss cannot read HBM early. A self-snoop that meets a device-bias
-fill in flight parks on its tracker and runs after the install.
+device miss cannot read HBM early. A read's self-snoop takes the cached line
+when it is M. Otherwise it issues the HBM read after the pass and holds
+nothing, so a device write performed after the pass may or may not be seen
+by the read. A self-snoop that meets a device-bias fill in flight parks on
+its tracker and runs after the install.
 
 Flow control
 ------------

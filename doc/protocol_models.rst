@@ -255,7 +255,8 @@ also pass, because the flush empties the page before the bit changes.
 Decisions
 ---------
 
-Each decision is a rule that the interface specification must state.
+Each decision is a rule that the interface specification must state, and
+the rules that state it are named at its end.
 
 1. Host reads of a page that is being flipped are never held. From Hold until
    the end of step 5 they are looked up under the bit as it stands and complete
@@ -265,59 +266,70 @@ Each decision is a rule that the interface specification must state.
    waits at the home behind the host's own read of the line, the read is held,
    and drain waits for the tracker. The wait before step 4 is not needed while
    the host keeps its per-line order, and it is kept because it costs one check
-   of the read slots.
+   of the read slots. (BI-E-02, BI-E-04, BI-E-11)
 2. The bias of a line is stored in its tag word at install, and in its tracker
    and victim entry. Snoops, evictions and self-snoops act on the stored bit
-   and never look up the bias cache.
+   and never look up the bias cache. (BI-L-02)
 3. Step 5 releases the held device requests only after every host read and
    every host write of the page that was looked up under the old bit has
    completed (writes acknowledged by HBM). Without the write wait, a host
    write looked up under host bias lands in HBM after a device-bias fill of the
    line, and the write is lost. Without the read wait, a host read looked up
    under host bias returns data older than a device write that completed
-   first, which the reference model cannot order.
+   first, which the reference model cannot order. (BI-T-04, BI-T-07, BI-T-08)
 4. An operation that reads the data array keeps its wait-buffer entry until the
    data correct stage shows that it needs no replay, and the kept entry counts
    as an entry of its line, so a later write to the line queues behind it.
    Later reads of the line may pass it. As first specified, the read gave its
    entry back at stage 5, a write to the same line one cycle behind takes the
    line lock, the read finds an uncorrectable error in the clean line and
-   replays, and the write completes first.
-5. A host self-snoop passes port requests to its line that are parked in the
-   wait buffer and hold no tracker. This rule was not model-checked, because
-   the bank model has no self-snoops. It removes the wait of a self-snoop for
-   port requests that themselves wait for a free tracker, and those trackers
-   may be waiting for the host.
+   replays, and the write completes first. (HP-X-10)
+5. A host self-snoop passes a port request parked on its line only while that
+   request waits for a free tracker of its bank, never while it waits behind
+   another operation on the line. Passing removes the wait of a self-snoop
+   for port requests whose bank has every tracker waiting for the host, which
+   may in turn wait for the host-memory tracker that the self-snoop holds.
+   The first form of the rule let a self-snoop pass every parked request
+   that held no tracker, and a stream of host writes to one line could then
+   hold a parked port request back without limit. This rule is not
+   model-checked, because the bank model has no self-snoops. (BI-E-08,
+   BI-E-10)
 6. An H2D snoop is never delivered ahead of an H2D response (GO or write-pull)
    that the host sent earlier for the same line. With the two channels
    unordered, a snoop overtakes the GO of a RdOwn, the device answers RspIHitI
    from its old state, then installs M, and the host reads stale memory. The
    message set needs no change, and the rule binds the host and the link.
+   (HP-E-26, with HP-E-14 for the device)
 7. A snoop to a line whose tracker holds its GO parks until the install pass,
    and this includes a RdOwnNoData tracker that is waiting for its HBM read. A
-   snoop never parks behind a RdCurr tracker.
+   snoop never parks behind a RdCurr tracker. (HP-E-11, HP-E-12, HP-L-08)
 8. A snoop that hits a dirty victim awaiting write-pull is answered RspIFwdM
    with the victim data for SnpData and SnpInv, and the entry then holds no
    ownership. SnpCur is answered RspVFwdV and leaves the entry as it is. The
    host answers the DirtyEvict with WritePullDrop when its directory no longer
    shows the device as owner, and with WritePull otherwise. A WritePull after a
    snoop took the data, or a WritePullDrop without one, is a protocol error.
+   (HP-T-05, HP-T-09, HP-E-07, HP-E-22, HP-L-04)
 9. A snoop to a line that has a clean-evict notice outstanding, or whose stored
    bias is device, is answered RspIHitI and leaves the line untouched.
+   (HP-E-09, HP-E-10)
 10. The host answers CleanEvict with GO-I whatever its directory shows, because
     the notice can cross a snoop that the device already answered with
     RspIHitI. It answers RdOwnNoData whatever its directory shows, because a
-    device-bias eviction leaves the directory stale.
+    device-bias eviction leaves the directory stale. (HP-E-27)
 11. An ownership request for a line held in S (a partial write to a host-bias
     device line) reads HBM after GO-E and never reuses the S data, because a
     snoop that arrived before the GO may have invalidated it and the host may
-    have written the line since.
-12. Host duties, which the host link model of the testbench must keep: one
-    transaction per line at the home, its own host memory port accesses
-    included until their completions arrive; a dirty host copy is written back
-    and acknowledged before GO-E is sent for RdOwnNoData; the host drops its
-    copy before that GO-E; and a completion without the keep flag is never
-    installed.
+    have written the line since. (HP-L-09)
+12. The host link model of the testbench must keep these host duties
+    (HP-E-21, HP-E-22, BI-E-15):
+
+    - The home serves one transaction per line at a time, and its own host
+      memory port accesses count until their completions arrive.
+    - A dirty host copy is written back, and the write acknowledged, before
+      GO-E is sent for RdOwnNoData.
+    - The host drops its own copy before that GO-E.
+    - A completion without the keep flag is never installed.
 
 What the models leave out
 -------------------------
@@ -333,7 +345,9 @@ The message model leaves out the following:
 - The read of a device-bias host access. The self-snoop and its HBM read are
   one step in the model. In the RTL the HBM read follows the self-snoop, so a
   host read can return data older than a device write that completes before
-  the read does, and the order of the two is free.
+  the read does, and the order of the two is free (rule BI-E-14). A fill of
+  the line in flight at the self-snoop is still ordered first (rule
+  BI-E-13), and the model checks that order.
 - Merged reads, reorder slots and port order, which the bank model covers.
 - The bias cache and the table write of step 5, which are taken as one step.
 
@@ -341,7 +355,8 @@ The bank model leaves out the following, and the run time rules out more
 operations or entries:
 
 - Host self-snoops, their kept trackers and entries, maintenance, flip and
-  scrub passes. Decision 5 therefore rests on the argument given with it.
+  scrub passes. Decision 5 is therefore not model-checked and rests on the
+  argument given with it.
 - Partial writes and the old-line read of a partial write hit, merged reads,
   response slots and the reorder buffer. Writes are full lines.
 - Tag errors and their replay, poison values (a dirty line with a data error
@@ -357,8 +372,10 @@ operations or entries:
 Cases
 -----
 
-Each counterexample is replayed as a directed test from a case file
-``dv/tests/cases/model-NN.txt``.
+Each counterexample is kept as a case file ``dv/tests/cases/model-NN.txt``,
+written to be replayed as a directed test through the top-level harness. The
+harness has no replayer for these files yet, so no case runs under ``make
+test``.
 
 The first line is a comment, starting with ``#``, that states the case. Every
 other line is an event, an expectation or a further comment. An event line
@@ -432,18 +449,35 @@ to the same line.
    * - case
      - found by
      - decision
+     - replayed by
    * - model-01
      - message model, snoop passing a GO
      - 6, 7
+     - ``top_snoop_after_go_write_miss``, waits for the snoop engine
    * - model-02
      - message model, host reads held during a flip
      - 1
+     - ``top_flip_to_device_host_reads``, waits for the flip sequencer and
+       the host memory engine
    * - model-03
      - message model, host write across step 5
      - 3
+     - ``top_flip_host_write_in_flight``, waits for the flip sequencer and
+       the host memory engine
    * - model-04
      - message model, host read across step 5
      - 3
+     - ``top_flip_to_device_host_reads``, waits for the flip sequencer and
+       the host memory engine
    * - model-05
      - bank model, data error replay behind a write
      - 4
+     - a top-level directed test, not yet written
+
+Snoops come with the snoop engine, host memory port accesses and their
+self-snoops with the host memory engine, and flips with the flip sequencer
+and its command queue, so cases model-01 to model-04 cannot run before those
+units are built. Model-05 uses one accelerator port, a device-bias line
+filled from HBM and a double-bit error in the data RAM of a clean line, all
+of which the present design has. It can be replayed on the present design
+once the replayer and its directed test are written.
