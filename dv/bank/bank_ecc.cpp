@@ -349,3 +349,51 @@ bool test_ecc_full_wait(Env& env) {
                 clean.size(), env.errs.data_other - uncorrectable);
   return finish(env) && ok;
 }
+
+// HP-X-10: operations right behind a read that finds an uncorrectable granule
+// keep their place after it, and a dirty line's poison mark comes before a
+// later full-line write
+bool test_ecc_order(Env& env) {
+  start(env);
+  Rams rams = find_rams(env);
+  if (rams.data.empty()) return false;
+  Kind kinds[] = {kHostE, kHostS, kDeviceE, kHostBiasE, kHostM, kDeviceM};
+  unsigned round = 0;
+  for (unsigned follow = 0; follow < 4; follow++) {
+    for (Kind kind : kinds) {
+      for (unsigned delay = 0; delay < 4; delay++) {
+        unsigned set = 4 + round % 100;
+        uint64_t line = install(env, kind, set, 200 + round);
+        round++;
+        unsigned granule = unsigned(env.rng.below(8));
+        flip_data(env, rams, locate(env, rams, line), {granule_bit(granule, 4), granule_bit(granule, 7)});
+        if (dirty(kind)) env.model->mark_poisoned(line);
+
+        // A read, then a full write, a partial write, a second read and a full
+        // write, or a mixed train one cycle apart
+        uint64_t at = env.now() + 2;
+        env.read(line, 0, true, at);
+        if (follow == 3) {
+          unsigned written = (granule + 3) % 8;
+          env.read(line, 1, true, at + delay);
+          env.read(line, 2, true, at + delay + 1);
+          env.write(line, 3, env.rng.line(), hdc::LineMask(0xff) << (8 * written), false, at + delay + 2);
+          env.read(line, 0, true, at + delay + 3);
+          env.write(line, 1, env.rng.line(), hdc::kFullMask, false, at + delay + 4);
+        } else if (follow == 0) {
+          env.write(line, 1, env.rng.line(), hdc::kFullMask, false, at + delay);
+        } else if (follow == 1) {
+          unsigned written = (granule + 1) % 8;
+          env.write(line, 1, env.rng.line(), hdc::LineMask(0xff) << (8 * written), false, at + delay);
+        } else {
+          env.read(line, 1, true, at + delay);
+          env.write(line, 2, env.rng.line(), hdc::kFullMask, false, at + delay + 1);
+        }
+        env.read(line, 3, true, at + delay + 2);
+        env.drain(kDrain);
+        serial_read(env, line, 0);
+      }
+    }
+  }
+  return finish(env);
+}

@@ -670,6 +670,7 @@ bool test_ecc_granule(Env& env);
 bool test_tag_ecc(Env& env);
 bool test_data_ecc(Env& env);
 bool test_ecc_full_wait(Env& env);
+bool test_ecc_order(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -686,6 +687,7 @@ int main(int argc, char** argv) {
       {"install-race", test_install_race}, {"merge", test_merge},       {"poison", test_poison},
       {"random", test_random},           {"reset", test_reset},         {"ecc-granule", test_ecc_granule},
       {"selftest", test_selftest}, {"tag-ecc", test_tag_ecc},         {"data-ecc", test_data_ecc},   {"ecc-full-wait", test_ecc_full_wait},
+      {"ecc-order", test_ecc_order},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

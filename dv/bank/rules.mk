@@ -41,7 +41,7 @@ test-bank-$(1)-$(2)$(if $(4),-$(4)):
 endef
 
 BANK_DIRECTED := miss-hit write evict noalloc two-writes stride install-race merge poison \
-	data-ecc ecc-granule ecc-full-wait tag-ecc reset selftest
+	data-ecc ecc-granule ecc-full-wait ecc-order tag-ecc reset selftest
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))

@@ -158,65 +158,81 @@ module hdc_bank
   );
 
   // STAGES 2 TO 4
-  logic                      tag_we;
-  tag_word_t  [MAX_WAYS-1:0] tag_row;
-  logic                      replay;
-  logic                      park;
-  wait_park_t                park_rec;
-  wait_idx_t                 park_idx;
-  logic                      unreserve_wait;
-  logic                      free_wait;
-  logic                      unreserve_rsp;
-  logic                      park_data;
-  wait_park_t                park_data_rec;
-  logic                      unreserve_wait_data;
-  logic                      free_wait_data;
-  line_addr_t                lookup_line;
-  logic                      trk_hit;
-  trk_idx_t                  trk_idx;
-  logic       [MAX_WAYS-1:0] trk_reserved;
-  logic                      set_busy;
-  trk_idx_t                  set_trk;
-  logic                      wait_hit;
-  wait_idx_t                 wait_tail;
-  logic                      plru_update;
-  way_t                      plru_way;
+  logic                          tag_we;
+  tag_word_t  [    MAX_WAYS-1:0] tag_row;
+  logic                          replay;
+  logic                          park;
+  wait_park_t                    park_rec;
+  wait_idx_t                     park_idx;
+  logic                          unreserve_wait;
+  logic                          free_wait;
+  logic                          unreserve_rsp;
+  logic                          park_data;
+  wait_park_t                    park_data_rec;
+  logic                          unreserve_wait_data;
+  logic                          free_wait_data;
+  line_addr_t                    lookup_line;
+  logic                          trk_hit;
+  trk_idx_t                      trk_idx;
+  logic       [    MAX_WAYS-1:0] trk_reserved;
+  logic                          set_busy;
+  trk_idx_t                      set_trk;
+  logic                          wait_hit;
+  wait_idx_t                     wait_tail;
+  logic                          plru_update;
+  way_t                          plru_way;
+  wait_idx_t                     park_data_idx;
+  logic       [WAIT_ENTRIES-1:0] wait_pred;
+  logic       [WAIT_ENTRIES-1:0] wait_replayed;
+  logic       [ DATA_STAGES-1:0] data_read;
+  line_addr_t [ DATA_STAGES-1:0] data_line;
+  logic       [      FIXUPS-1:0] mark_valid;
+  line_addr_t [      FIXUPS-1:0] mark_line;
 
   hdc_tag_pipe #(
       .CFG       (CFG),
       .BANK      (BANK),
       .VB_ENTRIES(VB_ENTRIES)
   ) u_tag_pipe (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .csr_i          (csr_i),
-      .init_done_o    (init_done_o),
-      .s1_valid_i     (s1_valid),
-      .s1_op_i        (s1_op),
-      .tag_we_i       (tag_we),
-      .tag_row_i      (tag_row),
-      .replay_i       (replay),
-      .replay_set_i   (st5.set),
-      .park_new_i     (park && !park_rec.op.wait_held),
-      .park_line_i    (st5.op.req.addr),
-      .park_idx_i     (park_idx),
-      .free_i         (free_wait),
-      .free_idx_i     (st5.op.wait_idx),
-      .free_data_i    (free_wait_data),
-      .free_data_idx_i(dt2_q.op.wait_idx),
-      .lookup_line_o  (lookup_line),
-      .trk_hit_i      (trk_hit),
-      .trk_idx_i      (trk_idx),
-      .reserved_i     (trk_reserved),
-      .set_busy_i     (set_busy),
-      .set_trk_i      (set_trk),
-      .wait_valid_i   (wait_hit),
-      .wait_tail_i    (wait_tail),
-      .vb_view_i      (vb_view_i),
-      .plru_update_i  (plru_update),
-      .plru_set_i     (st5.set),
-      .plru_way_i     (plru_way),
-      .st5_o          (st5)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .csr_i           (csr_i),
+      .init_done_o     (init_done_o),
+      .s1_valid_i      (s1_valid),
+      .s1_op_i         (s1_op),
+      .tag_we_i        (tag_we),
+      .tag_row_i       (tag_row),
+      .replay_i        (replay),
+      .replay_set_i    (st5.set),
+      .park_new_i      (park && !park_rec.op.wait_held),
+      .park_line_i     (st5.op.req.addr),
+      .park_idx_i      (park_idx),
+      .free_i          (free_wait),
+      .free_idx_i      (st5.op.wait_idx),
+      .free_data_i     (free_wait_data),
+      .free_data_idx_i (dt2_q.op.wait_idx),
+      .park_data_new_i (park_data && !park_data_rec.op.wait_held),
+      .park_data_line_i(dt2_q.op.req.addr),
+      .park_data_idx_i (park_data_idx),
+      .data_read_i     (data_read),
+      .data_line_i     (data_line),
+      .mark_valid_i    (mark_valid),
+      .mark_line_i     (mark_line),
+      .wait_pred_i     (wait_pred),
+      .wait_replayed_i (wait_replayed),
+      .lookup_line_o   (lookup_line),
+      .trk_hit_i       (trk_hit),
+      .trk_idx_i       (trk_idx),
+      .reserved_i      (trk_reserved),
+      .set_busy_i      (set_busy),
+      .set_trk_i       (set_trk),
+      .wait_valid_i    (wait_hit),
+      .wait_tail_i     (wait_tail),
+      .vb_view_i       (vb_view_i),
+      .plru_update_i   (plru_update),
+      .plru_set_i      (st5.set),
+      .plru_way_i      (plru_way),
+      .st5_o           (st5)
   );
 
   // STAGE 5
@@ -362,6 +378,9 @@ module hdc_bank
       .park_idx_o       (park_idx),
       .park_data_i      (park_data),
       .park_data_rec_i  (park_data_rec),
+      .park_data_idx_o  (park_data_idx),
+      .pred_valid_o     (wait_pred),
+      .replayed_o       (wait_replayed),
       .free_i           (free_wait),
       .free_idx_i       (st5.op.wait_idx),
       .free_data_i      (free_wait_data),
@@ -531,6 +550,12 @@ module hdc_bank
     end
   end
 
+  // Lines read by the data stages, for the order check of stage 4
+  assign data_read[0] = dt1_q.valid && (dt1_q.kind inside {DT_READ, DT_OLD});
+  assign data_line[0] = dt1_q.op.req.addr;
+  assign data_read[1] = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD});
+  assign data_line[1] = dt2_q.op.req.addr;
+
   logic       read_kind;
   logic       bad_data;
   logic       fixed_data;
@@ -540,6 +565,7 @@ module hdc_bank
   line_data_t rsp_data;
   logic       fix_push;
   logic       fix_push_poison;
+  logic       mark_room;
 
   assign read_kind = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD, DT_VICTIM});
   assign bad_data = read_kind && (|array_uncorrectable);
@@ -569,6 +595,9 @@ module hdc_bank
           if (replay_data) begin
             park_data = 1'b1;
             fix_push  = 1'b1;
+          end else if (bad_data && !dt2_q.tag_poison && !mark_room) begin
+            // The poison mark must be queued before the read returns
+            park_data = 1'b1;
           end else begin
             rsp_push = 1'b1;
             rsp_poison = contain_i || dt2_q.tag_poison || bad_data;
@@ -621,8 +650,9 @@ module hdc_bank
   );
 
   // FIX-UP QUEUE
-  // A full queue drops the request, because the replayed operation finds the
-  // error again and asks once more.
+  // A full queue drops an invalidation, because the replayed operation finds
+  // the error again and asks once more. A poison mark is never dropped, and its
+  // read replays instead.
   logic       [FIXUPS-1:0] fix_valid_q;
   logic       [FIXUPS-1:0] fix_issued_q;
   line_addr_t [FIXUPS-1:0] fix_line_q;
@@ -631,13 +661,16 @@ module hdc_bank
   fix_idx_t                fix_free;
   logic                    fix_room;
   logic                    fix_known;
+  logic                    mark_known;
+  logic                    clear_known;
 
   always_comb begin
-    fix_valid = 1'b0;
-    fix_head  = '0;
-    fix_room  = 1'b0;
-    fix_free  = '0;
-    fix_known = 1'b0;
+    fix_valid   = 1'b0;
+    fix_head    = '0;
+    fix_room    = 1'b0;
+    fix_free    = '0;
+    mark_known  = 1'b0;
+    clear_known = 1'b0;
     for (int entry = FIXUPS - 1; entry >= 0; entry--) begin
       if (fix_valid_q[entry] && !fix_issued_q[entry]) begin
         fix_valid = 1'b1;
@@ -647,9 +680,12 @@ module hdc_bank
         fix_room = 1'b1;
         fix_free = fix_idx_t'(entry);
       end
-      if (fix_valid_q[entry] && fix_line_q[entry] == dt2_q.op.req.addr &&
-          fix_poison_q[entry] == fix_push_poison) begin
-        fix_known = 1'b1;
+      if (fix_valid_q[entry] && fix_line_q[entry] == dt2_q.op.req.addr) begin
+        if (fix_poison_q[entry]) begin
+          mark_known = 1'b1;
+        end else begin
+          clear_known = 1'b1;
+        end
       end
     end
     fix_op = '0;
@@ -659,6 +695,13 @@ module hdc_bank
     fix_op.fix = fix_head;
     fix_op.fix_poison = fix_poison_q[fix_head];
   end
+
+  assign fix_known  = fix_push_poison ? mark_known : clear_known;
+  assign mark_room  = fix_room || mark_known;
+
+  // Pending poison marks hold back younger writers of their lines
+  assign mark_valid = fix_valid_q & fix_poison_q;
+  assign mark_line  = fix_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -747,6 +790,7 @@ module hdc_bank
   // CHECKS
 
   `HDC_ASSERT(wait_never_overflows_a, int'(wait_used) <= WAIT_ENTRIES)
+  `HDC_COVER(mark_replays_read_c, dt2_q.valid && dt2_q.kind == DT_READ && park_data && !replay_data)
   `HDC_ASSERT(tracker_count_a, int'(trk_count) <= TRACKERS)
   `HDC_ASSERT(line_buffer_count_a, int'(lb_free_count) <= LINE_BUFFERS)
   `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !init_done_o)

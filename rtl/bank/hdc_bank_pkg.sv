@@ -17,6 +17,7 @@ package hdc_bank_pkg;
   localparam int unsigned FIXUPS = 4;
   localparam int unsigned FIX_IDX_W = 2;
   localparam int unsigned TAG_CHECK_W = 7;
+  localparam int unsigned DATA_STAGES = 2;  // read with syndrome, then correct
 
   typedef logic [WAY_W-1:0] way_t;
   typedef logic [SET_W-1:0] set_t;

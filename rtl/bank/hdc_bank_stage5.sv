@@ -305,9 +305,6 @@ module hdc_bank_stage5
               if (!trk_room_i) begin
                 park_o = 1'b1;
                 park_rec_o.reason = WAIT_ANY_TRACKER;
-              end else if (op.kind == BOP_WRITE && !lb_free_valid_i) begin
-                park_o = 1'b1;
-                park_rec_o.reason = WAIT_LINE_BUFFER;
               end else if (!upgrade && !no_alloc && !st5_i.victim_ok) begin
                 park_o = 1'b1;
                 park_rec_o.reason = WAIT_TRACKER;
@@ -332,11 +329,6 @@ module hdc_bank_stage5
                 end
                 alloc_rec_o.has_way = !no_alloc;
                 alloc_rec_o.way = upgrade ? st5_i.hit_way : st5_i.victim_way;
-                if (op.kind == BOP_WRITE) begin
-                  alloc_rec_o.has_lb = 1'b1;
-                  alloc_rec_o.lb = lb_free_i;
-                  lb_take_o = 1'b1;
-                end
 
                 // Victim leaves the set now, dirty data through the data stages
                 if (!upgrade && !no_alloc && victim_valid) begin

@@ -33,6 +33,17 @@ module hdc_tag_pipe
     input wait_idx_t  free_idx_i,
     input logic       free_data_i,
     input wait_idx_t  free_data_idx_i,
+    input logic       park_data_new_i,   // a reader replays from the correct stage
+    input line_addr_t park_data_line_i,
+    input wait_idx_t  park_data_idx_i,
+
+    // Lines younger changes must not pass
+    input logic       [ DATA_STAGES-1:0] data_read_i,     // data stages hold a line read
+    input line_addr_t [ DATA_STAGES-1:0] data_line_i,
+    input logic       [      FIXUPS-1:0] mark_valid_i,    // poison marks not yet written
+    input line_addr_t [      FIXUPS-1:0] mark_line_i,
+    input logic       [WAIT_ENTRIES-1:0] wait_pred_i,
+    input logic       [WAIT_ENTRIES-1:0] wait_replayed_i,
 
     // Stage-3 lookups
     output line_addr_t                  lookup_line_o,
@@ -279,6 +290,10 @@ module hdc_tag_pipe
     if (park_new_i && park_line_i == st3_q.op.req.addr && !st3_q.op.wait_held) begin
       pred_valid3 = 1'b1;
       pred3 = park_idx_i;
+    end else if (park_data_new_i && park_data_line_i == st3_q.op.req.addr &&
+                 !st3_q.op.wait_held && (!pred_valid3 || wait_replayed_i[pred3])) begin
+      pred_valid3 = 1'b1;
+      pred3 = park_data_idx_i;
     end
   end
 
@@ -391,7 +406,7 @@ module hdc_tag_pipe
     end
     victim_ok4  = |candidates;
     victim_way4 = plru_victim(plru_q, candidates);
-    for (int way = WAYS - 1; way >= 0; way--) begin
+    for (int way = int'(WAYS) - 1; way >= 0; way--) begin
       if (invalid_candidates[way]) victim_way4 = way_t'(way);
     end
   end
@@ -409,14 +424,50 @@ module hdc_tag_pipe
     if (park_new_i && park_line_i == st4_q.op.req.addr && !st4_q.op.wait_held) begin
       pred_valid4 = 1'b1;
       pred4 = park_idx_i;
+    end else if (park_data_new_i && park_data_line_i == st4_q.op.req.addr &&
+                 !st4_q.op.wait_held && (!pred_valid4 || wait_replayed_i[pred4])) begin
+      pred_valid4 = 1'b1;
+      pred4 = park_data_idx_i;
     end
   end
+
+  // LINE ORDER BEHIND THE DATA STAGES
+  // A read in stage 5 or the data stages can still replay, or mark its dirty line
+  // poisoned, after younger operations have passed stage 5. An operation that
+  // would change the line or its tag therefore replays until the read has left
+  // the correct stage and its poison mark is written. Reads go on, because they
+  // read the same granules and find the same error. A released operation that
+  // a replaying reader was linked ahead of replays too.
+  logic read5;
+  logic line_busy4;
+  logic order_hold4;
+
+  assign read5 = st5_o.valid && !st5_o.replay && st5_o.hit &&
+      (st5_o.op.kind == BOP_READ || st5_o.op.kind == BOP_WRITE);
+
+  always_comb begin
+    line_busy4 = read5 && st5_o.op.req.addr == st4_q.op.req.addr;
+    for (int stage = 0; stage < DATA_STAGES; stage++) begin
+      if (data_read_i[stage] && data_line_i[stage] == st4_q.op.req.addr) begin
+        line_busy4 = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < FIXUPS; entry++) begin
+      if (mark_valid_i[entry] && mark_line_i[entry] == st4_q.op.req.addr) begin
+        line_busy4 = 1'b1;
+      end
+    end
+  end
+
+  assign order_hold4 = st4_q.valid &&
+      ((st4_q.op.wait_held && wait_pred_i[st4_q.op.wait_idx]) ||
+       (line_busy4 && st4_q.op.kind != BOP_READ && st4_q.op.kind != BOP_FIXUP));
 
   // Stage 1 is left empty for the write that stage 5 may make
   assign needs_victim4 = !(st4_q.op.kind == BOP_READ && !st4_q.op.req.alloc && !devmem_q);
   always_comb begin
     tag_slot4 = 1'b0;
-    if (st4_q.valid && !st4_q.replay && !kill(st4_q.valid, st4_q.set)) begin
+    if (st4_q.valid && !st4_q.replay && !kill(st4_q.valid, st4_q.set) && !order_hold4) begin
       if (fixed4 || (|bad4)) begin
         tag_slot4 = 1'b1;
       end else begin
@@ -438,7 +489,7 @@ module hdc_tag_pipe
       st5_o <= '0;
     end else begin
       st5_o.valid <= st4_q.valid;
-      st5_o.replay <= st4_q.replay || kill(st4_q.valid, st4_q.set);
+      st5_o.replay <= st4_q.replay || kill(st4_q.valid, st4_q.set) || order_hold4;
       st5_o.op <= st4_q.op;
       st5_o.set <= st4_q.set;
       st5_o.tag_slot <= tag_slot4;
@@ -467,6 +518,9 @@ module hdc_tag_pipe
 
   // CHECKS
   `HDC_ASSERT_NEVER(stage1_during_write_a, s1_valid_i && (tag_we_i || init_busy_q))
+  `HDC_COVER(order_hold_new_c, order_hold4 && !st4_q.op.wait_held)
+  `HDC_COVER(order_hold_released_c, order_hold4 && st4_q.op.wait_held)
+  `HDC_COVER(pred_from_data_park_c, park_data_new_i && pred_valid3 && pred3 == park_data_idx_i)
   `HDC_ASSERT_NEVER(write_without_slot_a, tag_we_i && !(st5_o.valid && st5_o.tag_slot))
   `HDC_ASSERT_KNOWN(stage_valid_known_a, {st2_q.valid, st3_q.valid, st4_q.valid, st5_o.valid})
   `HDC_ASSERT_INIT(word_code_a, hdc_secded_pkg::check_bits(WORD_DATA_W) == TAG_CHECK_W)

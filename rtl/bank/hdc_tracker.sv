@@ -89,6 +89,7 @@ module hdc_tracker
   logic                     full_write;
   logic                     host_fill;  // data comes from the host through the receive pool
   logic                     hbm_fill;
+  logic                     device_fill;  // line from HBM, or a full write of a device line
   logic                     needs_go;
   logic                     go_ready;
   logic                     fill_ready;
@@ -99,7 +100,8 @@ module hdc_tracker
   assign is_write = (req_q.op == LOP_WRITE);
   assign full_write = is_write && !req_q.partial;
   assign host_fill = (kind_q == TRK_RD_SHARED) || (kind_q == TRK_RD_CURR) || (kind_q == TRK_RD_OWN);
-  assign hbm_fill = ((kind_q == TRK_FILL_HBM) || (kind_q == TRK_OWN_DEVICE)) && !full_write;
+  assign device_fill = (kind_q == TRK_FILL_HBM) || (kind_q == TRK_OWN_DEVICE);
+  assign hbm_fill = device_fill && !full_write;
   assign needs_go = host_fill || (kind_q == TRK_OWN_DEVICE);
   assign go_ready = !needs_go || go_q;
   assign fill_ready = fill_q || (kind_q == TRK_WRITE_LOCK && !old_wait_q) ||
@@ -137,9 +139,12 @@ module hdc_tracker
   assign pull_req_o = busy_q && is_write && has_lb_q && !old_wait_q && !pull_sent_q;
   assign pool_req_o = busy_q && host_fill && go_q && note_q && has_lb_q && !pool_sent_q;
   assign pool_entry_o = note_entry_q;
+  // A miss, write or read, takes its line buffer only once its fill can be
+  // read. A buffer held across the host round trip could wait for data that
+  // waits in a full receive pool for a buffer.
   assign lb_req_o = busy_q && !has_lb_q &&
                     ((host_fill && go_q && note_q) ||
-                     (hbm_fill && ((kind_q == TRK_FILL_HBM) || go_q)));
+                     (device_fill && ((kind_q == TRK_FILL_HBM) || go_q)));
   assign pass_req_o = busy_q && !bias_wait_q && !pass_issued_q && go_ready && fill_ready &&
                       (!is_write || wdata_q);
 

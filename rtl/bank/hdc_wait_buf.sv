@@ -32,8 +32,13 @@ module hdc_wait_buf
     output wait_idx_t  park_idx_o,
 
     // Parking after the data stages (replay on an uncorrectable data error)
-    input logic       park_data_i,
-    input wait_park_t park_data_rec_i,
+    input  logic       park_data_i,
+    input  wait_park_t park_data_rec_i,
+    output wait_idx_t  park_data_idx_o,
+
+    // Entry order seen by the tag pipeline
+    output logic [WAIT_ENTRIES-1:0] pred_valid_o,  // entry waits for a predecessor
+    output logic [WAIT_ENTRIES-1:0] replayed_o,    // parked by the data stages
 
     // A released operation leaves without parking again
     input logic      free_i,
@@ -61,6 +66,7 @@ module hdc_wait_buf
   logic       [WAIT_ENTRIES-1:0] flight_q;
   logic       [WAIT_ENTRIES-1:0] pred_valid_q;
   logic       [WAIT_ENTRIES-1:0] tail_q;
+  logic       [WAIT_ENTRIES-1:0] replayed_q;
   wait_idx_t  [WAIT_ENTRIES-1:0] pred_q;
   wait_park_t [WAIT_ENTRIES-1:0] park_q;
   logic       [WAIT_ENTRIES-1:0] awake;
@@ -73,6 +79,17 @@ module hdc_wait_buf
   logic                          data_idx_valid;
   wait_idx_t                     rotate_q;
   wait_idx_t                     release_idx;
+  logic       [WAIT_ENTRIES-1:0] freeing;
+  logic       [WAIT_ENTRIES-1:0] pred_live;
+  logic       [WAIT_ENTRIES-1:0] data_older;
+  logic       [WAIT_ENTRIES-1:0] data_younger;
+  logic       [WAIT_ENTRIES-1:0] data_relink;
+  logic                          data_new;
+  logic                          data_pred_valid;
+  wait_idx_t                     data_pred;
+  logic                          park_new;
+  logic                          park_pred_live;
+  logic                          park_same_line;
 
   // FREE ENTRIES
   always_comb begin
@@ -95,6 +112,49 @@ module hdc_wait_buf
   end
 
   assign park_idx_o = park_i_rec.op.wait_held ? park_i_rec.op.wait_idx : new_idx;
+  assign park_data_idx_o = data_idx;
+  assign pred_valid_o = pred_valid_q;
+  assign replayed_o = replayed_q;
+
+  // REPLAY ORDER
+  // A reader that replays from the data stages was looked up before every entry
+  // of its line except those of older replaying readers. It is linked behind
+  // the last of those and ahead of the first younger entry, which may already
+  // be in flight and then parks again at stage 5.
+  always_comb begin
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      freeing[entry] = (free_i && free_idx_i == wait_idx_t'(entry)) ||
+          (free_data_i && free_data_idx_i == wait_idx_t'(entry));
+    end
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      logic same_line;
+      pred_live[entry] = pred_valid_q[entry] && !freeing[pred_q[entry]];
+      same_line = valid_q[entry] && !freeing[entry] &&
+          park_q[entry].op.req.addr == park_data_rec_i.op.req.addr;
+      data_older[entry] = same_line && replayed_q[entry];
+      data_younger[entry] = same_line && !replayed_q[entry];
+      data_relink[entry] = data_younger[entry] && (!pred_live[entry] || replayed_q[pred_q[entry]]);
+    end
+    data_pred_valid = 1'b0;
+    data_pred = '0;
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      logic followed;
+      followed = 1'b0;
+      for (int other = 0; other < WAIT_ENTRIES; other++) begin
+        if (data_older[other] && pred_live[other] && pred_q[other] == wait_idx_t'(entry)) begin
+          followed = 1'b1;
+        end
+      end
+      if (data_older[entry] && !followed) begin
+        data_pred_valid = 1'b1;
+        data_pred = wait_idx_t'(entry);
+      end
+    end
+    data_new = park_data_i && !park_data_rec_i.op.wait_held;
+    park_new = park_i && !park_i_rec.op.wait_held;
+    park_pred_live = park_pred_valid_i && valid_q[park_pred_i] && !freeing[park_pred_i];
+    park_same_line = park_new && park_i_rec.op.req.addr == park_data_rec_i.op.req.addr;
+  end
 
   // RESERVATIONS
   assign valid_count = COUNT_W'($countones(valid_q));
@@ -112,11 +172,15 @@ module hdc_wait_buf
   end
 
   // LOOKUP
+  logic [WAIT_ENTRIES-1:0] lookup_tails;
+
   always_comb begin
     lookup_valid_o = 1'b0;
     lookup_tail_o  = '0;
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      if (valid_q[entry] && tail_q[entry] && park_q[entry].op.req.addr == lookup_line_i) begin
+      lookup_tails[entry] = valid_q[entry] && tail_q[entry] &&
+          park_q[entry].op.req.addr == lookup_line_i;
+      if (lookup_tails[entry]) begin
         lookup_valid_o = 1'b1;
         lookup_tail_o  = wait_idx_t'(entry);
       end
@@ -175,6 +239,7 @@ module hdc_wait_buf
       flight_q <= '0;
       pred_valid_q <= '0;
       tail_q <= '0;
+      replayed_q <= '0;
       pred_q <= '0;
       park_q <= '0;
       rotate_q <= '0;
@@ -206,26 +271,41 @@ module hdc_wait_buf
           flight_q[new_idx] <= 1'b0;
           tail_q[new_idx] <= 1'b1;
           park_q[new_idx] <= park_i_rec;
+          replayed_q[new_idx] <= 1'b0;
           pred_q[new_idx] <= park_pred_i;
-          pred_valid_q[new_idx] <= park_pred_valid_i && valid_q[park_pred_i] &&
-              !(free_i && free_idx_i == park_pred_i) &&
-              !(free_data_i && free_data_idx_i == park_pred_i);
+          pred_valid_q[new_idx] <= park_pred_live;
           if (park_pred_valid_i) begin
             tail_q[park_pred_i] <= 1'b0;
+          end
+          if (data_new && park_same_line && (!park_pred_live || replayed_q[park_pred_i])) begin
+            pred_q[new_idx] <= data_idx;
+            pred_valid_q[new_idx] <= 1'b1;
           end
         end
       end
 
       if (park_data_i) begin
         if (park_data_rec_i.op.wait_held) begin
-          flight_q[park_data_rec_i.op.wait_idx] <= 1'b0;
-          park_q[park_data_rec_i.op.wait_idx]   <= park_data_rec_i;
+          flight_q[park_data_rec_i.op.wait_idx]   <= 1'b0;
+          replayed_q[park_data_rec_i.op.wait_idx] <= 1'b1;
+          park_q[park_data_rec_i.op.wait_idx]     <= park_data_rec_i;
         end else begin
           valid_q[data_idx] <= 1'b1;
           flight_q[data_idx] <= 1'b0;
-          tail_q[data_idx] <= 1'b1;
+          replayed_q[data_idx] <= 1'b1;
+          tail_q[data_idx] <= !(|data_younger) && !park_same_line;
           park_q[data_idx] <= park_data_rec_i;
-          pred_valid_q[data_idx] <= 1'b0;
+          pred_q[data_idx] <= data_pred;
+          pred_valid_q[data_idx] <= data_pred_valid;
+          if (data_pred_valid && !(|data_younger)) begin
+            tail_q[data_pred] <= 1'b0;
+          end
+          for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+            if (data_relink[entry]) begin
+              pred_q[entry] <= data_idx;
+              pred_valid_q[entry] <= 1'b1;
+            end
+          end
         end
       end
     end
@@ -240,6 +320,12 @@ module hdc_wait_buf
                     park_i && !park_i_rec.op.wait_held && !park_i_rec.op.wait_res)
   `HDC_ASSERT_NEVER(reserve_full_a, reserve_i && int'(used_o) >= int'(WAIT_ENTRIES))
   `HDC_ASSERT_NEVER(release_take_idle_a, release_take_i && !release_valid_o)
+  `HDC_ASSERT(one_tail_per_line_a, $onehot0(lookup_tails))
+  `HDC_COVER(replay_behind_older_c, data_new && data_pred_valid)
+  `HDC_COVER(replay_ahead_of_younger_c, data_new && (|data_relink))
+  `HDC_ASSERT_NEVER(
+      free_behind_a,
+      (free_i && pred_valid_q[free_idx_i]) || (free_data_i && pred_valid_q[free_data_idx_i]))
   `HDC_ASSERT_NEVER(free_idle_a, free_i && !(valid_q[free_idx_i] && flight_q[free_idx_i]))
   `HDC_ASSERT_NEVER(
       park_held_idle_a,
