@@ -7,6 +7,8 @@ rtl/lib/hdc_secded_enc.sv
 rtl/lib/hdc_secded_dec.sv
 rtl/lib/hdc_line_ecc_enc.sv
 rtl/lib/hdc_line_ecc_dec.sv
+rtl/lib/hdc_line_pecc_enc.sv
+rtl/lib/hdc_line_pecc_dec.sv
 rtl/lib/hdc_ram_1r1w.sv
 rtl/lib/hdc_fifo.sv
 rtl/lib/hdc_rr_arb.sv

@@ -544,7 +544,8 @@ int test_ecc(Bench& bench) {
   const unsigned lines = 8;
   uint64_t base = region_base(0);
 
-  // Known contents
+  // Known contents; lines 6 and 7 are written poisoned
+  auto written_poisoned = [](unsigned line) { return line == 6 || line == 7; };
   for (unsigned i = 0; i < lines; i++) {
     auto txn = std::make_shared<AxiTxn>();
     txn->write = true;
@@ -555,6 +556,7 @@ int test_ecc(Bench& bench) {
       Beat beat;
       for (auto& word : beat.data) word = bench.rng.next();
       beat.strb = kBusBytes == 64 ? ~uint64_t(0) : (uint64_t(1) << kBusBytes) - 1;
+      if (written_poisoned(i) && n == 0) beat.user = 1;
       txn->beats.push_back(beat);
     }
     bench.masters[0]->push(txn);
@@ -572,9 +574,10 @@ int test_ecc(Bench& bench) {
   }
   bench.r_frozen = true;
   std::vector<AxiTxnPtr> reads;
-  // Lines 4 and 5 must come back poisoned; that is checked below, not by the model
+  // Lines 0, 4 and 5 must come back poisoned; that is checked below, not by the model
   bench.masters[0]->on_done = [&](const AxiTxnPtr& txn) {
-    if (txn->write || txn->addr < base + 4 * 64 || txn->addr >= base + 6 * 64) bench.model.on_done(txn, false);
+    bool error_poisoned = txn->addr == base || txn->addr == base + 4 * 64 || txn->addr == base + 5 * 64;
+    if (txn->write || !error_poisoned) bench.model.on_done(txn, false);
   };
   // Three lines fill the R register and the output queue, so the lines read
   // after them wait in the buffer rows
@@ -598,15 +601,20 @@ int test_ecc(Bench& bench) {
   }
   for (unsigned i = 0; i < 200; i++) bench.cycle();
   const char* rob_path = "gen_port[0].u_ingress.u_rob.u_buffer";
-  // Lines 1 to 3 get one flipped data bit, a flipped check bit and a flipped
-  // poison copy; lines 4 and 5 two bits in one granule.
+  // The row is data, 64 check bits, then poison (bit 576), which is the 65th
+  // data bit of granule 0's code. Lines 1 to 3 get one flipped data bit, check
+  // bit and poison bit, line 6 (poisoned) a flipped poison bit. Lines 4 and 5
+  // get two bits in one granule, and lines 0 and 7 (poisoned) the poison bit
+  // and a bit of granule 0's code.
+  const unsigned poison_bit = 576;
   struct Flip {
     unsigned line;
     std::vector<unsigned> bits;
     bool bad;
   };
-  std::vector<Flip> flips = {{1, {37}, false}, {2, {512 + 9}, false}, {3, {577}, false}, {4, {3, 60}, true},
-                             {5, {300, 301}, true}};
+  std::vector<Flip> flips = {{0, {poison_bit, 512 + 2}, true}, {1, {37}, false},          {2, {512 + 9}, false},
+                             {3, {poison_bit}, false},          {4, {3, 60}, true},        {5, {300, 301}, true},
+                             {6, {poison_bit}, false},          {7, {poison_bit, 20}, true}};
   unsigned requested = 0;
   for (auto& flip : flips) {
     uint64_t line = line_of(base) + flip.line;
@@ -627,8 +635,9 @@ int test_ecc(Bench& bench) {
     const AxiTxnPtr& txn = reads[flip.line];
     bool slverr = false;
     for (auto& beat : txn->beats) slverr |= beat.resp == kSlvErr;
-    bench.chk.check(slverr == flip.bad, "reorder line %u: SLVERR %d after flips, expected %d", flip.line, slverr,
-                    flip.bad);
+    bool poisoned = flip.bad || written_poisoned(flip.line);
+    bench.chk.check(slverr == poisoned, "reorder line %u: SLVERR %d after flips, expected %d", flip.line, slverr,
+                    poisoned);
   }
 
   // Writes held in the write line buffer while pulls are frozen. The model is
@@ -734,11 +743,10 @@ int test_ecc(Bench& bench) {
     bench.chk.check(found->second == cls, "source %u line %u: error class %u, expected %u", src, flip.line,
                     found->second, cls);
   };
-  for (auto& flip : flips)
-    if (flip.bits[0] != 577) expect_event(kSrcRob, flip);
+  for (auto& flip : flips) expect_event(kSrcRob, flip);
   for (auto& flip : wflips) expect_event(kSrcWlb, flip);
-  bench.chk.check(bench.errors_seen.size() == flips.size() - 1 + wflips.size(), "%zu error events, expected %zu",
-                  bench.errors_seen.size(), flips.size() - 1 + wflips.size());
+  bench.chk.check(bench.errors_seen.size() == flips.size() + wflips.size(), "%zu error events, expected %zu",
+                  bench.errors_seen.size(), flips.size() + wflips.size());
   printf("ecc: %u bits flipped, %llu landed, %zu error events\n", requested,
          (unsigned long long)hdc_ram_flips_applied(), bench.errors_seen.size());
   return finish(bench, "ingress_ecc");

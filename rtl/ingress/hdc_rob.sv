@@ -46,18 +46,17 @@ module hdc_rob
     output err_event_t err_o
 );
 
-  localparam int unsigned POISON_COPIES = 3;
-  localparam int unsigned ENTRY_W = LINE_BITS + LINE_CHECK_BITS + POISON_COPIES;
+  localparam int unsigned ENTRY_W = LINE_BITS + LINE_CHECK_BITS + 1;
   localparam int unsigned BUS_BYTES = DATA_W / 8;
   localparam int unsigned CHUNKS = LINE_BYTES / BUS_BYTES;
   localparam int unsigned CHUNK_LSB = $clog2(BUS_BYTES);
   localparam int unsigned QUEUE_DEPTH = 2;
 
-  // Poison is stored three times and voted, so one flipped bit can neither drop nor add it
+  // Poison is the 65th data bit of granule 0's code
   typedef struct packed {
-    logic [POISON_COPIES-1:0] poison;
-    line_check_t              check;
-    line_data_t               data;
+    logic        poison;
+    line_check_t check;
+    line_data_t  data;
   } entry_t;
 
   // A line on its way to R
@@ -149,11 +148,12 @@ module hdc_rob
   entry_t read_entry;
 
   assign fill_entry.data   = fill_data_i;
-  assign fill_entry.poison = {POISON_COPIES{fill_poison_i}};
+  assign fill_entry.poison = fill_poison_i;
 
-  hdc_line_ecc_enc u_encode (
-      .data_i (fill_data_i),
-      .check_o(fill_entry.check)
+  hdc_line_pecc_enc u_encode (
+      .data_i  (fill_data_i),
+      .poison_i(fill_poison_i),
+      .check_o (fill_entry.check)
   );
 
   // Bypassed lines are written too; the slot is free by then and the row is dead
@@ -240,18 +240,16 @@ module hdc_rob
     end
   end
 
-  hdc_line_ecc_dec u_decode (
+  hdc_line_pecc_dec u_decode (
       .data_i         (read_entry.data),
+      .poison_i       (read_entry.poison),
       .check_i        (read_entry.check),
       .data_o         (fixed_data),
+      .poison_o       (stored_poison),
       .syndrome_o     (syndrome),
       .corrected_o    (corrected),
       .uncorrectable_o(bad)
   );
-
-  assign stored_poison = (read_entry.poison[0] && read_entry.poison[1])
-      || (read_entry.poison[0] && read_entry.poison[2])
-      || (read_entry.poison[1] && read_entry.poison[2]);
 
   assign read_line.id = read_id_q;
   assign read_line.plan = read_plan_q;
