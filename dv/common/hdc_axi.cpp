@@ -80,6 +80,13 @@ bool AxiMaster::idle() const {
   return ar_queue_.empty() && aw_queue_.empty() && w_queue_.empty() && reads_out_ == 0 && writes_out_ == 0;
 }
 
+std::vector<AxiTxnPtr> AxiMaster::outstanding() const {
+  std::vector<AxiTxnPtr> list;
+  for (auto& q : reads_) list.insert(list.end(), q.begin(), q.end());
+  for (auto& q : writes_) list.insert(list.end(), q.begin(), q.end());
+  return list;
+}
+
 void AxiMaster::reset() {
   ar_queue_.clear();
   aw_queue_.clear();
@@ -88,6 +95,9 @@ void AxiMaster::reset() {
   for (auto& q : writes_) q.clear();
   for (auto& b : r_beat_) b = 0;
   reads_out_ = writes_out_ = 0;
+  r_was_valid_ = false;
+  r_presented_ = 0;
+  r_locked_id_ = -1;
   out = AxiMasterOut();
 }
 

@@ -123,6 +123,7 @@ class AxiMaster {
   size_t reads_in_flight() const { return reads_out_; }
   size_t writes_in_flight() const { return writes_out_; }
   bool idle() const;
+  std::vector<AxiTxnPtr> outstanding() const;  // address accepted, response not complete
   uint64_t handshakes = 0;  // progress for the watchdog
 
  private:

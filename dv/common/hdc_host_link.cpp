@@ -80,6 +80,18 @@ bool HostLink::quiet() const {
   return rsp_queue_.empty() && data_queue_.empty() && snp_queue_.empty() && sent_.empty();
 }
 
+void HostLink::describe() const {
+  chk_.debug("host link: device holds D2H credits %u %u %u, host holds H2D credits %u %u %u, %zu responses and %zu data queued",
+             d2h_credits_[0], d2h_credits_[1], d2h_credits_[2], h2d_credits_[0], h2d_credits_[1], h2d_credits_[2],
+             rsp_queue_.size(), data_queue_.size());
+  for (unsigned tag = 0; tag < requests_.size(); tag++) {
+    const Request& q = requests_[tag];
+    if (!q.live) continue;
+    chk_.debug("host link: tag 0x%03x %s of line 0x%llx from cycle %llu, GO %d data %d pulled %d", tag, d2h_req_name(q.op),
+               (unsigned long long)q.line, (unsigned long long)q.issued, q.go_sent, q.data_sent, q.pulled);
+  }
+}
+
 bool HostLink::snoop(unsigned op, uint64_t line) {
   HostLine& r = rec(line);
   if (r.snooped) return false;
@@ -316,6 +328,7 @@ void HostLink::edge(const LinkIn& in) {
   for (unsigned c = 0; c < 3; c++) {
     if (!pulses[c]) continue;
     h2d_credits_[c]++;
+    if (c == kChanData) chk_.debug("H2D data credit returned, host holds %u", h2d_credits_[c]);
     chk_.check(h2d_credits_[c] <= h2d_limit_[c], "device returned H2D %s credits beyond its %u", h2d_names[c], h2d_limit_[c]);
   }
 
@@ -411,6 +424,7 @@ void HostLink::drive() {
     out.data = l.data;
     out.data_poison = l.poison || poison_fills.count(m.line);
     sent_.push_back({kChanData, m});
+    chk_.debug("H2D data tag 0x%03x line 0x%llx", m.tag, (unsigned long long)m.line);
   }
 
   // H2D SNOOPS

@@ -119,6 +119,7 @@ class HostLink {
   const HostLine* record(uint64_t line) const;
   bool device_owns(uint64_t line) const;
   bool quiet() const;  // nothing outstanding in either direction
+  void describe() const;  // debug lines of credits and outstanding messages
   unsigned snoop_credits() const { return h2d_credits_[0]; }
 
   // MEASUREMENT

@@ -32,8 +32,13 @@ Env::Env(const Options& options)
   for (unsigned p = 0; p < kPorts; p++) {
     ports.emplace_back(new AxiMaster(chk, rng, p, kPortBits / 8, 16));
     AxiMaster& m = *ports.back();
-    m.on_addr = [this](const AxiTxnPtr& t) { model.axi_addr(*t); };
+    m.on_addr = [this](const AxiTxnPtr& t) {
+      chk.debug("port %u %s ID %u addr 0x%llx len %u size %u burst %u cache 0x%x", t->port, t->write ? "AW" : "AR", t->id,
+                (unsigned long long)t->addr, t->len, t->size, t->burst, t->cache);
+      model.axi_addr(*t);
+    };
     m.on_done = [this, p](const AxiTxnPtr& t) {
+      chk.debug("port %u %s ID %u addr 0x%llx done", p, t->write ? "B" : "R", t->id, (unsigned long long)t->addr);
       if (!t->write && !t->beats.empty()) read_latency.push_back(t->t_first - t->t_addr);
       model.axi_done(*t);
       for (uint64_t line : reserved_[t.get()]) {
@@ -52,7 +57,11 @@ Env::Env(const Options& options)
   host.check_data = [this](uint64_t line, const Line& data, bool poison, const char* what) {
     model.check_line(line, data, poison, what);
   };
-  host.write_back = [this](uint64_t line, const Line& data, bool poison) { hm.write(line, data, kFullMask, poison); };
+  // The host memory engine is not built yet, so the host puts a host-bias line that it takes back
+  // from the device straight into HBM, where its host memory port write would leave it.
+  host.write_back = [this](uint64_t line, const Line& data, bool poison) {
+    hbm.write(model.hbm_addr(line), data, kFullMask, poison, true);
+  };
   hbm.on_read = [this](unsigned id, uint64_t addr) { model.hbm_read(id, addr); };
   hbm.on_write = [this](unsigned id, uint64_t addr, const Line& data, uint64_t strb, bool poison) {
     model.hbm_write(id, addr, data, strb, poison);
@@ -303,9 +312,16 @@ void Env::step() {
     last_progress_cycle_ = chk.cycle;
   } else if (chk.cycle - last_progress_cycle_ > watchdog) {
     chk.error("watchdog: no handshake on any port for %llu cycles with work outstanding", (unsigned long long)watchdog);
-    for (auto& p : ports)
-      if (!p->idle())
-        chk.info("port %u: %zu reads and %zu writes outstanding", p->port(), p->reads_in_flight(), p->writes_in_flight());
+    for (auto& p : ports) {
+      if (p->idle()) continue;
+      chk.info("port %u: %zu reads and %zu writes outstanding", p->port(), p->reads_in_flight(), p->writes_in_flight());
+      for (const AxiTxnPtr& t : p->outstanding())
+        chk.debug("port %u %s ID %u addr 0x%llx len %u size %u burst %u: address at %llu, %zu R beats, %u W beats", p->port(),
+                  t->write ? "write" : "read", t->id, (unsigned long long)t->addr, t->len, t->size, t->burst,
+                  (unsigned long long)t->t_addr, t->write ? 0 : t->beats.size(), t->wbeats_sent);
+    }
+    host.describe();
+    chk.debug("HBM: %zu transactions in flight", hbm.in_flight());
     last_progress_cycle_ = chk.cycle;
     chk.errors = std::max(chk.errors, chk.max_errors);
   }
@@ -504,26 +520,30 @@ bool Env::drain() {
   if (!quiesce()) return false;
 
   // Every set that holds a touched line gets twice its ways of fresh host
-  // memory lines, so every victim leaves through the host or HBM.
+  // memory lines, so every victim leaves through the host or HBM. Each set has
+  // one miss at a time, because the replacement order of overlapping misses to
+  // one set is not specified and can leave a line in place. The drain's own
+  // lines stay cached, so only lines touched before it are checked for ownership.
+  const std::set<uint64_t> lines = model.touched();
   std::set<uint64_t> sets;
-  for (uint64_t line : model.touched()) sets.insert(build.set_of(line));
+  for (uint64_t line : lines) sets.insert(build.set_of(line));
   uint64_t stride = build.sets();
   unsigned port = 0;
   unsigned id = 0;
-  for (uint64_t set : sets) {
-    for (unsigned k = 0; k < 2 * build.ways; k++) {
+  for (unsigned k = 0; k < 2 * build.ways; k++) {
+    for (uint64_t set : sets) {
       uint64_t line = (kDrainBase >> kLineShift) + set + k * stride;
       read(port, id, line << kLineShift, 0, kLarge ? 6 : 5, kIncr, 0xf);
       port = (port + 1) % kPorts;
       id = (id + 1) % 16;
     }
+    if (!quiesce(100000 + 64 * sets.size())) return false;
   }
-  if (!quiesce(100000 + 64 * sets.size() * build.ways)) return false;
   cycles(200);
   if (!quiesce()) return false;
 
   unsigned owned = 0;
-  for (uint64_t line : model.touched())
+  for (uint64_t line : lines)
     if (host.device_owns(line) && ++owned <= 4) chk.error("line 0x%llx is still owned by the device after the drain", (unsigned long long)line);
   unsigned wrong = model.check_images();
   chk.info("drain: %zu sets evicted by conflicting reads, %llu line images compared", sets.size(),
@@ -548,6 +568,8 @@ bool Env::finish() {
 // MAIN
 
 int main(int argc, char** argv) {
+  // Line buffering keeps the log of a run that the test timeout kills
+  setvbuf(stdout, nullptr, _IOLBF, 0);
   hdc::Options options;
   std::vector<const char*> rest;
   for (int i = 1; i < argc; i++) {

@@ -138,7 +138,15 @@ static bool device_memory_case(Env& env, bool device_bias) {
   read_line(env, device_line(2, 3));
   read_line(env, device_line(3, 4));
   if (!settle(env)) return false;
-  return env.drain();
+
+  // Two E lines and two M lines leave in the drain
+  uint64_t dirty = requests(env, kDirtyEvict), clean = requests(env, kCleanEvict), writes = env.hbm.writes;
+  bool drained = env.drain();
+  expect_count(env, kDirtyEvict, dirty, device_bias ? 0 : 2, "dirty evictions");
+  expect_count(env, kCleanEvict, clean, device_bias ? 0 : 2, "clean evictions");
+  env.chk.check(env.hbm.writes - writes == (device_bias ? 2 : 0), "the drain made %llu HBM writes, expected %u",
+                (unsigned long long)(env.hbm.writes - writes), device_bias ? 2u : 0u);
+  return drained;
 }
 
 HDC_TEST(device_miss_device_bias) { return device_memory_case(env, true); }

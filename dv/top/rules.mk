@@ -6,6 +6,9 @@ TOP_HEADERS := $(sort $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h sw/*.h))
 TOP_RTL := $(sort $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh))
 TOP_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top -I$(CURDIR)/sw
 TOP_VFLAGS := --cc --exe --build --assert -Wno-fatal --top-module $(TOP) -o simv -CFLAGS "$(TOP_CXXFLAGS)"
+# Seconds per test run. The large random tests drain about 800 sets one miss per set at a time, near 50,000 cycles,
+# which takes over 300 s when make test runs one test per core. Hangs are caught sooner by the testbench watchdog.
+TOP_TIMEOUT := 900
 
 # Tests of both builds, then tests of the large build only, each with its seed
 TOP_TESTS := read_miss_hit:1 idle_read_hit_latency:1 write_miss_hit:1 evictions:1 no_allocate_read:1 \
@@ -39,7 +42,7 @@ define top_test_rule
 TESTS += top_$(1)$(if $(filter-out 1,$(2)),_seed$(2))_$(3)
 .PHONY: test-top_$(1)$(if $(filter-out 1,$(2)),_seed$(2))_$(3)
 test-top_$(1)$(if $(filter-out 1,$(2)),_seed$(2))_$(3): top-simv-$(3)
-	cd $(TOP_BUILD)/$(3) && timeout 300 ./simv $(1) --seed $(2)
+	cd $(TOP_BUILD)/$(3) && timeout $(TOP_TIMEOUT) ./simv $(1) --seed $(2)
 endef
 
 $(foreach build,large small,$(foreach entry,$(TOP_TESTS),\

@@ -423,6 +423,46 @@ static void model_check() {
   expect(model.check_images() == 0 && chk.errors == before, "model: a current image passes");
 }
 
+// AXI MASTER RESET INSIDE A LINE
+// A 256-bit port takes two beats per line. The first beat of ID 1 arrives,
+// then either a beat of ID 2 follows at once, or the master is reset and a
+// new read of ID 2 is answered.
+static unsigned axi_reset_run(bool reset_between) {
+  Checker chk;
+  chk.quiet = true;
+  Rng rng(5);
+  AxiMaster master(chk, rng, 0, 32, 16);
+  auto read = [&](unsigned id) {
+    auto t = std::make_shared<AxiTxn>();
+    t->id = id;
+    t->addr = 0x1000'0000;
+    t->len = 1;
+    t->size = 5;
+    master.push(t);
+  };
+  AxiSlaveOut in;
+  in.arready = true;
+  read(1);
+  if (!reset_between) read(2);
+  for (unsigned i = 0; i < 4; i++) master.edge(in);
+  in.arready = false;
+  in.rvalid = true;
+  in.rid = 1;
+  master.edge(in);
+  if (reset_between) {
+    master.reset();
+    read(2);
+    in = AxiSlaveOut();
+    in.arready = true;
+    for (unsigned i = 0; i < 4; i++) master.edge(in);
+    in.arready = false;
+  }
+  in.rvalid = true;
+  in.rid = 2;
+  master.edge(in);
+  return chk.errors;
+}
+
 int main() {
   axi_loopback(64, false, nullptr);
   axi_loopback(32, false, nullptr);
@@ -443,6 +483,9 @@ int main() {
   expect(extra.errors > 0 && extra.last.find("beyond") != std::string::npos, "host link: extra H2D credit is reported");
   LinkResult bias = link_run(4);
   expect(bias.errors > 0, "host link: RdShared of a device-bias line is reported");
+
+  expect(axi_reset_run(false) > 0, "AXI: a beat of another ID inside a line is reported");
+  expect(axi_reset_run(true) == 0, "AXI: a reset clears the line in progress");
 
   hbm_check();
   apb_check();
