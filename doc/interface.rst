@@ -501,7 +501,8 @@ H2D channel         Large  Small  A credit is returned when
 ==================  =====  =====  =============================================
 Snoop               32     16     The snoop has sent its response and, where it
                                   forwards data, its data
-Response            8      8      The response has been consumed
+Response            8      8      The response has been passed to its owner,
+                                  one cycle after it arrives
 Data                32     16     The receive pool entry holding the data is
                                   freed
 ==================  =====  =====  =============================================
@@ -1356,6 +1357,16 @@ Shared resources
   trackers, so host writes always find one.
 - A port that stalls R or B stalls only itself.
 - HBM responses may return in any order across IDs and change no outcome.
+
+Replacement
+~~~~~~~~~~~
+
+A miss evicts a line of its set chosen by pseudo-LRU, and nothing more about
+the choice is specified. When misses to one set overlap, no replacement
+order is promised, so a test must not expect a burst of misses to evict a
+given line. Misses to new lines of one set issued one at a time, each
+completed before the next and with no other access to the set, evict every
+line that was in the set within 2 x ways misses (32 large, 16 small).
 
 Performance targets
 -------------------

@@ -109,6 +109,10 @@ delivers the data to the request that missed and to up to three merged
 reads. Other requests to the line park in the wait buffer and replay in
 order after the install.
 
+The pseudo-LRU bits of a set are read for stage 4 and updated at stage 5,
+and the victim choice skips the ways that trackers reserve. Misses to one
+set that overlap in the pipeline therefore evict in no fixed order.
+
 Write path
 ----------
 
@@ -155,22 +159,33 @@ Pipeline rules
   slot until it leaves stage 5 without parking, and an operation that reads
   the data array keeps it until the correct stage shows no replay is needed.
 - A replay decided at the data correct stage must not put an operation
-  behind younger operations to its line that passed stage 5 in the two
-  cycles before. Stage 4 therefore compares its line against the lines in
-  the two data stages. A younger operation that would change the line or its
-  tag (a write, a lock, a tracker allocation, a tag write) parks or replays
-  until the older one has left the correct stage. A younger read hit goes on,
-  because it reads the same granules and replays on the same error.
-- A replaying reader re-enters its line's queue ahead of every younger
-  operation to the line.
-- The poison mark of a dirty line with an uncorrectable granule is a tag
-  write issued from the correct stage. The line stays blocked to younger
-  writers, as above, until that tag write is done.
+  behind younger operations to its line that have already passed stage 5.
+  Stage 4 therefore compares its line against a read of the line in stage 5
+  and in either data stage (a partial write's read of the old line counts),
+  and against every poison mark not yet written. On a match, every kind of
+  operation except a read and a fix-up parks or replays until the read has
+  passed the correct stage. The stage-5 compare is needed because an
+  operation one cycle behind the read would otherwise slip through. A
+  younger read hit goes on, because it reads the same granules and replays
+  on the same error.
+- A replaying reader is linked in the wait buffer behind older replaying
+  readers of its line and ahead of every younger entry. Younger entries of
+  the line that were already released park again.
+- The poison mark of a dirty line with an uncorrectable granule is not
+  written from the correct stage. The tag RAM rewrites whole rows from
+  stage-4 values, and a row written from the correct stage could overwrite
+  a newer one. The mark is queued instead as a fix-up pass, which the
+  arbiter issues ahead of every other tracker pass. A pending mark holds
+  back writers to its line, as above, until its tag write is done. When the
+  four-entry fix-up queue is full the read replays, and the mark is never
+  dropped. The invalidation of a clean line goes through the same queue and
+  is dropped when it is full, because the replayed read finds the error
+  again.
 - Two entries and two trackers per bank are kept for host self-snoops, and
   one entry for maintenance and flip passes.
-- Arbiter priority is snoops, then installs and tracker passes, wait-buffer
-  releases, host self-snoops, port requests in round-robin, and last
-  maintenance, flip steps and scrub. An age counter lets any waiting class
+- Arbiter priority is snoops, then fix-ups, installs and tracker passes,
+  wait-buffer releases, host self-snoops, port requests in round-robin, and
+  last maintenance, flip steps and scrub. An age counter lets any waiting class
   through after 16 cycles.
 - Each bank reserves a response slot for every operation that will return
   data to a port, so read data always has somewhere to go.
@@ -264,8 +279,19 @@ Flow control
   trackers and the victim buffer onto the request channel. The response
   channel carries only snoop responses.
 - Host data lands in one receive pool (32 entries, small 16), and one data
-  credit is returned for each entry freed. Data moves to a bank line buffer
-  only when its tracker has GO, so a pool entry never waits for a bank.
+  credit is returned for each entry freed. The pool tells the tracker's bank
+  where the data is, and the data moves to a bank line buffer only when the
+  tracker has GO, so a pool entry never waits for a bank.
+- A miss, read or write, takes its bank line buffer only when its fill can
+  be read. For a host-owned line that is when the tracker has GO and the
+  pool's note. For a device line it is when the bias is known, and also
+  GO-E where ownership has to be requested. A write miss that held a buffer
+  across the host round trip could let the pool fill with read data that
+  had no buffer to go to, and the block would hang.
+- A write lock on a hit takes its line buffer at stage 5, because it never
+  waits on the host.
+- A device-memory fill takes its line buffer when its HBM read is issued.
+  Device fills are therefore limited to eight in flight per bank.
 - The ingress holds at most 64 line reads and 32 line writes per port, one
   per reorder or write slot.
 
@@ -304,6 +330,61 @@ flight and holds forwarded data until a D2H data credit sends it. Arrays
 over 4096 bits go through the RAM wrappers to the ASAP7 fakeram macros.
 Smaller arrays, the pseudo-LRU bits and the bank line buffers (8 lines per
 bank with byte masks, merged byte by byte) are flops.
+
+Bank RAMs
+---------
+
+The bank testbench flips bits in the two bank RAMs and reads them back, so
+their layouts are fixed here. The tag RAM (``u_tag_pipe.u_tag_ram`` in the
+bank) has one row per set of the bank. Way *w* holds its codeword at bits
+[w*43 +: 43] in the large build and [w*45 +: 45] in the small build. The
+data RAM (``u_data.u_ram``) has one row per line, at set * ways + way, with
+each granule's check bits placed above its data.
+
+=============================  ===============  ===============
+Field                          Large            Small
+=============================  ===============  ===============
+Tag word, bias                 bit 0            bit 0
+Tag word, poison               bit 1            bit 1
+Tag word, MESI state           [3:2]            [3:2]
+Tag word, tag                  [35:4]           [37:4]
+Tag word, check bits           [42:36]          [44:38]
+Data row, granule *g* data     [72g +: 64]      [72g +: 64]
+Data row, granule *g* check    [72g+64 +: 8]    [72g+64 +: 8]
+=============================  ===============  ===============
+
+The state is encoded I = 0, S = 1, E = 2, M = 3, and a bias bit of 1 means
+device. An all-zero word has all-zero check bits, so it is a clean invalid
+entry and a zero row is a clean row.
+
+Bank handshakes
+---------------
+
+The bank and the shared units it talks to keep these timings:
+
+===========================================  ==================================
+Event                                        Timing
+===========================================  ==================================
+``vb_alloc`` after the grant is used         1 cycle (grant used at stage 5)
+``vb_data`` after ``vb_alloc``               2 cycles
+Receive pool note after the H2D data         3 cycles
+Pool data after the pool read handshake      2 cycles
+H2D response at its owner                    1 cycle after arrival
+Bias lookup hit, answer after the handshake  3 cycles, at most 16 in flight
+===========================================  ==================================
+
+- The bank masks the victim-buffer grant it has used until the grant drops
+  or names another entry, so one grant is never used twice. The victim
+  buffer gives a bank a new dirty grant only once the bank's last dirty line
+  is written into its RAM.
+- A request parked on a victim entry is woken when the entry's address
+  leaves ``vb_view_i``. The retire pulse is not used.
+- Pool data, write data and bias answers are matched by line buffer index or
+  by tag, so they may come at any latency and in any order.
+- ``hbm_rsp_ready_o`` is tied to 1, because a fill's line buffer is reserved
+  when its HBM read is issued.
+- A poisoned bias table read still answers every lookup that waits on the
+  word, and the word is not cached.
 
 Budgets
 -------
