@@ -642,7 +642,10 @@ model here) must:
 
 - Send an H2D message only with a credit of its channel, at most one per
   channel per cycle.
-- Give D2H credits without waiting for any device message.
+- Give its first D2H credit no earlier than the cycle after it receives the
+  first H2D credit pulse of any channel, and from then on give D2H credits
+  without waiting for any device message. The block leaves reset a few
+  cycles after ``rst_ni`` rises, and a credit pulse before then is lost.
 - Once it has sent the GO of a request, send the request's data without
   waiting for a snoop response or a D2H credit. A snoop that meets the GO
   waits for that data, as described in `Snoops`_.
@@ -1198,7 +1201,8 @@ The registers hold their reset values after reset, as given in the register
 table, so software must program the device memory window and the bias table
 base before the first access to device memory. The D2H credit counters start
 at zero, so the device sends nothing to the host before the host's first
-credit pulses.
+credit pulses, which come only after the block's first H2D credit
+(HP-E-28).
 
 Everything in flight is lost in a reset: outstanding AXI transactions,
 snoops, device requests, host memory accesses, HBM transactions, credits and
@@ -1586,6 +1590,11 @@ HP-E-26
 HP-E-27
    The host answers CleanEvict with GO-I and RdOwnNoData with GO-E whatever
    its record of the line shows.
+
+HP-E-28
+   The host gives its first D2H credit pulse after a reset no earlier than
+   the cycle after it receives the block's first H2D credit pulse. A D2H
+   credit pulse before then is not counted by the block.
 
 Host port legal entry
 ~~~~~~~~~~~~~~~~~~~~~

@@ -374,8 +374,9 @@ Cases
 
 Each counterexample is kept as a case file ``dv/tests/cases/model-NN.txt``,
 written to be replayed as a directed test through the top-level harness. The
-harness has no replayer for these files yet, so no case runs under ``make
-test``.
+harness replays a case file and refuses, with a failure, any line whose
+channel the present design cannot take, so only the cases it can run are in
+``make test``.
 
 The first line is a comment, starting with ``#``, that states the case. Every
 other line is an event, an expectation or a further comment. An event line
@@ -472,12 +473,12 @@ to the same line.
    * - model-05
      - bank model, data error replay behind a write
      - 4
-     - a top-level directed test, not yet written
+     - ``top_model_case_05_large`` and ``top_model_case_05_small``
 
 Snoops come with the snoop engine, host memory port accesses and their
 self-snoops with the host memory engine, and flips with the flip sequencer
 and its command queue, so cases model-01 to model-04 cannot run before those
 units are built. Model-05 uses one accelerator port, a device-bias line
 filled from HBM and a double-bit error in the data RAM of a clean line, all
-of which the present design has. It can be replayed on the present design
-once the replayer and its directed test are written.
+of which the present design has, and it is replayed by
+``top_model_case_05_large`` and ``top_model_case_05_small``.

@@ -479,6 +479,32 @@ line with the value and the target.
      - The common checks
      - As above, with back-pressure
      - Known failure, all four: wrong read data
+   * - ``top_random_light_seed20_{large,small}``, ``top_random_stall_seed20_{large,small}``
+     - As above. In the small build a WRAP burst visits one line twice and
+       carries WUSER only on its last beat, which poisons both visits
+     - The common checks
+     - Writes (poison of a line by any beat of the burst in it), HP-X-02
+     - Passes
+   * - ``top_random_harsh_seed{1,3}_{large,small}``
+     - 1,200 random bursts with 40 to 70% stalls on every accelerator
+       channel, W ahead of AW on some ports, 60% D2H credit stalls with one
+       to three request and one or two data credits, 40% H2D send stalls,
+       host latency 300 to 550 cycles with data ahead of GO in 80% of
+       requests up to 80 cycles apart, HBM latency 120 to 300 cycles with
+       50% stalls, six lines poisoned in the memory images, 3% poisoned
+       writes
+     - The common checks, and ``containment_o`` low throughout. The drain
+       runs with plain timing and the same credits.
+     - Credits, Poison, HP-T-08
+     - Passes
+   * - ``top_one_d2h_credit_{large,small}``
+     - The host keeps one D2H credit of each channel with the device from
+       its first H2D credit on, then a read miss of host memory and four
+       dirty lines of one set drained
+     - RdShared sent with the one credit, EVICT data sent with one data
+       credit, the common checks
+     - Credits, HP-E-01, HP-E-28, HP-T-08
+     - Passes
    * - ``top_tag_single_bit_replay_{large,small}``
      - One bit flipped in every tag row, then a read and a partial write to
        one set from every port

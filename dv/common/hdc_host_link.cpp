@@ -28,6 +28,7 @@ HostLink::HostLink(Checker& chk, Rng& rng, const LinkLimits& limits) : chk_(chk)
 }
 
 void HostLink::reset() {
+  link_up_ = false;
   for (auto& r : requests_) r = Request();
   for (auto& s : snoops_) s = Snoop();
   for (auto& [line, r] : records_) {
@@ -217,6 +218,10 @@ void HostLink::take_response(unsigned op, unsigned tag) {
     return;
   }
   if (op > kRspVFwdV) chk_.error("snoop response with reserved opcode %u", op);
+  static const char* snp_names[] = {"SnpData", "SnpInv", "SnpCur", "Reserved"};
+  if (op == kRspSFwdM)
+    chk_.error("%s of line 0x%llx answered RspSFwdM, which this device never sends", snp_names[s.op & 3],
+               (unsigned long long)s.line);
   s.responded = true;
   s.rsp = op;
   s.fwd = op == kRspIFwdM || op == kRspSFwdM || op == kRspVFwdV;
@@ -228,13 +233,12 @@ void HostLink::take_response(unsigned op, unsigned tag) {
     if (s.state_before == 1) {
       allowed |= 1u << (s.op == kSnpData ? kRspSHitSE : s.op == kSnpInv ? kRspIHitSE : kRspVHitV);
     } else if (s.state_before >= 2) {
-      if (s.op == kSnpData) allowed |= (1u << kRspSHitSE) | (1u << kRspSFwdM) | (1u << kRspIFwdM);
+      if (s.op == kSnpData) allowed |= (1u << kRspSHitSE) | (1u << kRspIFwdM);
       if (s.op == kSnpInv) allowed |= (1u << kRspIHitSE) | (1u << kRspIFwdM);
       if (s.op == kSnpCur) allowed |= (1u << kRspVHitV) | (1u << kRspVFwdV);
     }
   }
-  static const char* snp_names[] = {"SnpData", "SnpInv", "SnpCur", "Reserved"};
-  chk_.check((allowed >> op) & 1, "%s of line 0x%llx answered %s, host granted state %u", snp_names[s.op & 3],
+  chk_.check(op == kRspSFwdM || ((allowed >> op) & 1), "%s of line 0x%llx answered %s, host granted state %u", snp_names[s.op & 3],
              (unsigned long long)s.line, d2h_rsp_name(op), s.state_before);
 
   HostLine& r = rec(s.line);
@@ -251,6 +255,29 @@ void HostLink::take_response(unsigned op, unsigned tag) {
   }
   if (!s.fwd && s.data_seen) chk_.error("snoop tag 0x%02x sent data and then %s, which forwards none", tag, d2h_rsp_name(op));
   if (!s.fwd || s.data_seen) retire_snoop(tag);
+}
+
+// A device request of the line is done from the home's side once its GO or
+// GO-I is due, and a DirtyEvict stays open until its data arrives.
+bool HostLink::home_done(uint64_t line) const {
+  uint64_t now = chk_.cycle;
+  for (unsigned tag = 0; tag < requests_.size(); tag++) {
+    const Request& q = requests_[tag];
+    if (!q.live || q.line != line) continue;
+    if (q.op == kDirtyEvict) return false;
+    if (q.go_sent) continue;
+    bool due = false;
+    for (const Message& m : rsp_queue_) due |= m.tag == tag && m.due <= now;
+    if (!due) return false;
+  }
+  return true;
+}
+
+// Responses due no later than the snoop were sent by the host before it
+bool HostLink::response_ahead(const Message& snoop) const {
+  for (const Message& m : rsp_queue_)
+    if (m.line == snoop.line && m.due <= snoop.due) return true;
+  return false;
 }
 
 void HostLink::retire_snoop(unsigned tag) {
@@ -327,6 +354,7 @@ void HostLink::edge(const LinkIn& in) {
   static const char* h2d_names[] = {"snoop", "response", "data"};
   for (unsigned c = 0; c < 3; c++) {
     if (!pulses[c]) continue;
+    link_up_ = true;
     h2d_credits_[c]++;
     if (c == kChanData) chk_.debug("H2D data credit returned, host holds %u", h2d_credits_[c]);
     chk_.check(h2d_credits_[c] <= h2d_limit_[c], "device returned H2D %s credits beyond its %u", h2d_names[c], h2d_limit_[c]);
@@ -375,10 +403,12 @@ void HostLink::drive() {
   uint64_t now = chk_.cycle;
 
   // D2H CREDIT PULSES
+  // The host gives no D2H credit before the device has returned its first H2D credit, as the
+  // specification requires; a pulse sent while the block is still in reset would be lost.
   bool* credit[3] = {&out.req_credit, &out.rsp_credit, &out.data_credit};
   for (unsigned c = 0; c < 3; c++) {
     *credit[c] = false;
-    if (d2h_owed_[c] && !rng_.chance(knobs.credit_stall)) {
+    if (link_up_ && d2h_owed_[c] && !rng_.chance(knobs.credit_stall)) {
       *credit[c] = true;
       d2h_owed_[c]--;
       d2h_credits_[c]++;
@@ -432,20 +462,38 @@ void HostLink::drive() {
       rng_.chance(knobs.snoop_rate)) {
     uint64_t line = snoop_lines[rng_.below(snoop_lines.size())];
     HostLine& r = rec(line);
-    if (!r.busy && !r.snooped) snoop(unsigned(rng_.below(3)), line);
+    if (!r.snooped && (!r.busy || home_done(line))) snoop(unsigned(rng_.below(3)), line);
   }
+
+  // A snoop waits for every response to its line that the host sent before it
+  // (HP-E-26). Snoops of other lines may pass a waiting one.
   out.snp_valid = false;
-  if (!snp_queue_.empty() && h2d_credits_[kChanSnoop] && !rng_.chance(knobs.send_stall)) {
-    Message m = snp_queue_.front();
-    snp_queue_.pop_front();
+  if (snp_queue_.empty() || !h2d_credits_[kChanSnoop] || rng_.chance(knobs.send_stall)) return;
+  for (auto it = snp_queue_.begin(); it != snp_queue_.end(); ++it) {
+    Snoop& s = snoops_[it->tag];
+    if (response_ahead(*it)) {
+      if (!s.held) snoops_held++;
+      s.held = true;
+      continue;
+    }
+    Message m = *it;
+    snp_queue_.erase(it);
     h2d_credits_[kChanSnoop]--;
-    Snoop& s = snoops_[m.tag];
+
+    // A response presented in this cycle is seen by the snoop (HP-E-14)
     s.state_before = rec(m.line).state;
+    for (auto& [channel, sent] : sent_) {
+      if (channel != kChanResponse || sent.line != m.line) continue;
+      if (sent.op >= kGoS && sent.op <= kGoM) s.state_before = sent.op;
+      if (sent.op == kWritePull || sent.op == kWritePullDrop || (sent.op == kGoI && requests_[sent.tag].op == kCleanEvict))
+        s.state_before = 0;
+    }
     out.snp_valid = true;
     out.snp_op = m.op;
     out.snp_tag = m.tag;
     out.snp_addr = m.line;
     sent_.push_back({kChanSnoop, m});
+    return;
   }
 }
 

@@ -104,7 +104,9 @@ class HostLink {
 
   // SNOOPS
   // The host snoops only lines on this list, and only while the device
-  // returns snoop credits.
+  // returns snoop credits. A line with a device request outstanding is
+  // snooped only after the home has sent its GO, as for another agent's
+  // transaction that follows it, and never while a DirtyEvict is open.
   std::vector<uint64_t> snoop_lines;
   bool snoop(unsigned op, uint64_t line);  // queue one snoop now
 
@@ -125,6 +127,7 @@ class HostLink {
   // MEASUREMENT
   uint64_t handshakes = 0;
   uint64_t data_sent = 0, requests = 0, snoops_sent = 0;
+  uint64_t snoops_held = 0;  // snoops that waited for an earlier response to their line
   std::vector<uint64_t> data_cycles;  // cycle of every H2D data message
   std::array<uint64_t, 8> request_count{};
 
@@ -151,6 +154,7 @@ class HostLink {
     bool responded = false;
     bool fwd = false;  // data owed
     bool data_seen = false;
+    bool held = false;
     unsigned rsp = 0;
     unsigned state_before = 0;
   };
@@ -159,6 +163,8 @@ class HostLink {
   void take_response(unsigned op, unsigned tag);
   void take_data(unsigned kind, unsigned tag, bool poison, const Line& data);
   void retire_snoop(unsigned tag);
+  bool home_done(uint64_t line) const;
+  bool response_ahead(const Message& snoop) const;
   void drive();
   HostLine& rec(uint64_t line) { return records_[line]; }
 
@@ -173,6 +179,7 @@ class HostLink {
   std::vector<std::pair<unsigned, Message>> sent_;  // driven now, seen by the device at the next edge
   std::array<unsigned, 3> d2h_credits_{};  // held by the device: request, response, data
   std::array<unsigned, 3> d2h_owed_{};  // pulses still to give
+  bool link_up_ = false;                // the device has returned its first H2D credit
   std::array<unsigned, 3> h2d_credits_{};  // held by the host: snoop, response, data
   std::array<unsigned, 3> h2d_limit_{};
   unsigned next_snoop_tag_ = 0;

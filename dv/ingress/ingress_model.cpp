@@ -28,6 +28,15 @@ std::vector<LineOp> split_burst(const AxiTxn& txn, unsigned bus_bytes) {
     }
     if (beat.user) op.poison = true;
   }
+  // A line is poisoned by any WUSER bit on a beat of the burst that falls in it, so a WRAP
+  // burst that comes back to its first line poisons both of that line's operations
+  if (txn.write) {
+    for (LineOp& op : ops) {
+      for (unsigned n = 0; n < txn.beat_count(); n++) {
+        if (txn.beats[n].user && line_of(beat_addr(txn, n)) == op.line) op.poison = true;
+      }
+    }
+  }
   return ops;
 }
 

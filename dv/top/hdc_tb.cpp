@@ -33,8 +33,11 @@ Env::Env(const Options& options)
     ports.emplace_back(new AxiMaster(chk, rng, p, kPortBits / 8, 16));
     AxiMaster& m = *ports.back();
     m.on_addr = [this](const AxiTxnPtr& t) {
-      chk.debug("port %u %s ID %u addr 0x%llx len %u size %u burst %u cache 0x%x", t->port, t->write ? "AW" : "AR", t->id,
-                (unsigned long long)t->addr, t->len, t->size, t->burst, t->cache);
+      unsigned poisoned_beats = 0;
+      for (unsigned n = 0; n < t->beats.size() && n < 32; n++)
+        if (t->write && t->beats[n].user) poisoned_beats |= 1u << n;
+      chk.debug("port %u %s ID %u addr 0x%llx len %u size %u burst %u cache 0x%x poisoned beats 0x%x", t->port,
+                t->write ? "AW" : "AR", t->id, (unsigned long long)t->addr, t->len, t->size, t->burst, t->cache, poisoned_beats);
       model.axi_addr(*t);
     };
     m.on_done = [this, p](const AxiTxnPtr& t) {

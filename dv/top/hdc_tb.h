@@ -127,6 +127,14 @@ class Env {
   HmIn hm_in_;
 };
 
+// DIRECTED STIMULUS HELPERS
+// A burst waits at the head of its channel until ready() holds, for a fixed
+// distance between the handshakes of one port.
+void hold_until(Env& env, const AxiTxnPtr& txn, std::function<bool()> ready);
+// Bits flipped in one granule of every data RAM row. Every valid line takes
+// the error, so only clean lines may be cached when it is called.
+bool flip_data_granule(Env& env, unsigned granule, unsigned bits);
+
 // Tests register themselves by name
 using TestFn = std::function<bool(Env&)>;
 struct TestEntry {

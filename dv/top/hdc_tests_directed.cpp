@@ -152,6 +152,25 @@ static bool device_memory_case(Env& env, bool device_bias) {
 HDC_TEST(device_miss_device_bias) { return device_memory_case(env, true); }
 HDC_TEST(device_miss_host_bias) { return device_memory_case(env, false); }
 
+// The host keeps exactly one D2H credit of each channel with the device. A
+// fresh one follows each message, which the credit rules allow.
+HDC_TEST(one_d2h_credit) {
+  env.host.knobs.req_credits = 1;
+  env.host.knobs.rsp_credits = 1;
+  env.host.knobs.data_credits = 1;
+  if (!env.start()) return false;
+  uint64_t line = host_line(700);
+  uint64_t shared = requests(env, kRdShared);
+  read_line(env, line);
+  if (!settle(env)) return false;
+  expect_count(env, kRdShared, shared, 1, "read miss with one request credit");
+
+  // Dirty lines of one set, so the drain sends their EVICT data one credit at a time
+  for (unsigned k = 0; k < 4; k++) write_line(env, same_set(env, line + 1, k), k % kPorts);
+  if (!settle(env)) return false;
+  return env.drain();
+}
+
 // POISON
 
 HDC_TEST(poison_host_fill) {

@@ -59,6 +59,79 @@ static bool random_traffic(Env& env, unsigned bursts, double stall) {
 HDC_TEST(random_light) { return random_traffic(env, 1500, 0.0); }
 HDC_TEST(random_stall) { return random_traffic(env, 1500, 0.3); }
 
+// Heavy flow control on every channel, long jittered host and HBM latencies,
+// data mostly ahead of GO, and a few lines poisoned in the memory images. No
+// RAM error is injected, so containment must stay low.
+HDC_TEST(random_harsh) {
+  for (unsigned page = 0; page < 64; page++) env.model.set_bias(page * 5, page % 3 != 0);
+  for (auto& p : env.ports) {
+    p->knobs.addr_idle = 0.4;
+    p->knobs.w_idle = 0.5;
+    p->knobs.r_stall = 0.7;
+    p->knobs.b_stall = 0.7;
+    p->knobs.w_before_aw = env.rng.chance(0.5);
+  }
+  env.host.knobs.credit_stall = 0.6;
+  env.host.knobs.send_stall = 0.4;
+  env.host.knobs.latency = 300;
+  env.host.knobs.jitter = 250;
+  env.host.knobs.gap = 80;
+  env.host.knobs.data_first = 0.8;
+  env.host.knobs.go_e_for_shared = 0.3;
+  env.host.knobs.go_m_for_own = 0.5;
+  env.host.knobs.evict_latency = 150;
+  env.host.knobs.req_credits = 1 + unsigned(env.rng.below(3));
+  env.host.knobs.rsp_credits = 1;
+  env.host.knobs.data_credits = 1 + unsigned(env.rng.below(2));
+  env.hbm.knobs.read_latency = 150;
+  env.hbm.knobs.write_latency = 120;
+  env.hbm.knobs.jitter = 150;
+  env.hbm.knobs.ready_stall = 0.5;
+  env.hbm.knobs.response_idle = 0.5;
+
+  // Poisoned lines, set in the images before any line is touched
+  std::vector<uint64_t> lines = traffic_lines(env, 6, 12);
+  for (unsigned n = 0; n < 6; n++) {
+    uint64_t line = lines[env.rng.below(lines.size())];
+    if (env.model.in_window(line)) {
+      MemLine m = env.hbm.read(env.model.hbm_addr(line));
+      m.poison = true;
+      env.hbm.put(env.model.hbm_addr(line), m);
+    } else {
+      env.host.write(line, env.host.read(line).data, true);
+    }
+  }
+  if (!env.start()) return false;
+
+  unsigned issued = 0;
+  while (issued < 1200 && !env.chk.stop()) {
+    for (unsigned p = 0; p < kPorts && issued < 1200; p++) {
+      if (env.ports[p]->reads_in_flight() + env.ports[p]->writes_in_flight() > 24) continue;
+      env.random_burst(p, env.rng.chance(0.45), lines, 0.03);
+      issued++;
+    }
+    env.cycles(1 + env.rng.below(6));
+  }
+  if (!env.quiesce(800000)) return false;
+  env.chk.check(!env.containment_seen, "containment_o rose with no tag error injected");
+  env.chk.info("harsh traffic: %llu host requests, %llu HBM reads, %llu HBM writes, %llu poisoned beats checked",
+               (unsigned long long)env.host.requests, (unsigned long long)env.hbm.reads, (unsigned long long)env.hbm.writes,
+               (unsigned long long)env.model.poisoned_beats);
+
+  // The drain runs with plain timing, because the large build's drain under
+  // these stalls takes longer than the test timeout. The credit counts stay.
+  for (auto& p : env.ports) p->knobs = AxiMasterKnobs();
+  env.host.knobs.credit_stall = 0;
+  env.host.knobs.send_stall = 0;
+  env.host.knobs.latency = 60;
+  env.host.knobs.jitter = 20;
+  env.host.knobs.evict_latency = 40;
+  env.hbm.knobs = HbmKnobs();
+  bool drained = env.drain();
+  env.chk.check(!env.containment_seen, "containment_o rose with no tag error injected");
+  return drained;
+}
+
 // RAM ERRORS
 // Which row holds a line is not visible at the ports, so a bit is flipped in
 // every row of every matching RAM. The test keeps one valid line in the

@@ -16,7 +16,8 @@ TOP_TESTS := read_miss_hit:1 idle_read_hit_latency:1 write_miss_hit:1 evictions:
   first_access_after_init:1 reset_mid_traffic:5 random_light:11 random_light:12 random_stall:21 random_stall:22 \
   tag_single_bit_replay:1 tag_uncorrectable:1 data_single_bit_clean:1 data_single_bit_dirty:1 \
   data_uncorrectable_clean:1 data_uncorrectable_dirty:1 partial_write_uncorrectable_clean:1 \
-  partial_write_uncorrectable_dirty:1
+  partial_write_uncorrectable_dirty:1 model_case_05:1 read_then_write_error:1 one_d2h_credit:1 random_light:20 \
+  random_stall:20 random_harsh:1 random_harsh:3
 TOP_TESTS_LARGE := host_bandwidth:1 host_bandwidth_data_first:1 host_bandwidth_two_share:1 host_bandwidth_four_share:1
 
 # The plain Verilator build of the same testbench serves coverage runs.

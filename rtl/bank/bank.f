@@ -9,4 +9,5 @@ rtl/bank/hdc_tag_pipe.sv
 rtl/bank/hdc_bank_stage5.sv
 rtl/bank/hdc_bank_rsp.sv
 rtl/bank/hdc_bank_arb.sv
+rtl/bank/hdc_bank_data_path.sv
 rtl/bank/hdc_bank.sv

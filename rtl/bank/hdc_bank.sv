@@ -84,17 +84,16 @@ module hdc_bank
   localparam int unsigned SET_BITS = CFG.set_bits;
   localparam int unsigned WAIT_KEPT = CFG.wait_self_snoop + CFG.wait_maint;
 
-  // DATA STAGE REGISTERS
+  // GRANTS AND DATA ARRAY
   vb_grant_t                                                          dirty_grant;
   vb_grant_t                                                          notice_grant;
   logic                                                               dirty_used_q;
   vb_idx_t                                                            dirty_used_idx_q;
   logic                                                               notice_used_q;
   vb_idx_t                                                            notice_used_idx_q;
-  data_op_t                                                           dt1_q;
   // verilator lint_off UNUSEDSIGNAL
-  // Each data step reads only the fields it needs
-  data_op_t                                                           dt2_q;
+  // Each unit reads only the fields of the last data stage it needs
+  data_op_t                                                           dt2;
   // verilator lint_on UNUSEDSIGNAL
   line_data_t                                                         array_data;
   granule_mask_t                                                      array_corrected;
@@ -210,9 +209,9 @@ module hdc_bank
       .free_i          (free_wait),
       .free_idx_i      (st5.op.wait_idx),
       .free_data_i     (free_wait_data),
-      .free_data_idx_i (dt2_q.op.wait_idx),
+      .free_data_idx_i (dt2.op.wait_idx),
       .park_data_new_i (park_data && !park_data_rec.op.wait_held),
-      .park_data_line_i(dt2_q.op.req.addr),
+      .park_data_line_i(dt2.op.req.addr),
       .park_data_idx_i (park_data_idx),
       .data_read_i     (data_read),
       .data_line_i     (data_line),
@@ -384,7 +383,7 @@ module hdc_bank
       .free_i           (free_wait),
       .free_idx_i       (st5.op.wait_idx),
       .free_data_i      (free_wait_data),
-      .free_data_idx_i  (dt2_q.op.wait_idx),
+      .free_data_idx_i  (dt2.op.wait_idx),
       .release_valid_o  (release_valid),
       .release_op_o     (release_op),
       .release_take_i   (release_take),
@@ -438,9 +437,9 @@ module hdc_bank
       .pass_done_i      (pass_done),
       .pass_done_idx_i  (st5.op.trk),
       .old_done_i       (old_done),
-      .old_done_idx_i   (dt2_q.trk),
+      .old_done_idx_i   (dt2.trk),
       .cancel_i         (cancel),
-      .cancel_idx_i     (dt2_q.trk),
+      .cancel_idx_i     (dt2.trk),
       .lb_free_valid_i  (lb_high_valid),
       .lb_free_i        (lb_high),
       .lb_take_o        (lb_take_high),
@@ -496,7 +495,7 @@ module hdc_bank
       .take_low_i       (lb_take_low),
       .take_high_i      (lb_take_high),
       .release_i        (lb_release),
-      .release_lb_i     (dt2_q.lb),
+      .release_lb_i     (dt2.lb),
       .free_count_o     (lb_free_count),
       .pool_valid_i     (pool_data_valid_i),
       .pool_i           (pool_data_i),
@@ -505,7 +504,7 @@ module hdc_bank
       .hbm_poison_i     (hbm_rsp_i.poison),
       .hbm_data_i       (hbm_rsp_i.data),
       .old_valid_i      (old_fill),
-      .old_lb_i         (dt2_q.lb),
+      .old_lb_i         (dt2.lb),
       .old_poison_i     (old_poison),
       .old_data_i       (array_data),
       .old_bad_i        (array_uncorrectable),
@@ -515,7 +514,7 @@ module hdc_bank
       .read_data_o      (lb_read_data),
       .read_poison_o    (lb_read_poison),
       .read_bad_o       (lb_read_bad),
-      .rsp_lb_i         (dt2_q.lb),
+      .rsp_lb_i         (dt2.lb),
       .rsp_data_o       (lb_rsp_data),
       .rsp_poison_o     (lb_rsp_poison)
   );
@@ -539,98 +538,50 @@ module hdc_bank
   );
 
   // DATA STAGES
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dt1_q <= '0;
-      dt2_q <= '0;
-    end else begin
-      dt1_q <= data_op;
-      dt2_q <= dt1_q;
-    end
-  end
-
-  // Lines read by the data stages, for the order check of stage 4
-  assign data_read[0] = dt1_q.valid && (dt1_q.kind inside {DT_READ, DT_OLD});
-  assign data_line[0] = dt1_q.op.req.addr;
-  assign data_read[1] = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD});
-  assign data_line[1] = dt2_q.op.req.addr;
-
-  logic       read_kind;
-  logic       bad_data;
-  logic       fixed_data;
-  logic       replay_data;
   logic       rsp_push;
   logic       rsp_poison;
   line_data_t rsp_data;
-  logic       fix_push;
-  logic       fix_push_poison;
-  logic       mark_room;
 
-  assign read_kind = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD, DT_VICTIM});
-  assign bad_data = read_kind && (|array_uncorrectable);
-  assign fixed_data = read_kind && (|array_corrected);
-
-  // A clean line that cannot be read is dropped and fetched again; a dirty one
-  // is marked poisoned and its data goes on.
-  assign replay_data = bad_data && (dt2_q.kind != DT_VICTIM) && dt2_q.clean && !dt2_q.tag_poison;
-
-  always_comb begin
-    rsp_push = 1'b0;
-    rsp_poison = contain_i;
-    rsp_data = array_data;
-    park_data = 1'b0;
-    park_data_rec = '{op: dt2_q.op, reason: WAIT_READY, wake_trk: '0, wake_vb: '0};
-    park_data_rec.op.rsp_res = 1'b0;
-    old_fill = 1'b0;
-    old_poison = dt2_q.tag_poison || bad_data;
-    old_done = 1'b0;
-    cancel = 1'b0;
-    lb_release = 1'b0;
-    fix_push = 1'b0;
-    fix_push_poison = 1'b0;
-    if (dt2_q.valid) begin
-      unique case (dt2_q.kind)
-        DT_READ: begin
-          if (replay_data) begin
-            park_data = 1'b1;
-            fix_push  = 1'b1;
-          end else if (bad_data && !dt2_q.tag_poison && !mark_room) begin
-            // The poison mark must be queued before the read returns
-            park_data = 1'b1;
-          end else begin
-            rsp_push = 1'b1;
-            rsp_poison = contain_i || dt2_q.tag_poison || bad_data;
-            fix_push = bad_data && !dt2_q.tag_poison;
-            fix_push_poison = 1'b1;
-          end
-        end
-        DT_OLD: begin
-          if (replay_data) begin
-            park_data = 1'b1;
-            fix_push = 1'b1;
-            cancel = 1'b1;
-            lb_release = 1'b1;
-          end else begin
-            old_fill = 1'b1;
-            old_done = 1'b1;
-          end
-        end
-        DT_PASS: begin
-          rsp_push   = 1'b1;
-          rsp_data   = (dt2_q.rsp.kind == PRSP_READ) ? lb_rsp_data : '0;
-          rsp_poison = contain_i || (dt2_q.rsp.kind == PRSP_READ && lb_rsp_poison);
-          lb_release = 1'b1;
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  assign unreserve_wait_data = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD}) &&
-                               dt2_q.op.wait_res && !park_data;
-  assign free_wait_data = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD}) &&
-                          dt2_q.op.wait_held && !park_data;
+  hdc_bank_data_path #(
+      .BANK(BANK)
+  ) u_data_path (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .contain_i            (contain_i),
+      .data_op_i            (data_op),
+      .array_data_i         (array_data),
+      .array_corrected_i    (array_corrected),
+      .array_uncorrectable_i(array_uncorrectable),
+      .array_syndrome_i     (array_syndrome),
+      .dt2_o                (dt2),
+      .data_read_o          (data_read),
+      .data_line_o          (data_line),
+      .lb_rsp_data_i        (lb_rsp_data),
+      .lb_rsp_poison_i      (lb_rsp_poison),
+      .old_fill_o           (old_fill),
+      .old_poison_o         (old_poison),
+      .old_done_o           (old_done),
+      .cancel_o             (cancel),
+      .lb_release_o         (lb_release),
+      .park_data_o          (park_data),
+      .park_data_rec_o      (park_data_rec),
+      .unreserve_wait_data_o(unreserve_wait_data),
+      .free_wait_data_o     (free_wait_data),
+      .rsp_push_o           (rsp_push),
+      .rsp_poison_o         (rsp_poison),
+      .rsp_data_o           (rsp_data),
+      .fix_valid_o          (fix_valid),
+      .fix_op_o             (fix_op),
+      .fix_take_i           (fix_take),
+      .fix_back_i           (fix_back),
+      .fix_done_i           (fix_done),
+      .fix_idx_i            (st5.op.fix),
+      .mark_valid_o         (mark_valid),
+      .mark_line_o          (mark_line),
+      .vb_data_valid_o      (vb_data_valid_o),
+      .vb_data_o            (vb_data_o),
+      .err_data_o           (err_data_o)
+  );
 
   // RESPONSES
   hdc_bank_rsp u_rsp (
@@ -639,9 +590,9 @@ module hdc_bank
       .room_o          (rsp_room),
       .reserve_i       (s1_rsp_reserve),
       .unreserve_late_i(unreserve_rsp),
-      .unreserve_data_i(park_data && dt2_q.kind == DT_READ),
+      .unreserve_data_i(park_data && dt2.kind == DT_READ),
       .push_i          (rsp_push),
-      .push_head_i     (dt2_q.rsp),
+      .push_head_i     (dt2.rsp),
       .push_poison_i   (rsp_poison),
       .push_data_i     (rsp_data),
       .rsp_valid_o     (rsp_valid_o),
@@ -649,136 +600,28 @@ module hdc_bank
       .rsp_o           (rsp_o)
   );
 
-  // FIX-UP QUEUE
-  // A full queue drops an invalidation, because the replayed operation finds
-  // the error again and asks once more. A poison mark is never dropped, and its
-  // read replays instead.
-  logic       [FIXUPS-1:0] fix_valid_q;
-  logic       [FIXUPS-1:0] fix_issued_q;
-  line_addr_t [FIXUPS-1:0] fix_line_q;
-  logic       [FIXUPS-1:0] fix_poison_q;
-  fix_idx_t                fix_head;
-  fix_idx_t                fix_free;
-  logic                    fix_room;
-  logic                    fix_known;
-  logic                    mark_known;
-  logic                    clear_known;
-
-  always_comb begin
-    fix_valid   = 1'b0;
-    fix_head    = '0;
-    fix_room    = 1'b0;
-    fix_free    = '0;
-    mark_known  = 1'b0;
-    clear_known = 1'b0;
-    for (int entry = FIXUPS - 1; entry >= 0; entry--) begin
-      if (fix_valid_q[entry] && !fix_issued_q[entry]) begin
-        fix_valid = 1'b1;
-        fix_head  = fix_idx_t'(entry);
-      end
-      if (!fix_valid_q[entry]) begin
-        fix_room = 1'b1;
-        fix_free = fix_idx_t'(entry);
-      end
-      if (fix_valid_q[entry] && fix_line_q[entry] == dt2_q.op.req.addr) begin
-        if (fix_poison_q[entry]) begin
-          mark_known = 1'b1;
-        end else begin
-          clear_known = 1'b1;
-        end
-      end
-    end
-    fix_op = '0;
-    fix_op.cls = OPC_TRACKER;
-    fix_op.kind = BOP_FIXUP;
-    fix_op.req.addr = fix_line_q[fix_head];
-    fix_op.fix = fix_head;
-    fix_op.fix_poison = fix_poison_q[fix_head];
-  end
-
-  assign fix_known  = fix_push_poison ? mark_known : clear_known;
-  assign mark_room  = fix_room || mark_known;
-
-  // Pending poison marks hold back younger writers of their lines
-  assign mark_valid = fix_valid_q & fix_poison_q;
-  assign mark_line  = fix_line_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fix_valid_q  <= '0;
-      fix_issued_q <= '0;
-      fix_line_q   <= '0;
-      fix_poison_q <= '0;
-    end else begin
-      if (fix_take) begin
-        fix_issued_q[fix_head] <= 1'b1;
-      end
-      if (fix_back) begin
-        fix_issued_q[st5.op.fix] <= 1'b0;
-      end
-      if (fix_done) begin
-        fix_valid_q[st5.op.fix] <= 1'b0;
-      end
-      if (fix_push && fix_room && !fix_known) begin
-        fix_valid_q[fix_free]  <= 1'b1;
-        fix_issued_q[fix_free] <= 1'b0;
-        fix_line_q[fix_free]   <= dt2_q.op.req.addr;
-        fix_poison_q[fix_free] <= fix_push_poison;
-      end
-    end
-  end
-
-  // VICTIM BUFFER OUTPUTS
+  // VICTIM BUFFER ALLOCATIONS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vb_alloc_valid_o <= 1'b0;
       vb_alloc_o <= '0;
-      vb_data_valid_o <= 1'b0;
-      vb_data_o <= '0;
     end else begin
       vb_alloc_valid_o <= vb_alloc;
       if (vb_alloc) begin
         vb_alloc_o <= vb_alloc_rec;
       end
-      vb_data_valid_o <= dt2_q.valid && dt2_q.kind == DT_VICTIM;
-      if (dt2_q.valid && dt2_q.kind == DT_VICTIM) begin
-        vb_data_o.idx <= dt2_q.vb;
-        vb_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
-        vb_data_o.data <= array_data;
-      end
     end
   end
 
-  // ERRORS
-  // A line already marked poisoned was written with bad granules on purpose
-  // and is not reported again.
-  err_event_t err_data;
+  // TAG ERRORS
   logic fatal_q;
-
-  always_comb begin
-    err_data = '0;
-    if ((bad_data || fixed_data) && !dt2_q.tag_poison) begin
-      err_data.valid = 1'b1;
-      err_data.cls   = bad_data ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
-      err_data.src   = ESRC_DATA;
-      err_data.unit  = 4'(BANK);
-      for (int granule = GRANULES - 1; granule >= 0; granule--) begin
-        if (array_uncorrectable[granule] || array_corrected[granule]) begin
-          err_data.syndrome = array_syndrome[granule];
-        end
-      end
-      err_data.addr = (dt2_q.kind == DT_VICTIM) ? '0 : dt2_q.op.req.addr;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_tag_o <= '0;
-      err_data_o <= '0;
-      fatal_q <= 1'b0;
+      fatal_q   <= 1'b0;
     end else begin
-      err_tag_o  <= err_tag;
-      err_data_o <= err_data;
+      err_tag_o <= err_tag;
       if (fatal_set) begin
         fatal_q <= 1'b1;
       end
@@ -790,7 +633,6 @@ module hdc_bank
   // CHECKS
 
   `HDC_ASSERT(wait_never_overflows_a, int'(wait_used) <= WAIT_ENTRIES)
-  `HDC_COVER(mark_replays_read_c, dt2_q.valid && dt2_q.kind == DT_READ && park_data && !replay_data)
   `HDC_ASSERT(tracker_count_a, int'(trk_count) <= TRACKERS)
   `HDC_ASSERT(line_buffer_count_a, int'(lb_free_count) <= LINE_BUFFERS)
   `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !init_done_o)

@@ -407,42 +407,69 @@ module hdc_ingress
   assign req_o = out_q;
 
   // ERROR EVENTS
-  // One event leaves per cycle. A source that loses waits in its hold register;
-  // a newer event of the same source replaces a held one only if it is worse.
-  err_event_t rob_hold_q;
-  err_event_t wlb_hold_q;
-  err_event_t rob_pending;
-  err_event_t wlb_pending;
-  err_event_t err_q;
-  logic       rob_turn_q;
-  logic       send_rob;
-  logic       send_wlb;
+  // Each source has a short queue, and one event leaves per cycle with the
+  // sources taking turns. An event that finds its queue full is dropped, except
+  // that an uncorrectable one replaces the newest queued event.
+  localparam int unsigned ERR_SOURCES = 2;  // reorder buffer, write line buffer
+  localparam int unsigned ERR_QUEUE = 2;  // events waiting per source
 
-  assign rob_pending = rob_hold_q.valid ? rob_hold_q : rob_err;
-  assign wlb_pending = wlb_hold_q.valid ? wlb_hold_q : wlb_err;
-  assign send_rob = rob_pending.valid && (!wlb_pending.valid || rob_turn_q);
-  assign send_wlb = wlb_pending.valid && !send_rob;
+  err_event_t [ERR_SOURCES-1:0]                source_event;
+  err_event_t [ERR_SOURCES-1:0][ERR_QUEUE-1:0] err_queue_q;
+  err_event_t [ERR_SOURCES-1:0][ERR_QUEUE-1:0] err_queue_d;
+  err_event_t [ERR_SOURCES-1:0]                err_pending;
+  logic       [ERR_SOURCES-1:0]                err_send;
+  err_event_t                                  err_q;
+  logic                                        rob_turn_q;
+  logic                                        err_placed;
+
+  assign source_event[0] = rob_err;
+  assign source_event[1] = wlb_err;
+
+  for (genvar source = 0; source < ERR_SOURCES; source++) begin : gen_err_pending
+    assign err_pending[source] = err_queue_q[source][0].valid ? err_queue_q[source][0] :
+                                                                 source_event[source];
+  end
+
+  assign err_send[0] = err_pending[0].valid && (!err_pending[1].valid || rob_turn_q);
+  assign err_send[1] = err_pending[1].valid && !err_send[0];
+
+  always_comb begin
+    err_queue_d = err_queue_q;
+    err_placed  = 1'b0;
+    for (int source = 0; source < ERR_SOURCES; source++) begin
+      // Sent head leaves
+      if (err_send[source] && err_queue_q[source][0].valid) begin
+        for (int slot = 0; slot < ERR_QUEUE - 1; slot++) begin
+          err_queue_d[source][slot] = err_queue_q[source][slot+1];
+        end
+        err_queue_d[source][ERR_QUEUE-1] = '0;
+      end
+
+      // New event, unless it went out directly
+      err_placed = err_send[source] && !err_queue_q[source][0].valid;
+      for (int slot = 0; slot < ERR_QUEUE; slot++) begin
+        if (source_event[source].valid && !err_placed && !err_queue_d[source][slot].valid) begin
+          err_queue_d[source][slot] = source_event[source];
+          err_placed = 1'b1;
+        end
+      end
+      if (source_event[source].valid && !err_placed &&
+          (source_event[source].cls == ERR_UNCORRECTABLE)) begin
+        err_queue_d[source][ERR_QUEUE-1] = source_event[source];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rob_hold_q <= '0;
-      wlb_hold_q <= '0;
-      err_q      <= '0;
-      rob_turn_q <= 1'b0;
+      err_queue_q <= '0;
+      err_q       <= '0;
+      rob_turn_q  <= 1'b0;
     end else begin
-      err_q <= send_rob ? rob_pending : (send_wlb ? wlb_pending : '0);
-      if (send_rob || send_wlb) begin
-        rob_turn_q <= send_wlb;
-      end
-      if (send_rob) begin
-        rob_hold_q <= rob_hold_q.valid ? rob_err : '0;
-      end else if (rob_err.valid && (!rob_hold_q.valid || (rob_err.cls == ERR_UNCORRECTABLE))) begin
-        rob_hold_q <= rob_err;
-      end
-      if (send_wlb) begin
-        wlb_hold_q <= wlb_hold_q.valid ? wlb_err : '0;
-      end else if (wlb_err.valid && (!wlb_hold_q.valid || (wlb_err.cls == ERR_UNCORRECTABLE))) begin
-        wlb_hold_q <= wlb_err;
+      err_queue_q <= err_queue_d;
+      err_q <= err_send[0] ? err_pending[0] : (err_send[1] ? err_pending[1] : '0);
+      if (|err_send) begin
+        rob_turn_q <= err_send[1];
       end
     end
   end
@@ -466,6 +493,11 @@ module hdc_ingress
   `HDC_COVER(war_wait_c, issue_valid && war_hit)
   `HDC_COVER(war_span_wait_c, issue_valid && war_span_hit)
   `HDC_COVER(spare_used_c, spare_valid_q)
+  for (genvar source = 0; source < ERR_SOURCES; source++) begin : gen_err_checks
+    `HDC_ASSERT_NEVER(err_queue_packed_a,
+                      !err_queue_q[source][0].valid && err_queue_q[source][ERR_QUEUE-1].valid)
+    `HDC_COVER(err_queue_full_c, err_queue_q[source][ERR_QUEUE-1].valid)
+  end
   `HDC_ASSERT_INIT(port_a, PORT < CFG.ports)
 
 endmodule

@@ -22,11 +22,13 @@ package hdc_ingress_pkg;
 
   // Beats of one line operation, as the R and W sides walk them
   typedef struct packed {
-    line_offset_t offset;     // first beat, may be unaligned
+    line_offset_t offset;        // first beat, may be unaligned
     logic [2:0]   size;
-    beat_count_t  beats_m1;   // beats in the line operation minus one
-    line_offset_t wrap_mask;  // offset bits that advance between beats
-    logic         last;       // last line operation of the burst
+    beat_count_t  beats_m1;      // beats in the line operation minus one
+    line_offset_t wrap_mask;     // offset bits that advance between beats
+    logic         last;          // last line operation of the burst
+    logic         revisit_head;  // the burst comes back to this line at its end
+    logic         revisit_tail;  // the burst's return to its first line
   } beat_plan_t;
 
   // A burst still to be split
@@ -38,6 +40,8 @@ package hdc_ingress_pkg;
     logic [7:0]   beats_m1;     // beats left minus one
     page_offset_t region_mask;  // WRAP region, or the page for INCR
     logic         alloc;
+    logic         revisit;      // WRAP region of several lines entered inside a line
+    logic         first;        // no line operation split off yet
   } burst_t;
 
   typedef struct packed {
@@ -74,6 +78,10 @@ package hdc_ingress_pkg;
     end else begin
       start.region_mask = '1;
     end
+    // Such a burst covers its whole region, so it wraps back into the line it started in
+    start.revisit = (burst == BURST_WRAP) && (region_bytes > page_offset_t'(LINE_BYTES)) &&
+        (addr[LINE_OFFSET_W-1:0] != '0);
+    start.first = 1'b1;
     return start;
   endfunction
 
@@ -109,10 +117,13 @@ package hdc_ingress_pkg;
       step.plan.beats_m1 = beat_count_t'(room - 7'd1);
     end
     step.plan.last = (burst.beats_m1 == step.plan.beats_m1);
+    step.plan.revisit_head = burst.revisit && burst.first;
+    step.plan.revisit_tail = burst.revisit && !burst.first && step.plan.last;
 
     // Next line start; a WRAP region folds back to its base
     step.rest = burst;
     step.rest.beats_m1 = burst.beats_m1 - step.plan.beats_m1 - 8'd1;
+    step.rest.first = 1'b0;
     if (burst.burst != BURST_FIXED) begin
       next_in_page = {
         burst.addr[PAGE_OFFSET_W-1:LINE_OFFSET_W] + page_line_t'(1), line_offset_t'(0)

@@ -208,6 +208,19 @@ module hdc_wlb
     end
   end
 
+  // WRAP REVISITS
+  // A WRAP burst that starts inside a line of a larger region writes that line twice, its
+  // head beats first and the wrapped tail last. The head is issued only once the tail is
+  // gathered, and each of the two carries the poison of both, because the rule for a line
+  // covers every beat of the burst that falls in it.
+  logic              revisit_open_q;  // head gathered, tail not yet
+  logic [SLOT_W-1:0] revisit_slot_q;
+  logic              revisit_poison_q;
+  logic [ SLOTS-1:0] late_poison_q;  // poison of the tail, added to its head at the pull
+  logic              line_poison;
+
+  assign line_poison = merged_poison || (gather_head.plan.revisit_tail && revisit_poison_q);
+
   // BUFFER WRITE
   entry_t write_entry;
   logic   line_write;
@@ -215,7 +228,7 @@ module hdc_wlb
   assign line_write = w_use && line_end;
   assign write_entry.data = merged_data;
   assign write_entry.mask = merged_mask;
-  assign write_entry.poison = merged_poison;
+  assign write_entry.poison = line_poison;
 
   hdc_line_ecc_enc u_data_encode (
       .data_i (merged_data),
@@ -225,7 +238,7 @@ module hdc_wlb
   hdc_secded_enc #(
       .DATA_W(META_W)
   ) u_meta_encode (
-      .data_i ({merged_poison, merged_mask}),
+      .data_i ({line_poison, merged_mask}),
       .check_o(write_entry.meta_check)
   );
 
@@ -295,7 +308,33 @@ module hdc_wlb
     end
   end
 
-  assign issue_valid_o = (issue_ptr_q != gather_ptr_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      revisit_open_q   <= 1'b0;
+      revisit_slot_q   <= '0;
+      revisit_poison_q <= 1'b0;
+      late_poison_q    <= '0;
+    end else begin
+      if (line_write && gather_head.plan.revisit_head) begin
+        revisit_open_q   <= 1'b1;
+        revisit_slot_q   <= gather_head.slot;
+        revisit_poison_q <= merged_poison;
+      end else if (line_write && gather_head.plan.revisit_tail) begin
+        revisit_open_q <= 1'b0;
+      end
+      for (int slot = 0; slot < int'(SLOTS); slot++) begin
+        if (open_go && (free_slot == SLOT_W'(slot))) begin
+          late_poison_q[slot] <= 1'b0;
+        end else if (line_write && gather_head.plan.revisit_tail && merged_poison &&
+                     (revisit_slot_q == SLOT_W'(slot))) begin
+          late_poison_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign issue_valid_o = (issue_ptr_q != gather_ptr_q) &&
+                         !(revisit_open_q && (issue_head == revisit_slot_q));
   assign issue_slot_o = issue_head;
   assign issue_line_o = line_q[issue_head];
   assign issue_id_o = id_q[issue_head];
@@ -308,6 +347,7 @@ module hdc_wlb
   // PULL DATA
   // The read lands a cycle after the pull, then is corrected into the output queue.
   logic                                                         read_valid_q;
+  logic                                                         read_late_poison_q;
   bank_id_t                                                     read_bank_q;
   lb_idx_t                                                      read_lb_q;
   line_addr_t                                                   read_line_q;
@@ -327,8 +367,12 @@ module hdc_wlb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
+      read_late_poison_q <= 1'b0;
     end else begin
       read_valid_q <= pull_take;
+      if (pull_take) begin
+        read_late_poison_q <= late_poison_q[pull_slot];
+      end
     end
   end
 
@@ -367,7 +411,7 @@ module hdc_wlb
     out_data.lb     = read_lb_q;
     out_data.data   = fixed_data;
     out_data.mask   = meta_bad ? '1 : fixed_meta[LINE_BYTES-1:0];
-    out_data.poison = meta_bad || (|data_bad) || fixed_meta[LINE_BYTES];
+    out_data.poison = meta_bad || (|data_bad) || fixed_meta[LINE_BYTES] || read_late_poison_q;
   end
 
   hdc_fifo #(
@@ -424,6 +468,9 @@ module hdc_wlb
   `HDC_ASSERT(beat_inside_a, w_use |-> (beat_mask & ~beat_bytes(beat_offset, gather_head.plan.size
                              )) == '0)
   `HDC_ASSERT_STABLE(wdata_stable_a, wdata_valid_o, wdata_ready_i, wdata_o)
+  `HDC_ASSERT(revisit_tail_a, (line_write && gather_head.plan.revisit_tail) |-> revisit_open_q)
+  `HDC_ASSERT(revisit_head_a, (line_write && gather_head.plan.revisit_head) |-> !revisit_open_q)
+  `HDC_COVER(revisit_poison_c, line_write && gather_head.plan.revisit_tail && line_poison)
   `HDC_COVER(narrow_gather_c, w_use && !line_end)
   `HDC_COVER(pull_back_to_back_c, pull_take && read_valid_q)
   `HDC_ASSERT_INIT(slot_width_a, SLOT_W <= WLB_SLOT_W)

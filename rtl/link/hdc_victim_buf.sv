@@ -4,6 +4,7 @@
 
 module hdc_victim_buf
   import hdc_pkg::*;
+  import hdc_victim_pkg::*;
 #(
     parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
     localparam int unsigned BANKS = CFG.banks,
@@ -45,28 +46,14 @@ module hdc_victim_buf
     output err_event_t err_o
 );
 
-  // Entries are numbered internally with the dirty victims first and the notices packed after
-  // them. view_o uses this numbering, so in the small build view_o[4] is notice index 16.
+  // view_o uses the internal entry numbering, so in the small build view_o[4] is notice index 16.
   localparam int unsigned DIRTY = CFG.dirty_victims;
   localparam int unsigned NOTICES = CFG.clean_notices;
   localparam int unsigned ENTRIES = VB_ENTRIES;
-  localparam int unsigned NOTICE_BASE = 1 << (VB_IDX_W - 1);
+  localparam int unsigned NOTICE_BASE = VB_NOTICE_BASE;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
-  localparam int unsigned DIRTY_W = $clog2(DIRTY);
-  localparam int unsigned PAGE_LINE_W = PAGE_OFFSET_W - LINE_OFFSET_W;
-  localparam int unsigned RAM_WIDTH = LINE_BITS + LINE_CHECK_BITS + 1;  // data, check, poison
-  localparam int unsigned OUT_DEPTH = 2;  // per output queue, reserved at read issue
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef logic [ENTRY_W-1:0] entry_t;
-  typedef logic [DIRTY_W-1:0] dirty_addr_t;
-  typedef logic [OUT_COUNT_W-1:0] out_count_t;
-
-  typedef struct packed {
-    logic        poison;
-    line_check_t check;
-    line_data_t  data;
-  } victim_word_t;
 
   typedef struct packed {
     logic     valid;
@@ -81,185 +68,50 @@ module hdc_victim_buf
   } entry_state_t;
 
   function automatic entry_t entry_of(vb_idx_t idx);
-    return (32'(idx) >= NOTICE_BASE) ? entry_t'(32'(idx) - NOTICE_BASE + DIRTY) : entry_t'(idx);
+    return entry_t'(vb_entry_of(idx, DIRTY));
   endfunction
 
   function automatic vb_idx_t idx_of(entry_t entry);
-    return (32'(entry) >= DIRTY) ? vb_idx_t'(32'(entry) - DIRTY + NOTICE_BASE) : vb_idx_t'(entry);
+    return vb_idx_of(32'(entry), DIRTY);
   endfunction
 
   entry_state_t [ENTRIES-1:0] state_q;
   line_addr_t   [ENTRIES-1:0] addr_q;
   logic         [ENTRIES-1:0] held_q;  // granted to a bank or allocated
 
-  // GRANTS IN ADVANCE
-  // A bank gets a new dirty grant only once the data of its last dirty victim is in the RAM.
-  // The bank's staging register then never holds two lines, because it cannot allocate again.
-  logic         [  BANKS-1:0] dirty_grant_valid_q;
-  entry_t       [  BANKS-1:0] dirty_grant_q;
-  logic         [  BANKS-1:0] notice_grant_valid_q;
-  entry_t       [  BANKS-1:0] notice_grant_q;
-  logic         [  BANKS-1:0] awaiting_data_q;
+  // GRANTS AND DATA STAGING
+  logic                       dirty_take;
+  entry_t                     dirty_take_entry;
+  logic                       notice_take;
+  entry_t                     notice_take_entry;
+  entry_t       [  BANKS-1:0] alloc_entry;
+  logic                       stage_write;
+  entry_t                     stage_entry;
+  victim_word_t               stage_word;
 
-  logic         [  BANKS-1:0] dirty_need;
-  logic         [  BANKS-1:0] notice_need;
-  logic         [  BANKS-1:0] dirty_refill;
-  logic         [  BANKS-1:0] notice_refill;
-  entry_t                     dirty_free;
-  entry_t                     notice_free;
-  logic                       dirty_free_found;
-  logic                       notice_free_found;
-
-  always_comb begin
-    dirty_free = '0;
-    dirty_free_found = 1'b0;
-    for (int entry = int'(DIRTY) - 1; entry >= 0; entry--) begin
-      if (!held_q[entry]) begin
-        dirty_free = entry_t'(entry);
-        dirty_free_found = 1'b1;
-      end
-    end
-    notice_free = '0;
-    notice_free_found = 1'b0;
-    for (int entry = int'(ENTRIES) - 1; entry >= int'(DIRTY); entry--) begin
-      if (!held_q[entry]) begin
-        notice_free = entry_t'(entry);
-        notice_free_found = 1'b1;
-      end
-    end
-  end
-
-  assign dirty_need  = ~dirty_grant_valid_q & ~awaiting_data_q & {BANKS{dirty_free_found}};
-  assign notice_need = ~notice_grant_valid_q & {BANKS{notice_free_found}};
-
-  hdc_rr_arb #(
-      .N(BANKS)
-  ) u_dirty_grant_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (dirty_need),
-      .gnt_o    (dirty_refill),
-      .advance_i(|dirty_need)
+  hdc_victim_grant #(
+      .BANKS  (BANKS),
+      .DIRTY  (DIRTY),
+      .ENTRIES(ENTRIES)
+  ) u_grant (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .bank_dirty_grant_o (bank_dirty_grant_o),
+      .bank_notice_grant_o(bank_notice_grant_o),
+      .bank_alloc_valid_i (bank_alloc_valid_i),
+      .bank_alloc_i       (bank_alloc_i),
+      .bank_data_valid_i  (bank_data_valid_i),
+      .bank_data_i        (bank_data_i),
+      .held_i             (held_q),
+      .dirty_take_o       (dirty_take),
+      .dirty_take_entry_o (dirty_take_entry),
+      .notice_take_o      (notice_take),
+      .notice_take_entry_o(notice_take_entry),
+      .alloc_entry_o      (alloc_entry),
+      .stage_write_o      (stage_write),
+      .stage_entry_o      (stage_entry),
+      .stage_word_o       (stage_word)
   );
-
-  hdc_rr_arb #(
-      .N(BANKS)
-  ) u_notice_grant_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (notice_need),
-      .gnt_o    (notice_refill),
-      .advance_i(|notice_need)
-  );
-
-  // BANK ALLOCATIONS
-  logic   [BANKS-1:0] alloc_dirty;
-  logic   [BANKS-1:0] alloc_notice;
-  entry_t [BANKS-1:0] alloc_entry;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_alloc
-    assign alloc_entry[bank] = entry_of(bank_alloc_i[bank].idx);
-    assign alloc_dirty[bank] = bank_alloc_valid_i[bank] &&
-                               (bank_alloc_i[bank].kind != VB_CLEAN_NOTICE);
-    assign alloc_notice[bank] = bank_alloc_valid_i[bank] &&
-                                (bank_alloc_i[bank].kind == VB_CLEAN_NOTICE);
-  end
-
-  // DATA STAGING
-  // Every bank can deliver a line in the same cycle, and the RAM takes one write a cycle.
-  logic         [BANKS-1:0] stage_valid_q;
-  vb_data_t     [BANKS-1:0] stage_q;
-  logic         [BANKS-1:0] stage_grant;
-  logic                     stage_write;
-  vb_data_t                 stage_winner;
-  entry_t                   stage_entry;
-  line_check_t              stage_check;
-  victim_word_t             stage_word;
-
-  hdc_rr_arb #(
-      .N(BANKS)
-  ) u_stage_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (stage_valid_q),
-      .gnt_o    (stage_grant),
-      .advance_i(stage_write)
-  );
-
-  assign stage_write = |stage_valid_q;
-
-  always_comb begin
-    stage_winner = '0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (stage_grant[bank]) stage_winner = stage_winner | stage_q[bank];
-    end
-  end
-
-  assign stage_entry = entry_of(stage_winner.idx);
-
-  hdc_line_pecc_enc u_encode (
-      .data_i  (stage_winner.data),
-      .poison_i(stage_winner.poison),
-      .check_o (stage_check)
-  );
-
-  assign stage_word.poison = stage_winner.poison;
-  assign stage_word.check  = stage_check;
-  assign stage_word.data   = stage_winner.data;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else begin
-      stage_valid_q <= (stage_valid_q & ~stage_grant) | bank_data_valid_i;
-    end
-  end
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_stage
-    always_ff @(posedge clk_i) begin
-      if (bank_data_valid_i[bank]) begin
-        stage_q[bank] <= bank_data_i[bank];
-      end
-    end
-  end
-
-  // GRANT AND AWAITING REGISTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dirty_grant_valid_q  <= '0;
-      dirty_grant_q        <= '0;
-      notice_grant_valid_q <= '0;
-      notice_grant_q       <= '0;
-      awaiting_data_q      <= '0;
-    end else begin
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        if (dirty_refill[bank]) begin
-          dirty_grant_valid_q[bank] <= 1'b1;
-          dirty_grant_q[bank] <= dirty_free;
-        end else if (alloc_dirty[bank]) begin
-          dirty_grant_valid_q[bank] <= 1'b0;
-        end
-        if (notice_refill[bank]) begin
-          notice_grant_valid_q[bank] <= 1'b1;
-          notice_grant_q[bank] <= notice_free;
-        end else if (alloc_notice[bank]) begin
-          notice_grant_valid_q[bank] <= 1'b0;
-        end
-        if (alloc_dirty[bank]) begin
-          awaiting_data_q[bank] <= 1'b1;
-        end else if (stage_grant[bank]) begin
-          awaiting_data_q[bank] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_grant_out
-    assign bank_dirty_grant_o[bank].valid = dirty_grant_valid_q[bank];
-    assign bank_dirty_grant_o[bank].idx = idx_of(dirty_grant_q[bank]);
-    assign bank_notice_grant_o[bank].valid = notice_grant_valid_q[bank];
-    assign bank_notice_grant_o[bank].idx = idx_of(notice_grant_q[bank]);
-  end
 
   // EVICTION REQUESTS
   logic     [ENTRIES-1:0] req_wait;
@@ -326,200 +178,55 @@ module hdc_victim_buf
   assign rsp_drop = h2d_rsp_valid_i && (h2d_rsp_i.op == H2D_WRITE_PULL_DROP);
   assign rsp_evicted = h2d_rsp_valid_i && (h2d_rsp_i.op == H2D_GO_I);
 
-  // READ PORT
-  // Host data and HBM write-back take turns at the read port. A snoop served from the buffer
-  // joins here as a third reader with its own output queue.
-  logic       [ENTRIES-1:0] host_read_want;
-  logic       [ENTRIES-1:0] hbm_read_want;
-  entry_t                   host_read_entry;
-  entry_t                   hbm_read_entry;
-  logic                     host_read_found;
-  logic                     hbm_read_found;
-  out_count_t               host_reserved_q;
-  out_count_t               hbm_reserved_q;
-  logic                     host_read_go;
-  logic                     hbm_read_go;
-  logic                     read_turn_q;  // host first when set
-  logic                     read_issue;
-  entry_t                   read_entry;
+  // READ PORT AND OUTPUT QUEUES
+  logic   [             DIRTY-1:0] host_read_want;
+  logic   [             DIRTY-1:0] hbm_read_want;
+  logic                            read_issue;
+  entry_t                          read_entry;
+  logic                            decode_valid;
+  entry_t                          decode_entry;
+  logic   [          GRANULES-1:0] read_corrected;
+  logic   [          GRANULES-1:0] read_uncorrectable;
+  logic   [GRANULE_CHECK_BITS-1:0] read_first_syndrome;
+  logic                            host_fire;
 
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_read_want
+  for (genvar entry = 0; entry < DIRTY; entry++) begin : gen_read_want
     assign host_read_want[entry] = state_q[entry].valid && state_q[entry].pull &&
                                    state_q[entry].data_here;
     assign hbm_read_want[entry] = state_q[entry].valid && state_q[entry].write_back &&
                                   state_q[entry].data_here;
   end
 
-  always_comb begin
-    host_read_entry = '0;
-    host_read_found = 1'b0;
-    hbm_read_entry  = '0;
-    hbm_read_found  = 1'b0;
-    for (int entry = int'(DIRTY) - 1; entry >= 0; entry--) begin
-      if (host_read_want[entry]) begin
-        host_read_entry = entry_t'(entry);
-        host_read_found = 1'b1;
-      end
-      if (hbm_read_want[entry]) begin
-        hbm_read_entry = entry_t'(entry);
-        hbm_read_found = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    host_read_go = 1'b0;
-    hbm_read_go  = 1'b0;
-    if (host_read_found && (host_reserved_q < out_count_t'(OUT_DEPTH)) &&
-        (read_turn_q || !hbm_read_found || (hbm_reserved_q >= out_count_t'(OUT_DEPTH)))) begin
-      host_read_go = 1'b1;
-    end else if (hbm_read_found && (hbm_reserved_q < out_count_t'(OUT_DEPTH))) begin
-      hbm_read_go = 1'b1;
-    end
-  end
-
-  assign read_issue = host_read_go || hbm_read_go;
-  assign read_entry = host_read_go ? host_read_entry : hbm_read_entry;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_turn_q <= 1'b1;
-    end else if (read_issue) begin
-      read_turn_q <= hbm_read_go;
-    end
-  end
-
-  victim_word_t ram_rdata;
-
-  hdc_ram_1r1w #(
-      .DEPTH(DIRTY),
-      .WIDTH(RAM_WIDTH)
-  ) u_data_ram (
-      .clk_i  (clk_i),
-      .re_i   (read_issue),
-      .raddr_i(dirty_addr_t'(read_entry)),
-      .rdata_o(ram_rdata),
-      .we_i   (stage_write),
-      .waddr_i(dirty_addr_t'(stage_entry)),
-      .wdata_i(stage_word)
-  );
-
-  // READ DECODE
-  logic                                                        read_valid_q;
-  logic                                                        read_to_host_q;
-  entry_t                                                      read_entry_q;
-  line_data_t                                                  read_data;
-  logic       [          GRANULES-1:0][GRANULE_CHECK_BITS-1:0] read_syndrome;
-  logic       [          GRANULES-1:0]                         read_corrected;
-  logic       [          GRANULES-1:0]                         read_uncorrectable;
-  logic                                                        read_poison_bit;
-  logic                                                        read_poison;
-  logic       [GRANULE_CHECK_BITS-1:0]                         read_first_syndrome;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q   <= 1'b0;
-      read_to_host_q <= 1'b0;
-      read_entry_q   <= '0;
-    end else begin
-      read_valid_q <= read_issue;
-      if (read_issue) begin
-        read_to_host_q <= host_read_go;
-        read_entry_q   <= read_entry;
-      end
-    end
-  end
-
-  hdc_line_pecc_dec u_decode (
-      .data_i         (ram_rdata.data),
-      .poison_i       (ram_rdata.poison),
-      .check_i        (ram_rdata.check),
-      .data_o         (read_data),
-      .poison_o       (read_poison_bit),
-      .syndrome_o     (read_syndrome),
-      .corrected_o    (read_corrected),
-      .uncorrectable_o(read_uncorrectable)
-  );
-
-  assign read_poison = read_poison_bit || (|read_uncorrectable) || contain_i;
-
-  always_comb begin
-    read_first_syndrome = '0;
-    for (int granule = GRANULES - 1; granule >= 0; granule--) begin
-      if (read_corrected[granule] || read_uncorrectable[granule]) begin
-        read_first_syndrome = read_syndrome[granule];
-      end
-    end
-  end
-
-  // OUTPUT QUEUES
-  d2h_data_t   host_out;
-  hbm_wr_req_t hbm_out;
-  logic        host_push;
-  logic        hbm_push;
-  logic        host_push_ready;
-  logic        hbm_push_ready;
-  logic        host_fire;
-  logic        hbm_fire;
-  out_count_t  host_count;
-  out_count_t  hbm_count;
-
-  assign host_push = read_valid_q && read_to_host_q;
-  assign hbm_push = read_valid_q && !read_to_host_q;
-
-  assign host_out.kind = D2H_DATA_EVICT;
-  assign host_out.tag = {TAG_SRC_VICTIM, 3'b000, idx_of(read_entry_q)};
-  assign host_out.poison = read_poison;
-  assign host_out.data = read_data;
-
-  assign hbm_out.id = hbm_local_id_t'(idx_of(read_entry_q));
-  assign hbm_out.addr = addr_q[read_entry_q] - {csr_i.devmem_base, {PAGE_LINE_W{1'b0}}};
-  assign hbm_out.poison = read_poison;
-  assign hbm_out.mask = '1;
-  assign hbm_out.data = read_data;
-
-  hdc_fifo #(
-      .T    (d2h_data_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_host_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (host_push),
-      .in_ready_o (host_push_ready),
-      .in_data_i  (host_out),
-      .out_valid_o(d2h_data_valid_o),
-      .out_ready_i(d2h_data_ready_i),
-      .out_data_o (d2h_data_o),
-      .count_o    (host_count)
-  );
-
-  hdc_fifo #(
-      .T    (hbm_wr_req_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_hbm_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (hbm_push),
-      .in_ready_o (hbm_push_ready),
-      .in_data_i  (hbm_out),
-      .out_valid_o(hbm_wr_valid_o),
-      .out_ready_i(hbm_wr_ready_i),
-      .out_data_o (hbm_wr_o),
-      .count_o    (hbm_count)
+  hdc_victim_read #(
+      .DIRTY  (DIRTY),
+      .ENTRIES(ENTRIES)
+  ) u_read (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .contain_i             (contain_i),
+      .devmem_base_i         (csr_i.devmem_base),
+      .host_want_i           (host_read_want),
+      .hbm_want_i            (hbm_read_want),
+      .addr_i                (addr_q),
+      .read_issue_o          (read_issue),
+      .read_entry_o          (read_entry),
+      .write_i               (stage_write),
+      .write_entry_i         (stage_entry),
+      .write_word_i          (stage_word),
+      .decode_valid_o        (decode_valid),
+      .decode_entry_o        (decode_entry),
+      .decode_corrected_o    (read_corrected),
+      .decode_uncorrectable_o(read_uncorrectable),
+      .decode_syndrome_o     (read_first_syndrome),
+      .d2h_data_valid_o      (d2h_data_valid_o),
+      .d2h_data_ready_i      (d2h_data_ready_i),
+      .d2h_data_o            (d2h_data_o),
+      .hbm_wr_valid_o        (hbm_wr_valid_o),
+      .hbm_wr_ready_i        (hbm_wr_ready_i),
+      .hbm_wr_o              (hbm_wr_o)
   );
 
   assign host_fire = d2h_data_valid_o && d2h_data_ready_i;
-  assign hbm_fire  = hbm_wr_valid_o && hbm_wr_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_reserved_q <= '0;
-      hbm_reserved_q  <= '0;
-    end else begin
-      host_reserved_q <= host_reserved_q + out_count_t'(host_read_go) - out_count_t'(host_fire);
-      hbm_reserved_q  <= hbm_reserved_q + out_count_t'(hbm_read_go) - out_count_t'(hbm_fire);
-    end
-  end
 
   entry_t host_sent_entry;
   entry_t hbm_done_entry;
@@ -586,10 +293,10 @@ module hdc_victim_buf
     end
 
     if (entry < DIRTY) begin : gen_dirty_refill
-      assign refill = (|dirty_refill) && (dirty_free == entry_t'(entry));
+      assign refill = dirty_take && (dirty_take_entry == entry_t'(entry));
       assign data_write = stage_write && (stage_entry == entry_t'(entry));
     end else begin : gen_notice_refill
-      assign refill = (|notice_refill) && (notice_free == entry_t'(entry));
+      assign refill = notice_take && (notice_take_entry == entry_t'(entry));
       assign data_write = 1'b0;
     end
 
@@ -653,7 +360,7 @@ module hdc_victim_buf
   line_addr_t hbm_error_addr_q;
   logic       read_error;
 
-  assign read_error = read_valid_q && ((|read_corrected) || (|read_uncorrectable));
+  assign read_error = decode_valid && ((|read_corrected) || (|read_uncorrectable));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -668,7 +375,7 @@ module hdc_victim_buf
         err_q.src <= ESRC_VICTIM;
         err_q.unit <= '0;
         err_q.syndrome <= read_first_syndrome;
-        err_q.addr <= addr_q[read_entry_q];
+        err_q.addr <= addr_q[decode_entry];
       end else if (hbm_error_pending_q) begin
         err_q.valid <= 1'b1;
         err_q.cls <= ERR_UNCORRECTABLE;
@@ -690,25 +397,6 @@ module hdc_victim_buf
 
   // CHECKS
 `ifndef SYNTHESIS
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_checks
-    `HDC_ASSERT_NEVER(alloc_dirty_without_grant_a,
-                      alloc_dirty[bank] && (!dirty_grant_valid_q[bank] ||
-                      (alloc_entry[bank] != dirty_grant_q[bank])))
-    `HDC_ASSERT_NEVER(alloc_notice_without_grant_a,
-                      alloc_notice[bank] && (!notice_grant_valid_q[bank] ||
-                      (alloc_entry[bank] != notice_grant_q[bank])))
-    `HDC_ASSERT_NEVER(alloc_kind_known_a,
-                      bank_alloc_valid_i[bank] && (bank_alloc_i[bank].kind != VB_DIRTY_HOST) &&
-                      (bank_alloc_i[bank].kind != VB_DIRTY_DEVICE) &&
-                      (bank_alloc_i[bank].kind != VB_CLEAN_NOTICE))
-    `HDC_ASSERT_NEVER(data_without_victim_a, bank_data_valid_i[bank] && !awaiting_data_q[bank])
-    `HDC_ASSERT_NEVER(data_wrong_entry_a,
-                      bank_data_valid_i[bank] && (32'(bank_data_i[bank].idx) >= DIRTY))
-    `HDC_ASSERT_NEVER(stage_overrun_a,
-                      bank_data_valid_i[bank] && stage_valid_q[bank] && !stage_grant[bank])
-    `HDC_ASSERT_NEVER(grant_while_awaiting_a, dirty_refill[bank] && awaiting_data_q[bank])
-  end
-
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry_checks
     `HDC_ASSERT_NEVER(valid_without_held_a, state_q[entry].valid && !held_q[entry])
     `HDC_ASSERT_NEVER(double_alloc_a, gen_entry[entry].alloc && state_q[entry].valid)
@@ -734,12 +422,7 @@ module hdc_victim_buf
       hbm_rsp_unexpected_a,
       hbm_done && (!state_q[hbm_done_entry].valid || (state_q[hbm_done_entry].kind != VB_DIRTY_DEVICE) || state_q[hbm_done_entry].write_back || state_q[hbm_done_entry].done))
 
-  // Read port and output queues
-  `HDC_ASSERT_NEVER(host_queue_overflow_a, host_push && !host_push_ready)
-  `HDC_ASSERT_NEVER(hbm_queue_overflow_a, hbm_push && !hbm_push_ready)
-  `HDC_ASSERT(host_reserved_a, 32'(host_reserved_q) <= OUT_DEPTH && host_reserved_q >= host_count)
-  `HDC_ASSERT(hbm_reserved_a, 32'(hbm_reserved_q) <= OUT_DEPTH && hbm_reserved_q >= hbm_count)
-  `HDC_ASSERT_NEVER(read_two_a, host_read_go && hbm_read_go)
+  // Host data
   `HDC_ASSERT_NEVER(host_data_of_idle_entry_a, host_fire && !state_q[host_sent_entry].valid)
 
   // Handshakes

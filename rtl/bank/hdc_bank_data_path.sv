@@ -1,0 +1,286 @@
+// Data stages of a bank: read outcome, fix-up queue, victim data and data errors.
+
+`include "hdc_assert.svh"
+
+module hdc_bank_data_path
+  import hdc_pkg::*;
+  import hdc_bank_pkg::*;
+#(
+    parameter int unsigned BANK = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic contain_i,
+
+    // Stage 5 and the data array
+    input  data_op_t                                                data_op_i,
+    input  line_data_t                                              array_data_i,
+    input  granule_mask_t                                           array_corrected_i,
+    input  granule_mask_t                                           array_uncorrectable_i,
+    input  logic          [   GRANULES-1:0][GRANULE_CHECK_BITS-1:0] array_syndrome_i,
+    output data_op_t                                                dt2_o,
+    output logic          [DATA_STAGES-1:0]                         data_read_o,
+    output line_addr_t    [DATA_STAGES-1:0]                         data_line_o,
+
+    // Line buffers and trackers
+    input  line_data_t lb_rsp_data_i,
+    input  logic       lb_rsp_poison_i,
+    output logic       old_fill_o,
+    output logic       old_poison_o,
+    output logic       old_done_o,
+    output logic       cancel_o,
+    output logic       lb_release_o,
+
+    // Wait buffer
+    output logic       park_data_o,
+    output wait_park_t park_data_rec_o,
+    output logic       unreserve_wait_data_o,
+    output logic       free_wait_data_o,
+
+    // Responses
+    output logic       rsp_push_o,
+    output logic       rsp_poison_o,
+    output line_data_t rsp_data_o,
+
+    // Fix-up queue
+    output logic                    fix_valid_o,
+    output bank_op_t                fix_op_o,
+    input  logic                    fix_take_i,
+    input  logic                    fix_back_i,
+    input  logic                    fix_done_i,
+    input  fix_idx_t                fix_idx_i,     // entry named by the stage-5 operation
+    output logic       [FIXUPS-1:0] mark_valid_o,
+    output line_addr_t [FIXUPS-1:0] mark_line_o,
+
+    // Victim data and errors
+    output logic       vb_data_valid_o,
+    output vb_data_t   vb_data_o,
+    output err_event_t err_data_o
+);
+
+  // DATA STAGE REGISTERS
+  data_op_t dt1_q;
+  data_op_t dt2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dt1_q <= '0;
+      dt2_q <= '0;
+    end else begin
+      dt1_q <= data_op_i;
+      dt2_q <= dt1_q;
+    end
+  end
+
+  assign dt2_o = dt2_q;
+
+  // Lines read by the data stages, for the order check of stage 4
+  assign data_read_o[0] = dt1_q.valid && (dt1_q.kind inside {DT_READ, DT_OLD});
+  assign data_line_o[0] = dt1_q.op.req.addr;
+  assign data_read_o[1] = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD});
+  assign data_line_o[1] = dt2_q.op.req.addr;
+
+  // READ OUTCOME
+  logic read_kind;
+  logic bad_data;
+  logic fixed_data;
+  logic replay_data;
+  logic fix_push;
+  logic fix_push_poison;
+  logic mark_room;
+
+  assign read_kind = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD, DT_VICTIM});
+  assign bad_data = read_kind && (|array_uncorrectable_i);
+  assign fixed_data = read_kind && (|array_corrected_i);
+
+  // A clean line that cannot be read is dropped and fetched again; a dirty one
+  // is marked poisoned and its data goes on.
+  assign replay_data = bad_data && (dt2_q.kind != DT_VICTIM) && dt2_q.clean && !dt2_q.tag_poison;
+
+  always_comb begin
+    rsp_push_o = 1'b0;
+    rsp_poison_o = contain_i;
+    rsp_data_o = array_data_i;
+    park_data_o = 1'b0;
+    park_data_rec_o = '{op: dt2_q.op, reason: WAIT_READY, wake_trk: '0, wake_vb: '0};
+    park_data_rec_o.op.rsp_res = 1'b0;
+    old_fill_o = 1'b0;
+    old_poison_o = dt2_q.tag_poison || bad_data;
+    old_done_o = 1'b0;
+    cancel_o = 1'b0;
+    lb_release_o = 1'b0;
+    fix_push = 1'b0;
+    fix_push_poison = 1'b0;
+    if (dt2_q.valid) begin
+      unique case (dt2_q.kind)
+        DT_READ: begin
+          if (replay_data) begin
+            park_data_o = 1'b1;
+            fix_push = 1'b1;
+          end else if (bad_data && !dt2_q.tag_poison && !mark_room) begin
+            // The poison mark must be queued before the read returns
+            park_data_o = 1'b1;
+          end else begin
+            rsp_push_o = 1'b1;
+            rsp_poison_o = contain_i || dt2_q.tag_poison || bad_data;
+            fix_push = bad_data && !dt2_q.tag_poison;
+            fix_push_poison = 1'b1;
+          end
+        end
+        DT_OLD: begin
+          if (replay_data) begin
+            park_data_o = 1'b1;
+            fix_push = 1'b1;
+            cancel_o = 1'b1;
+            lb_release_o = 1'b1;
+          end else begin
+            old_fill_o = 1'b1;
+            old_done_o = 1'b1;
+          end
+        end
+        DT_PASS: begin
+          rsp_push_o   = 1'b1;
+          rsp_data_o   = (dt2_q.rsp.kind == PRSP_READ) ? lb_rsp_data_i : '0;
+          rsp_poison_o = contain_i || (dt2_q.rsp.kind == PRSP_READ && lb_rsp_poison_i);
+          lb_release_o = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign unreserve_wait_data_o = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD}) &&
+                                 dt2_q.op.wait_res && !park_data_o;
+  assign free_wait_data_o = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD}) &&
+                            dt2_q.op.wait_held && !park_data_o;
+
+  // FIX-UP QUEUE
+  // A full queue drops an invalidation, because the replayed operation finds
+  // the error again and asks once more. A poison mark is never dropped, and its
+  // read replays instead.
+  logic       [FIXUPS-1:0] fix_valid_q;
+  logic       [FIXUPS-1:0] fix_issued_q;
+  line_addr_t [FIXUPS-1:0] fix_line_q;
+  logic       [FIXUPS-1:0] fix_poison_q;
+  fix_idx_t                fix_head;
+  fix_idx_t                fix_free;
+  logic                    fix_room;
+  logic                    fix_known;
+  logic                    mark_known;
+  logic                    clear_known;
+
+  always_comb begin
+    fix_valid_o = 1'b0;
+    fix_head    = '0;
+    fix_room    = 1'b0;
+    fix_free    = '0;
+    mark_known  = 1'b0;
+    clear_known = 1'b0;
+    for (int entry = FIXUPS - 1; entry >= 0; entry--) begin
+      if (fix_valid_q[entry] && !fix_issued_q[entry]) begin
+        fix_valid_o = 1'b1;
+        fix_head    = fix_idx_t'(entry);
+      end
+      if (!fix_valid_q[entry]) begin
+        fix_room = 1'b1;
+        fix_free = fix_idx_t'(entry);
+      end
+      if (fix_valid_q[entry] && fix_line_q[entry] == dt2_q.op.req.addr) begin
+        if (fix_poison_q[entry]) begin
+          mark_known = 1'b1;
+        end else begin
+          clear_known = 1'b1;
+        end
+      end
+    end
+    fix_op_o = '0;
+    fix_op_o.cls = OPC_TRACKER;
+    fix_op_o.kind = BOP_FIXUP;
+    fix_op_o.req.addr = fix_line_q[fix_head];
+    fix_op_o.fix = fix_head;
+    fix_op_o.fix_poison = fix_poison_q[fix_head];
+  end
+
+  assign fix_known = fix_push_poison ? mark_known : clear_known;
+  assign mark_room = fix_room || mark_known;
+
+  // Pending poison marks hold back younger writers of their lines
+  assign mark_valid_o = fix_valid_q & fix_poison_q;
+  assign mark_line_o = fix_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_valid_q  <= '0;
+      fix_issued_q <= '0;
+      fix_line_q   <= '0;
+      fix_poison_q <= '0;
+    end else begin
+      if (fix_take_i) begin
+        fix_issued_q[fix_head] <= 1'b1;
+      end
+      if (fix_back_i) begin
+        fix_issued_q[fix_idx_i] <= 1'b0;
+      end
+      if (fix_done_i) begin
+        fix_valid_q[fix_idx_i] <= 1'b0;
+      end
+      if (fix_push && fix_room && !fix_known) begin
+        fix_valid_q[fix_free]  <= 1'b1;
+        fix_issued_q[fix_free] <= 1'b0;
+        fix_line_q[fix_free]   <= dt2_q.op.req.addr;
+        fix_poison_q[fix_free] <= fix_push_poison;
+      end
+    end
+  end
+
+  // VICTIM DATA
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vb_data_valid_o <= 1'b0;
+      vb_data_o <= '0;
+    end else begin
+      vb_data_valid_o <= dt2_q.valid && dt2_q.kind == DT_VICTIM;
+      if (dt2_q.valid && dt2_q.kind == DT_VICTIM) begin
+        vb_data_o.idx <= dt2_q.vb;
+        vb_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
+        vb_data_o.data <= array_data_i;
+      end
+    end
+  end
+
+  // DATA ERRORS
+  // A line already marked poisoned was written with bad granules on purpose
+  // and is not reported again.
+  err_event_t err_data;
+
+  always_comb begin
+    err_data = '0;
+    if ((bad_data || fixed_data) && !dt2_q.tag_poison) begin
+      err_data.valid = 1'b1;
+      err_data.cls   = bad_data ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+      err_data.src   = ESRC_DATA;
+      err_data.unit  = 4'(BANK);
+      for (int granule = GRANULES - 1; granule >= 0; granule--) begin
+        if (array_uncorrectable_i[granule] || array_corrected_i[granule]) begin
+          err_data.syndrome = array_syndrome_i[granule];
+        end
+      end
+      err_data.addr = (dt2_q.kind == DT_VICTIM) ? '0 : dt2_q.op.req.addr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_data_o <= '0;
+    end else begin
+      err_data_o <= err_data;
+    end
+  end
+
+  // CHECKS
+  `HDC_COVER(mark_replays_read_c,
+             dt2_q.valid && dt2_q.kind == DT_READ && park_data_o && !replay_data)
+  `HDC_ASSERT_NEVER(fix_take_empty_a, fix_take_i && !fix_valid_o)
+  `HDC_ASSERT_KNOWN(data_path_known_a, {vb_data_valid_o, err_data_o.valid, fix_valid_o})
+
+endmodule

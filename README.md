@@ -112,7 +112,14 @@ is empty.
 
 Weaknesses found and not yet mended:
 
-- No synthesis or timing run, so the stage budgets are unchecked.
+- No synthesis or timing target yet. An exploratory synthesis run by hand,
+  with no make target and nothing committed, showed the bank's tag pipeline
+  stage 1 (arbitrate to tag RAM address) and stage 5 (tag row write data) at
+  the clock period with no margin for layout, so the stage budgets are not
+  yet shown to hold.
+- The containment check of `top_tag_uncorrectable` allows 40 cycles from the
+  read's issue, looser than the specification's 4 cycles from the access that
+  found the error, because that access is not visible at the ports.
 - Device-memory fills take a line buffer when the HBM read is issued, which
   caps them at eight in flight per bank.
 - The device memory interface returns read data from one queue, so a bank that
