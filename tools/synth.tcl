@@ -1,0 +1,131 @@
+# Settings come from the environment, set by synth.mk from syn/config.mk
+proc setting {name} {
+  if {![info exists ::env($name)] || [string trim $::env($name)] eq ""} {
+    error "synthesis setting $name is not set"
+  }
+  return [string trim $::env($name)]
+}
+
+# FILE LISTS
+# The lists of rtl/ hold files, nested lists, include folders and top
+# parameters, one a line.
+proc read_file_list {path files_var incdirs_var params_var} {
+  upvar $files_var files $incdirs_var incdirs $params_var params
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  foreach line [split $text "\n"] {
+    regsub {//.*$} $line "" line
+    regsub {#.*$} $line "" line
+    set words [regexp -all -inline {\S+} $line]
+    set index 0
+    while {$index < [llength $words]} {
+      set word [lindex $words $index]
+      if {$word eq "-f" || $word eq "-F"} {
+        incr index
+        read_file_list [lindex $words $index] files incdirs params
+      } elseif {[string match "+incdir+*" $word]} {
+        foreach folder [split [string range $word 8 end] "+"] {
+          if {$folder ne ""} { lappend incdirs $folder }
+        }
+      } elseif {[string match "-G*" $word]} {
+        lappend params [string range $word 2 end]
+      } elseif {[string match "-*" $word] || [string match "+*" $word]} {
+        error "file list $path: option $word is not understood"
+      } else {
+        lappend files $word
+      }
+      incr index
+    }
+  }
+}
+
+set top [setting SYNTH_TOP]
+set out [setting SYNTH_OUT]
+set raw [file join $out raw]
+file mkdir $raw
+
+set_thread_count [setting SYNTH_THREADS]
+
+# LIBRARIES
+# The macro libraries are read last, so the cell libraries set the units.
+foreach lib [setting SYNTH_LIB_FILES] { read_liberty $lib }
+foreach lib [setting SYNTH_MACRO_LIB_FILES] { read_liberty $lib }
+set_dont_use [setting SYNTH_DONT_USE]
+read_lef [setting SYNTH_LEF_FILES]
+if {[info exists ::env(SYNTH_RC_FILE)] && $::env(SYNTH_RC_FILE) ne ""} {
+  flow_source $::env(SYNTH_RC_FILE)
+}
+
+# SOURCES
+set files {}
+set incdirs {}
+set params {}
+read_file_list [setting SYNTH_FILELIST] files incdirs params
+set options [list -top $top]
+foreach folder $incdirs { lappend options -include $folder }
+foreach param $params { lappend options -parameter $param }
+read_rtl {*}$options {*}$files
+
+# One kept module per unit, so that area and paths can be told by unit
+set_keep_hierarchy {*}[setting SYNTH_UNITS]
+set_design_rules -same_polarity -keep_macros
+
+# Buffer trees are built here rather than left to placement, so that the
+# paths of the netlist carry the load of every wide fan-out.
+set_layout_estimate -figures {hand_over 0}
+
+read_sdc [setting SYNTH_SDC]
+
+synthesize -effort [setting SYNTH_EFFORT]
+
+# REPORTS
+report_results > [file join $raw results.txt]
+report_worst_slack -max -digits 1 > [file join $raw worst_slack.txt]
+report_tns -max -digits 1 > [file join $raw tns.txt]
+report_checks -path_count [setting SYNTH_PATH_COUNT] -format end -digits 1 > [file join $raw endpoints.txt]
+
+# The worst endpoints of each unit, with their full paths
+proc unit_of {pin} {
+  set slash [string first "/" $pin]
+  if {$slash < 0} { return "top" }
+  return [string range $pin 0 [expr {$slash - 1}]]
+}
+set channel [open [file join $raw endpoints.txt] r]
+set endpoint_lines [split [read $channel] "\n"]
+close $channel
+array set taken {}
+array set seen {}
+set port_patterns {}
+set pin_patterns {}
+foreach line $endpoint_lines {
+  if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> pin slack start]} { continue }
+  set unit [unit_of $pin]
+  # One path per register or bus of each unit, not one per bit
+  set inside [expr {$unit eq "top" ? $pin : [string range $pin [string length $unit] end]}]
+  regsub -all {\[[0-9]+\]} $inside {[*]} bus
+  set bus "$unit$bus"
+  if {[info exists seen($bus)]} { continue }
+  set seen($bus) 1
+  if {![info exists taken($unit)]} { set taken($unit) 0 }
+  if {$taken($unit) >= [setting SYNTH_UNIT_PATHS]} { continue }
+  incr taken($unit)
+  set pattern [string map {[ \\[ ] \\] * \\* ? \\?} $pin]
+  if {$unit eq "top"} {
+    lappend port_patterns $pattern
+  } else {
+    lappend pin_patterns $pattern
+  }
+}
+set ends {}
+if {[llength $port_patterns] > 0} { set ends [concat $ends [get_ports $port_patterns]] }
+if {[llength $pin_patterns] > 0} { set ends [concat $ends [get_pins $pin_patterns]] }
+if {[llength $ends] != [llength $port_patterns] + [llength $pin_patterns]} {
+  error "[llength $ends] of [expr {[llength $port_patterns] + [llength $pin_patterns]}] endpoints found again"
+}
+report_checks -to $ends -path_count [llength $ends] -digits 1 > [file join $raw unit_paths.txt]
+
+report_cell_usage > [file join $raw cell_usage.txt]
+report_memories > [file join $raw memories.txt]
+report_estimate > [file join $raw estimate.txt]
+write_netlist [file join $out netlist.v]
