@@ -29,6 +29,21 @@ elab-%:
 	$(ELAB_CHECK) --top $(TOP) -f rtl/hdc_$*.f > $(BUILD_DIR)/elab-$*/check.txt 2>&1 || (cat $(BUILD_DIR)/elab-$*/check.txt; exit 1)
 	@tail -n 3 $(BUILD_DIR)/elab-$*/check.txt
 
+# SYNTHESIS
+# Each build goes through synthesis at the slow corner, with its report in $(BUILD_DIR)/synth/<build>.
+include syn/config.mk
+include tools/synth.mk
+
+.PHONY: synth
+synth: $(addprefix synth-,$(BUILDS))
+
+synth-%:
+	$(SYNTH_RUN)
+	$(SYNTH_REPORT)
+
+synth-%: BUILD_NAME = $*
+synth-%: SYNTH_DIR = $(BUILD_DIR)/synth/$*
+
 # TESTS
 # Each dv area adds its test names to TESTS and a rule test-NAME that exits non-zero on failure.
 include $(sort $(wildcard dv/*/rules.mk))
