@@ -152,3 +152,52 @@ std::vector<hdc_ram::RamInfo> hdc_ram::rams() {
   for (const Ram& ram : state().rams) list.push_back(ram.info);
   return list;
 }
+
+// READ WATCH
+
+namespace {
+
+struct Watch {
+  int ram;
+  int row;  // -1 for every row
+};
+
+struct WatchState {
+  std::vector<Watch> watches;
+  uint64_t hits = 0;
+  uint64_t reported = 0;
+};
+
+WatchState& watch_state() {
+  static WatchState watch;
+  return watch;
+}
+
+}  // namespace
+
+void hdc_ram_row_read(int ram, int row) {
+  WatchState& w = watch_state();
+  w.reported++;
+  for (const Watch& watch : w.watches)
+    if (watch.ram == ram && (watch.row < 0 || watch.row == row)) {
+      w.hits++;
+      return;
+    }
+}
+
+int hdc_ram_watch(const char* path_suffix, int row) {
+  int ram = hdc_ram_find(path_suffix);
+  if (ram < 0) return ram;
+  if (row >= hdc_ram_depth(ram)) return -3;
+  watch_state().watches.push_back({ram, row});
+  return 0;
+}
+
+void hdc_ram_watch_clear() {
+  watch_state().watches.clear();
+  watch_state().hits = 0;
+}
+
+uint64_t hdc_ram_watch_hits() { return watch_state().hits; }
+
+uint64_t hdc_ram_reads_reported() { return watch_state().reported; }

@@ -72,3 +72,19 @@ std::vector<RamInfo> rams();
 // and hdc_ram::rams() list the registered RAMs in registration order.
 // hdc_ram_find() returns the handle that a suffix selects, or the negative
 // codes above. hdc_ram_flips_applied() counts the flips that have landed.
+
+// READ WATCH
+//
+// A RAM model reports each row it reads with hdc_ram_row_read(), called at the
+// rising edge that performs the read. A testbench sets a watch on one row of a
+// RAM, or on every row with row -1, and polls hdc_ram_watch_hits() after each
+// edge to learn the cycle the watched row was read. hdc_ram_reads_reported()
+// counts every report, so a test can tell a quiet RAM from a model that does
+// not report at all.
+extern "C" {
+void hdc_ram_row_read(int ram, int row);
+int hdc_ram_watch(const char* path_suffix, int row);  // 0, or the negative codes of hdc_ram_flip_request
+void hdc_ram_watch_clear();
+uint64_t hdc_ram_watch_hits();
+uint64_t hdc_ram_reads_reported();
+}

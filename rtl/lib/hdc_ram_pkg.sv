@@ -101,6 +101,10 @@ package hdc_ram_pkg;
     input int row,
     input int word
   );
+  import "DPI-C" function void hdc_ram_row_read(
+    input int ram,
+    input int row
+  );
 `endif
 
 endpackage

@@ -38,50 +38,19 @@ module hdc_ram_sp #(
 `else
 
   // SIMULATION MODEL
-  // Contents start from the seeded pattern of the RAM hook, so that every
-  // simulator of the project sees the same start state for one seed.
-  localparam int unsigned WORDS = (WIDTH + 31) / 32;
+  `include "hdc_ram_model.svh"
 
-  logic [WIDTH-1:0] memory[DEPTH];
-  logic [WIDTH-1:0] rdata_q;
-  logic [WORDS*32-1:0] pattern;
-  int ram_id;
-
-  initial begin
-    ram_id = hdc_ram_pkg::hdc_ram_register($sformatf("%m"), DEPTH, WIDTH);
-    for (int row = 0; row <= int'(DEPTH); row++) begin
-      for (int word = 0; word < int'(WORDS); word++) begin
-        pattern[word*32+:32] = hdc_ram_pkg::hdc_ram_random_word(ram_id, row, word);
-      end
-      if (row < int'(DEPTH)) begin
-        memory[row] = pattern[WIDTH-1:0];
-      end else begin
-        rdata_q = pattern[WIDTH-1:0];
-      end
-    end
-  end
-
-  // Testbench flips land after this edge's read and write, on the array
-  // updated in place, so they act on data written at the same edge.
+  // Testbench flips land after this edge's read and write
   /* verilator lint_off BLKSEQ */
   always @(posedge clk_i) begin : access
-    int flip_row;
-    int flip_bit;
     if (req_i && !we_i) begin
       rdata_q <= memory[addr_i];
+      report_read(int'(addr_i));
     end
     if (req_i && we_i) begin
       memory[addr_i] = wdata_i;
     end
-    if (hdc_ram_pkg::hdc_ram_flip_pending() != 0) begin
-      while (hdc_ram_pkg::hdc_ram_flip_take(
-          ram_id, flip_row, flip_bit
-      ) != 0) begin
-        if (flip_row < int'(DEPTH) && flip_bit < int'(WIDTH)) begin
-          memory[flip_row][flip_bit] = !memory[flip_row][flip_bit];
-        end
-      end
-    end
+    apply_flips();
   end
   /* verilator lint_on BLKSEQ */
 
