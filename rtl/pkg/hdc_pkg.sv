@@ -37,6 +37,14 @@ package hdc_pkg;
   localparam int unsigned HBM_ID_W = 10;
   localparam int unsigned HBM_CLIENT_W = 2;
   localparam int unsigned HBM_LOCAL_ID_W = HBM_ID_W - HBM_CLIENT_W;
+  localparam int unsigned SNP_SLOT_W = 5;  // snoop engine table entry
+  localparam int unsigned HM_TRK_W = 6;  // host-memory tracker
+  localparam int unsigned SET_IDX_W = 7;  // set within a bank
+  localparam int unsigned WAY_IDX_W = 4;
+  localparam int unsigned RD_SLOTS = 64;  // per port, 1 << ROB_SLOT_W
+  localparam int unsigned WR_SLOTS = 32;  // per port, 1 << WLB_SLOT_W
+  localparam int unsigned MAX_HM_TRACKERS = 64;
+  localparam int unsigned ERR_COUNT_W = 16;
 
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
@@ -62,6 +70,10 @@ package hdc_pkg;
   typedef logic [HM_TAG_W-1:0] hm_tag_t;
   typedef logic [HBM_ID_W-1:0] hbm_id_t;
   typedef logic [HBM_LOCAL_ID_W-1:0] hbm_local_id_t;
+  typedef logic [SNP_SLOT_W-1:0] snp_slot_t;
+  typedef logic [HM_TRK_W-1:0] hm_trk_t;
+  typedef logic [SET_IDX_W-1:0] set_idx_t;
+  typedef logic [WAY_IDX_W-1:0] way_idx_t;
 
   // LINE STATE
   typedef enum logic [1:0] {
@@ -251,7 +263,10 @@ package hdc_pkg;
     line_data_t data;
   } hm_rd_cpl_t;
 
-  typedef struct packed {hm_tag_t tag;} hm_wr_cpl_t;
+  typedef struct packed {
+    hm_tag_t tag;
+    logic error;  // HBM answered the write with SLVERR or DECERR
+  } hm_wr_cpl_t;
 
   // DEVICE MEMORY CLIENTS
   typedef enum logic [HBM_CLIENT_W-1:0] {
@@ -326,6 +341,117 @@ package hdc_pkg;
     line_addr_t addr;
   } vb_view_t;
 
+  // SNOOP ENGINE, BANKS AND VICTIM BUFFER
+  typedef struct packed {
+    snp_slot_t slot;
+    h2d_snp_op_e op;
+    line_addr_t addr;
+  } bank_snp_req_t;
+
+  typedef enum logic [1:0] {
+    SNR_ANSWER = 2'd0,  // answered from the cache, data follows when the response forwards
+    SNR_VICTIM = 2'd1,  // the line is a victim-buffer entry, which answers
+    SNR_WAIT   = 2'd2,  // parked on a tracker, issue again after it releases
+    SNR_RETRY  = 2'd3   // replayed behind an older action on the set, issue again
+  } snp_result_e;
+
+  typedef struct packed {
+    snp_slot_t slot;
+    snp_result_e result;
+    d2h_rsp_op_e rsp;  // SNR_ANSWER
+    logic data;  // SNR_ANSWER, a snp_data_t follows
+    vb_idx_t vb;  // SNR_VICTIM
+    trk_idx_t trk;  // SNR_WAIT
+  } bank_snp_rsp_t;
+
+  typedef struct packed {
+    snp_slot_t slot;
+    logic poison;
+    line_data_t data;
+  } snp_data_t;
+
+  typedef struct packed {
+    snp_slot_t slot;
+    h2d_snp_op_e op;
+    vb_idx_t idx;
+    line_addr_t addr;
+  } vb_snp_req_t;
+
+  typedef struct packed {
+    snp_slot_t slot;
+    d2h_rsp_op_e rsp;
+    logic data;  // a snp_data_t follows from the victim buffer
+  } vb_snp_rsp_t;
+
+  // HOST MEMORY ENGINE AND BANKS
+  typedef struct packed {
+    hm_trk_t trk;
+    logic write;
+    line_addr_t addr;
+  } bank_ss_req_t;
+
+  typedef struct packed {
+    hm_trk_t trk;
+    logic m_data;  // the line is M, a ss_data_t follows
+    logic locked;  // write: a bank tracker locks the line until unlocked
+    trk_idx_t lock;
+  } bank_ss_rsp_t;
+
+  typedef struct packed {
+    hm_trk_t trk;
+    logic poison;
+    line_data_t data;
+  } ss_data_t;
+
+  // MAINTENANCE, FLIP AND SCRUB PASSES
+  typedef enum logic [1:0] {
+    MOP_FLUSH = 2'd0,  // write back by the eviction rules, then invalidate
+    MOP_INVAL = 2'd1,  // invalidate, dirty data dropped
+    MOP_SCRUB = 2'd2,  // check the tag row and the data of one way
+    MOP_OWN   = 2'd3   // flip step 4: RdOwnNoData, nothing installed
+  } maint_op_e;
+
+  typedef struct packed {
+    maint_op_e op;
+    logic flip;  // pass of a flip, not of a register command
+    logic by_way;  // set and way given; otherwise the line address
+    set_idx_t set;
+    way_idx_t way;
+    line_addr_t addr;
+  } bank_maint_req_t;
+
+  // Register-started maintenance
+  typedef struct packed {
+    logic inval;  // invalidate, otherwise flush
+    logic whole;  // whole cache, otherwise the range
+    line_addr_t base;
+    line_addr_t limit;  // exclusive
+  } maint_cmd_t;
+
+  // Flip command queue
+  typedef struct packed {
+    page_addr_t page;  // page number of the physical address
+    bias_e to;
+  } flip_cmd_t;
+
+  typedef struct packed {
+    logic [3:0] level;  // queued plus running
+    logic full;
+    logic busy;
+    logic [15:0] done_count;
+  } flip_status_t;
+
+  typedef enum logic [1:0] {
+    FLIP_STEP_FLUSH = 2'd0,
+    FLIP_STEP_OWN   = 2'd1
+  } flip_step_e;
+
+  // Flip sequencer to the maintenance engine: every line of the page
+  typedef struct packed {
+    flip_step_e step;
+    page_addr_t page;
+  } flip_pass_t;
+
   // BANK OPERATIONS
   typedef enum logic [2:0] {
     OPC_SNOOP      = 3'd0,
@@ -370,7 +496,9 @@ package hdc_pkg;
     ESRC_HBM      = 4'd7,
     ESRC_HOST     = 4'd8,
     ESRC_SCRUB    = 4'd9,
-    ESRC_BIAS_HBM = 4'd10
+    ESRC_BIAS_HBM = 4'd10,
+    ESRC_SNOOP    = 4'd11,  // snoop data buffer
+    ESRC_HOSTMEM  = 4'd12   // host memory engine line buffer
   } err_src_e;
 
   typedef struct packed {
@@ -387,7 +515,8 @@ package hdc_pkg;
     page_addr_t devmem_base;
     page_addr_t devmem_limit;  // base plus size, exclusive
     line_addr_t bias_table_base;  // HBM address
-    logic [31:0] scrub_interval;
+    logic [31:0] scrub_interval;  // zero while scrub_en is clear
+    logic scrub_en;
   } csr_cfg_t;
 
   function automatic logic is_devmem(csr_cfg_t csr, line_addr_t addr);
