@@ -15,8 +15,7 @@ A transfer ends with PSLVERR high in two cases:
 - the transfer writes a read-only register (the write has no effect).
 
 A write to reserved bits of a read-write register is not an error. Those bits
-read as 0. Offsets from 0x100 up are kept for later units and answer with
-PSLVERR until those units are added.
+read as 0. Offsets that the map below does not list answer with PSLVERR.
 
 All read-write registers are reset to 0 by the block reset.
 
@@ -39,6 +38,29 @@ Offset  Name                    Access  Reset
 0x030   BIAS_TABLE_BASE_LO      RW      0x00000000
 0x034   BIAS_TABLE_BASE_HI      RW      0x00000000
 0x038   SCRUB_INTERVAL          RW      0x00000000
+0x100   MAINT_CMD               RW      0x00000000
+0x104   MAINT_STATUS            RW      0x00000000
+0x108   MAINT_BASE_LO           RW      0x00000000
+0x10C   MAINT_BASE_HI           RW      0x00000000
+0x110   MAINT_SIZE_LO           RW      0x00000000
+0x114   MAINT_SIZE_HI           RW      0x00000000
+0x120   DONE_IRQ_ENABLE         RW      0x00000000
+0x140   FLIP_ADDR_LO            RW      0x00000000
+0x144   FLIP_ADDR_HI            RW      0x00000000
+0x148   FLIP_CMD                WO      none, reads 0
+0x14C   FLIP_STATUS             RW      0x00000000
+0x180   ERR_STATUS              RW      0x00000000
+0x184   ERR_IRQ_ENABLE          RW      0x00000000
+0x188   ERR_COUNT_CORR          RW      0x00000000
+0x18C   ERR_COUNT_UNCORR        RW      0x00000000
+0x190   ERR_COUNT_FATAL         RW      0x00000000
+0x194   ERR_COUNT_POISON        RW      0x00000000
+0x1A0   ERR_FIRST_INFO          RW      0x00000000
+0x1A4   ERR_FIRST_ADDR_LO       RO      0x00000000
+0x1A8   ERR_FIRST_ADDR_HI       RO      0x00000000
+0x1B0   ERR_LAST_INFO           RW      0x00000000
+0x1B4   ERR_LAST_ADDR_LO        RO      0x00000000
+0x1B8   ERR_LAST_ADDR_HI        RO      0x00000000
 ======  ======================  ======  ===========================================
 
 Identification
@@ -84,8 +106,7 @@ Bits     Field     Access  Reset  Meaning
 [31:1]   reserved  RO      0
 =======  ========  ======  =====  =============================================
 
-The block presents SCRUB_INTERVAL to the scrubber as 0 while SCRUB_EN is 0,
-and an interval of 0 stops the patrol.
+The patrol scrubber runs while SCRUB_EN is 1 and SCRUB_INTERVAL is not 0.
 
 STATUS
 
@@ -100,7 +121,8 @@ Bits     Field        Access  Reset  Meaning
 
 FATAL is set in the clock after any unit reports a fatal error and stays set
 until the block is reset. Writes do not clear it. The containment output and
-the fatal interrupt follow FATAL.
+the fatal interrupt rise in the cycle the unit reports, one clock before
+FATAL reads 1, and stay high with it.
 
 Address windows
 ---------------
@@ -128,3 +150,164 @@ while no accelerator or host traffic is in flight, because the four registers
 are written one at a time.
 
 SCRUB_INTERVAL holds the number of clocks between two patrol scrub passes.
+
+Maintenance
+-----------
+
+A maintenance command flushes (writes back and invalidates) or invalidates
+every line of an address range, or of the whole cache. Writing MAINT_CMD
+starts a command, with the range taken from MAINT_BASE and MAINT_SIZE as they
+stand. A write of MAINT_CMD while MAINT_STATUS.BUSY is 1 ends with PSLVERR
+and starts nothing.
+
+MAINT_CMD
+
+=======  ========  ======  =====  =============================================
+Bits     Field     Access  Reset  Meaning
+=======  ========  ======  =====  =============================================
+[0]      INVAL     RW      0      1 invalidates, 0 flushes
+[1]      WHOLE     RW      0      1 covers the whole cache and ignores the range
+[31:2]   reserved  RO      0
+=======  ========  ======  =====  =============================================
+
+MAINT_STATUS
+
+=======  ========  ======  =====  =============================================
+Bits     Field     Access  Reset  Meaning
+=======  ========  ======  =====  =============================================
+[0]      BUSY      RO      0      a command is running
+[1]      DONE      W1C     0      a command has finished since DONE was cleared
+[31:2]   reserved  RO      0
+=======  ========  ======  =====  =============================================
+
+MAINT_BASE and MAINT_SIZE are address pairs of 64-byte granularity (LO bits
+[31:6] and HI bits [15:0] writable). The range is every line from MAINT_BASE
+up to, not including, MAINT_BASE + MAINT_SIZE. A size of 0 covers no line.
+The sum is taken modulo 2^42 lines, so a range that runs past the top of the
+address space covers no line.
+
+DONE_IRQ_ENABLE
+
+=======  ========  ======  =====  =============================================
+Bits     Field     Access  Reset  Meaning
+=======  ========  ======  =====  =============================================
+[0]      MAINT     RW      0      ``irq_done_o`` follows MAINT_STATUS.DONE
+[1]      FLIP      RW      0      ``irq_done_o`` follows FLIP_STATUS.DONE
+[31:2]   reserved  RO      0
+=======  ========  ======  =====  =============================================
+
+``irq_done_o`` is high while an enabled DONE bit is set.
+
+Flip command queue
+------------------
+
+A write of FLIP_CMD pushes a flip of the page at FLIP_ADDR into the
+eight-entry flip command queue. FLIP_ADDR is an address pair of 4 KiB
+granularity (LO bits [31:12] and HI bits [15:0] writable). A write of
+FLIP_CMD while the queue is full ends with PSLVERR and pushes nothing.
+
+FLIP_CMD
+
+=======  ========  ======  =====  =============================================
+Bits     Field     Access  Reset  Meaning
+=======  ========  ======  =====  =============================================
+[0]      TO        WO      none   new bias: 1 device, 0 host
+[31:1]   reserved  WO      none
+=======  ========  ======  =====  =============================================
+
+FLIP_STATUS
+
+=========  ==========  ======  =====  ===========================================
+Bits       Field       Access  Reset  Meaning
+=========  ==========  ======  =====  ===========================================
+[3:0]      LEVEL       RO      0      flips queued or running
+[4]        FULL        RO      0      the queue holds eight flips
+[5]        BUSY        RO      0      a flip is running
+[8]        DONE        W1C     0      a flip has finished since DONE was cleared
+[31:16]    COUNT       RO      0      flips finished since reset, modulo 2^16
+=========  ==========  ======  =====  ===========================================
+
+A running flip keeps its entry until it is finished, so LEVEL counts it
+and FULL is set while one flip runs and seven wait. A flip is finished when
+its Switch step has released the held requests
+(see the interface specification, section Bias flips). COUNT and DONE change
+in that cycle.
+
+Error log
+---------
+
+Every error that the interface specification says is logged, and every
+poisoned input, is an event with a class, a source, a unit number, an
+address and a syndrome. An event sets the bit of its class in ERR_STATUS,
+adds one to the counter of its class, and is recorded.
+
+ERR_STATUS and ERR_IRQ_ENABLE
+
+=======  ========  ======  =====  =============================================
+Bits     Field     Access  Reset  Meaning
+=======  ========  ======  =====  =============================================
+[0]      CORR      W1C     0      a correctable error was logged
+[1]      UNCORR    W1C     0      an uncorrectable error was logged
+[2]      FATAL     W1C     0      a fatal error was logged
+[3]      POISON    W1C     0      a poisoned input was logged
+[31:4]   reserved  RO      0
+=======  ========  ======  =====  =============================================
+
+In ERR_IRQ_ENABLE the same bits are RW enables. ``irq_correctable_o`` is
+high while ERR_STATUS.CORR and ERR_IRQ_ENABLE.CORR are both 1, and
+``irq_uncorrectable_o`` while ERR_STATUS.UNCORR and ERR_IRQ_ENABLE.UNCORR
+are. FATAL and POISON raise no interrupt of the log. ``irq_fatal_o`` follows
+STATUS.FATAL.
+
+The four counters ERR_COUNT_CORR, ERR_COUNT_UNCORR, ERR_COUNT_FATAL and
+ERR_COUNT_POISON hold 16 bits in [15:0] and saturate at 0xFFFF. A write of
+any value clears the counter. Events that arrive in the same cycle are all
+counted.
+
+ERR_FIRST_INFO and ERR_LAST_INFO
+
+=========  =========  ======  =====  ===========================================
+Bits       Field      Access  Reset  Meaning
+=========  =========  ======  =====  ===========================================
+[7:0]      SYNDROME   RO      0      syndrome, where the source has one
+[11:8]     UNIT       RO      0      bank or port number, 0 for other sources
+[19:16]    SOURCE     RO      0      source, table below
+[25:24]    CLASS      RO      0      0 correctable, 1 uncorrectable, 2 fatal,
+                                     3 poisoned input
+[30]       OVERFLOW   RO      0      first record only: another event arrived
+                                     while the record was valid
+[31]       VALID      W1C     0      the record holds an event
+=========  =========  ======  =====  ===========================================
+
+The first record is written by an event that finds it not valid. The last
+record is written by every event. Clearing VALID of a record clears its
+OVERFLOW as well. When several events arrive in one cycle, every one of them
+is counted, the first record (if not valid) takes one of them, the last
+record takes another, and OVERFLOW is set. Which events the two records take
+is not defined. ERR_FIRST_ADDR and ERR_LAST_ADDR hold a line address (LO
+bits [31:6] and HI bits [15:0]). For TAG, DATA, WLB, HOST and HOSTMEM events
+it is the physical line address of the access. UNIT is the bank number for
+TAG, DATA, RX_POOL and HBM events and the port number for ROB and WLB
+events. SYNDROME is nonzero for an ECC event and holds its check-bit
+syndrome, whose encoding this document does not fix. Where this paragraph
+gives no value for a field of an event, the field is not defined.
+
+=======  ================  ================================================
+SOURCE   Name              Events
+=======  ================  ================================================
+0        TAG               tag array, by access or scrub
+1        DATA              data array, by access or scrub
+2        ROB               read reorder buffer of a port
+3        WLB               write line buffer of a port, and poisoned AXI
+                           writes
+4        VICTIM            victim data, and HBM write errors of victims
+5        RX_POOL           H2D receive pool, and poisoned H2D data
+6        BIAS              bias cache entries
+7        HBM               HBM read poison and error responses of fills
+8        HOST              poisoned host memory port writes
+9        SCRUB             reserved
+10       BIAS_HBM          bias table reads and writes
+11       SNOOP             snoop data buffer
+12       HOSTMEM           host memory engine line buffer, and HBM errors
+                           of host memory accesses
+=======  ================  ================================================

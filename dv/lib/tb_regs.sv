@@ -23,15 +23,50 @@ module tb_regs
     output logic [PAGE_ADDR_W-1:0] devmem_limit_o,
     output logic [LINE_ADDR_W-1:0] bias_table_base_o,
     output logic [           31:0] scrub_interval_o,
-    input  logic                   init_done_i,
-    input  logic                   fatal_i,
-    output logic                   contain_o,
-    output logic                   irq_fatal_o
+
+    output logic                   maint_start_o,
+    output logic                   maint_inval_o,
+    output logic                   maint_whole_o,
+    output logic [LINE_ADDR_W-1:0] maint_base_o,
+    output logic [LINE_ADDR_W-1:0] maint_limit_o,
+    input  logic                   maint_busy_i,
+    input  logic                   maint_done_i,
+
+    output logic                   flip_push_o,
+    output logic [PAGE_ADDR_W-1:0] flip_page_o,
+    output logic                   flip_to_o,
+    input  logic [            3:0] flip_level_i,
+    input  logic                   flip_full_i,
+    input  logic                   flip_busy_i,
+    input  logic [           15:0] flip_count_i,
+    input  logic                   flip_done_i,
+
+    output logic                  elog_sel_o,
+    output logic                  elog_write_o,
+    output logic [           4:0] elog_word_o,
+    output logic [APB_DATA_W-1:0] elog_wdata_o,
+    output logic [           3:0] elog_strb_o,
+    input  logic [APB_DATA_W-1:0] elog_rdata_i,
+    input  logic                  elog_error_i,
+    output logic                  irq_done_o,
+
+    input  logic init_done_i,
+    input  logic fatal_i,
+    output logic contain_o,
+    output logic irq_fatal_o
 );
 
   localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(hdc_cfg_pkg::hdc_build_e'(BUILD));
 
   csr_cfg_t csr;
+  maint_cmd_t maint_cmd;
+  flip_cmd_t flip_cmd;
+  flip_status_t flip_status;
+
+  assign flip_status.level = flip_level_i;
+  assign flip_status.full = flip_full_i;
+  assign flip_status.busy = flip_busy_i;
+  assign flip_status.done_count = flip_count_i;
 
   hdc_regs #(
       .CFG(CFG)
@@ -49,6 +84,22 @@ module tb_regs
       .apb_pready_o (apb_pready_o),
       .apb_pslverr_o(apb_pslverr_o),
       .csr_o        (csr),
+      .maint_start_o(maint_start_o),
+      .maint_cmd_o  (maint_cmd),
+      .maint_busy_i (maint_busy_i),
+      .maint_done_i (maint_done_i),
+      .flip_push_o  (flip_push_o),
+      .flip_cmd_o   (flip_cmd),
+      .flip_status_i(flip_status),
+      .flip_done_i  (flip_done_i),
+      .elog_sel_o   (elog_sel_o),
+      .elog_write_o (elog_write_o),
+      .elog_word_o  (elog_word_o),
+      .elog_wdata_o (elog_wdata_o),
+      .elog_strb_o  (elog_strb_o),
+      .elog_rdata_i (elog_rdata_i),
+      .elog_error_i (elog_error_i),
+      .irq_done_o   (irq_done_o),
       .init_done_i  (init_done_i),
       .fatal_i      (fatal_i),
       .contain_o    (contain_o),
@@ -59,5 +110,11 @@ module tb_regs
   assign devmem_limit_o = csr.devmem_limit;
   assign bias_table_base_o = csr.bias_table_base;
   assign scrub_interval_o = csr.scrub_interval;
+  assign maint_inval_o = maint_cmd.inval;
+  assign maint_whole_o = maint_cmd.whole;
+  assign maint_base_o = maint_cmd.base;
+  assign maint_limit_o = maint_cmd.limit;
+  assign flip_page_o = flip_cmd.page;
+  assign flip_to_o = flip_cmd.to;
 
 endmodule

@@ -37,7 +37,20 @@ const std::vector<RwRegister> kRw = {
     {HDC_REG_BIAS_TABLE_BASE_LO, HDC_LINE_LO_MASK, HDC_BIAS_TABLE_BASE_LO_RESET},
     {HDC_REG_BIAS_TABLE_BASE_HI, HDC_ADDR_HI_MASK, HDC_BIAS_TABLE_BASE_HI_RESET},
     {HDC_REG_SCRUB_INTERVAL, 0xFFFFFFFFu, HDC_SCRUB_INTERVAL_RESET},
+    {HDC_REG_MAINT_BASE_LO, HDC_LINE_LO_MASK, HDC_MAINT_BASE_LO_RESET},
+    {HDC_REG_MAINT_BASE_HI, HDC_ADDR_HI_MASK, HDC_MAINT_BASE_HI_RESET},
+    {HDC_REG_MAINT_SIZE_LO, HDC_LINE_LO_MASK, HDC_MAINT_SIZE_LO_RESET},
+    {HDC_REG_MAINT_SIZE_HI, HDC_ADDR_HI_MASK, HDC_MAINT_SIZE_HI_RESET},
+    {HDC_REG_DONE_IRQ_ENABLE, HDC_DONE_IRQ_MASK, HDC_DONE_IRQ_ENABLE_RESET},
+    {HDC_REG_FLIP_ADDR_LO, HDC_PAGE_LO_MASK, HDC_FLIP_ADDR_LO_RESET},
+    {HDC_REG_FLIP_ADDR_HI, HDC_ADDR_HI_MASK, HDC_FLIP_ADDR_HI_RESET},
 };
+
+// Registers with side effects, checked by their own sections
+const std::vector<uint32_t> kSpecial = {HDC_REG_MAINT_CMD, HDC_REG_MAINT_STATUS, HDC_REG_FLIP_CMD,
+                                        HDC_REG_FLIP_STATUS};
+
+bool in_error_window(uint32_t offset) { return offset >= 0x180 && offset < 0x200; }
 
 const std::vector<uint32_t> kReadOnly = {HDC_REG_ID, HDC_REG_VERSION, HDC_REG_BUILD,
                                          HDC_REG_TRACKERS, HDC_REG_STATUS};
@@ -55,10 +68,27 @@ class Bench {
     fatal_seen_ = false;
   }
 
+  // The maintenance engine and flip queue outputs are sampled at the rising
+  // edge, as the units would take them.
   void edge() {
+    dut_.eval();
+    if (dut_.maint_start_o) {
+      starts_++;
+      start_inval_ = dut_.maint_inval_o;
+      start_whole_ = dut_.maint_whole_o;
+      start_base_ = dut_.maint_base_o;
+      start_limit_ = dut_.maint_limit_o;
+    }
+    if (dut_.flip_push_o) {
+      pushes_++;
+      push_page_ = dut_.flip_page_o;
+      push_to_ = dut_.flip_to_o;
+    }
+    bool start_seen = dut_.maint_start_o;
     dut_.contextp()->timeInc(5);
     dut_.clk_i = 1;
     dut_.eval();
+    if (start_seen && engine_follows_) dut_.maint_busy_i = 1;
     dut_.contextp()->timeInc(5);
     dut_.clk_i = 0;
     dut_.eval();
@@ -76,6 +106,15 @@ class Bench {
     idle_bus();
     dut_.fatal_i = 0;
     dut_.init_done_i = 0;
+    dut_.maint_busy_i = 0;
+    dut_.maint_done_i = 0;
+    dut_.flip_level_i = 0;
+    dut_.flip_full_i = 0;
+    dut_.flip_busy_i = 0;
+    dut_.flip_count_i = 0;
+    dut_.flip_done_i = 0;
+    dut_.elog_rdata_i = 0;
+    dut_.elog_error_i = 0;
     dut_.rst_ni = 0;
     dut_.eval();
     edge();
@@ -86,6 +125,9 @@ class Bench {
     fatal_seen_ = false;
     limit_pending_ = false;
     lagged_limit_ = 0;
+    maint_cmd_ = 0;
+    maint_done_ = false;
+    flip_done_ = false;
   }
 
   // APB TRANSFER
@@ -100,13 +142,35 @@ class Bench {
     dut_.apb_pstrb_i = write ? strobe : 0;
     dut_.apb_pprot_i = static_cast<uint32_t>(random_() & 7);
     dut_.eval();
+    check_.expect(!dut_.elog_sel_o, "elog_sel high in the setup phase of %#x", addr);
     edge();
     dut_.apb_penable_i = 1;
     dut_.eval();
+    // The error log answers in the access phase, from its own model
+    bool window = in_error_window(addr & 0xFFFu);
+    check_.expect(bool(dut_.elog_sel_o) == window, "elog_sel %d for %#x", dut_.elog_sel_o, addr);
+    if (window) {
+      uint32_t word = (addr >> 2) & 0x1Fu;
+      check_.expect(dut_.elog_word_o == word && bool(dut_.elog_write_o) == write,
+                    "error log word %u write %d, expected %u %d", dut_.elog_word_o,
+                    dut_.elog_write_o, word, write);
+      if (write) {
+        check_.expect(dut_.elog_wdata_o == data && dut_.elog_strb_o == strobe,
+                      "error log write data %#x strobe %#x, expected %#x %#x", dut_.elog_wdata_o,
+                      dut_.elog_strb_o, data, strobe);
+      }
+      elog_answer_ = static_cast<uint32_t>(random_());
+      elog_refuse_ = (random_() % 4) == 0;
+      dut_.elog_rdata_i = elog_answer_;
+      dut_.elog_error_i = elog_refuse_;
+      dut_.eval();
+    }
     Response response{dut_.apb_prdata_o, bool(dut_.apb_pready_o), bool(dut_.apb_pslverr_o)};
     check_.expect(response.ready, "pready low in the access phase of %#x", addr);
     edge();
     idle_bus();
+    dut_.elog_rdata_i = static_cast<uint32_t>(random_());
+    dut_.elog_error_i = random_() & 1;
     dut_.eval();
     return response;
   }
@@ -158,6 +222,19 @@ class Bench {
       case HDC_REG_STATUS:
         return (dut_.init_done_i ? HDC_STATUS_INIT_DONE : 0) |
                (fatal_seen_ ? HDC_STATUS_FATAL | HDC_STATUS_CONTAINMENT : 0);
+      case HDC_REG_MAINT_CMD:
+        return maint_cmd_;
+      case HDC_REG_MAINT_STATUS:
+        return (dut_.maint_busy_i ? HDC_MAINT_STATUS_BUSY : 0) |
+               (maint_done_ ? HDC_MAINT_STATUS_DONE : 0);
+      case HDC_REG_FLIP_CMD:
+        return 0;
+      case HDC_REG_FLIP_STATUS:
+        return (uint32_t(dut_.flip_level_i) << HDC_FLIP_STATUS_LEVEL_SHIFT) |
+               (dut_.flip_full_i ? HDC_FLIP_STATUS_FULL : 0) |
+               (dut_.flip_busy_i ? HDC_FLIP_STATUS_BUSY : 0) |
+               (flip_done_ ? HDC_FLIP_STATUS_DONE : 0) |
+               (uint32_t(dut_.flip_count_i) << HDC_FLIP_STATUS_COUNT_SHIFT);
       default:
         return model_.at(offset);
     }
@@ -174,7 +251,68 @@ class Bench {
       check_.expect(got == model_[reg.offset], "%s: %#x reads %#x, expected %#x", when, reg.offset,
                     got, model_[reg.offset]);
     }
+    for (uint32_t offset : kSpecial) {
+      uint32_t got = read(offset);
+      check_.expect(got == expected_read(offset), "%s: %#x reads %#x, expected %#x", when, offset,
+                    got, expected_read(offset));
+    }
+    check_.expect(bool(dut_.irq_done_o) == irq_done_expected(), "%s: irq_done %d, expected %d",
+                  when, dut_.irq_done_o, irq_done_expected());
   }
+
+  bool irq_done_expected() {
+    uint32_t enable = model_[HDC_REG_DONE_IRQ_ENABLE];
+    return (maint_done_ && (enable & HDC_DONE_IRQ_MAINT)) ||
+           (flip_done_ && (enable & HDC_DONE_IRQ_FLIP));
+  }
+
+  // Line numbers of the maintenance range, 42 bits
+  uint64_t maint_base_of_model() {
+    return (uint64_t(model_[HDC_REG_MAINT_BASE_HI] & 0xFFFF) << 26) |
+           (model_[HDC_REG_MAINT_BASE_LO] >> 6);
+  }
+
+  uint64_t maint_limit_of_model() {
+    uint64_t size = (uint64_t(model_[HDC_REG_MAINT_SIZE_HI] & 0xFFFF) << 26) |
+                    (model_[HDC_REG_MAINT_SIZE_LO] >> 6);
+    return (maint_base_of_model() + size) & ((uint64_t{1} << 42) - 1);
+  }
+
+  uint64_t flip_page_of_model() {
+    return (uint64_t(model_[HDC_REG_FLIP_ADDR_HI] & 0xFFFF) << 20) |
+           (model_[HDC_REG_FLIP_ADDR_LO] >> 12);
+  }
+
+  // One-cycle inputs from the engine and the flip queue
+  void pulse_maint_done() {
+    dut_.maint_done_i = 1;
+    dut_.maint_busy_i = 0;
+    edge();
+    dut_.maint_done_i = 0;
+    dut_.eval();
+    maint_done_ = true;
+  }
+
+  void pulse_flip_done() {
+    dut_.flip_done_i = 1;
+    edge();
+    dut_.flip_done_i = 0;
+    dut_.eval();
+    flip_done_ = true;
+  }
+
+  uint64_t starts_ = 0;
+  bool start_inval_ = false, start_whole_ = false;
+  uint64_t start_base_ = 0, start_limit_ = 0;
+  uint64_t pushes_ = 0;
+  uint64_t push_page_ = 0;
+  bool push_to_ = false;
+  bool engine_follows_ = true;  // busy rises the cycle after a start
+  uint32_t maint_cmd_ = 0;
+  bool maint_done_ = false;
+  bool flip_done_ = false;
+  uint32_t elog_answer_ = 0;
+  bool elog_refuse_ = false;
 
   // CONFIGURATION OUTPUTS
   // Base and size are 36-bit page numbers, the bias table base a 42-bit line
@@ -217,10 +355,22 @@ class Bench {
     check_.expect(dut_.contain_o == fatal_seen_ && dut_.irq_fatal_o == fatal_seen_,
                   "%s: contain %d irq %d, fatal %d", when, dut_.contain_o, dut_.irq_fatal_o,
                   fatal_seen_);
+    check_.expect(dut_.maint_base_o == maint_base_of_model() &&
+                      dut_.maint_limit_o == maint_limit_of_model(),
+                  "%s: maintenance range [%#llx, %#llx), expected [%#llx, %#llx)", when,
+                  (unsigned long long)dut_.maint_base_o, (unsigned long long)dut_.maint_limit_o,
+                  (unsigned long long)maint_base_of_model(),
+                  (unsigned long long)maint_limit_of_model());
+    check_.expect(dut_.flip_page_o == flip_page_of_model(), "%s: flip page %#llx, expected %#llx",
+                  when, (unsigned long long)dut_.flip_page_o,
+                  (unsigned long long)flip_page_of_model());
   }
 
   void fatal_pulse() {
     dut_.fatal_i = 1;
+    dut_.eval();
+    check_.expect(dut_.contain_o && dut_.irq_fatal_o,
+                  "containment and the fatal interrupt not raised in the cycle of the report");
     edge();
     dut_.fatal_i = 0;
     dut_.eval();
@@ -243,6 +393,10 @@ class Bench {
 
 bool mapped(uint32_t offset) {
   if (Bench::mask_of(offset)) return true;
+  if (in_error_window(offset)) return true;
+  for (uint32_t special : kSpecial) {
+    if (special == offset) return true;
+  }
   for (uint32_t ro : kReadOnly) {
     if (ro == offset) return true;
   }
@@ -275,7 +429,7 @@ int main(int argc, char** argv) {
   }
   for (uint32_t offset = 0; offset < 0x1000; offset += 4) {
     if (mapped(offset)) continue;
-    if (offset > 0x140 && offset < 0xFC0 && offset % 0x40 != 0) continue;
+    if (offset > 0x200 && offset < 0xFC0 && offset % 0x40 != 0) continue;
     bench.read(offset, true);
     bench.write(offset, static_cast<uint32_t>(bench.random()()), 0xF, true);
   }
@@ -309,6 +463,165 @@ int main(int argc, char** argv) {
   set_window(0xFFFFFFFFFull, 1);      // last page, limit wraps to zero
   set_window(0x12345678Aull, 0xFEDCBA98ull);
   set_window(0, 0);
+
+  // MAINTENANCE COMMAND
+  // A start pulses once, the cycle after the access, with the range as it
+  // stands; the engine model raises busy in the next cycle.
+  auto maint_command = [&](uint32_t data, uint32_t strobe) {
+    uint64_t before = bench.starts_;
+    bench.write(HDC_REG_MAINT_CMD, data, strobe, false);
+    bool started = strobe != 0;
+    check.expect(bench.starts_ == before, "start pulsed in the access cycle");
+    bench.edge();
+    check.expect(bench.starts_ == before + (started ? 1 : 0), "%llu starts for one write of %#x",
+                 (unsigned long long)(bench.starts_ - before), strobe);
+    if (started) {
+      uint32_t lanes = (strobe & 1) ? 0xFFu : 0;
+      bench.maint_cmd_ = (bench.maint_cmd_ & ~lanes) | (data & lanes & HDC_MAINT_CMD_MASK);
+      check.expect(bench.start_inval_ == bool(bench.maint_cmd_ & HDC_MAINT_CMD_INVAL) &&
+                       bench.start_whole_ == bool(bench.maint_cmd_ & HDC_MAINT_CMD_WHOLE),
+                   "start with inval %d whole %d, MAINT_CMD %#x", bench.start_inval_,
+                   bench.start_whole_, bench.maint_cmd_);
+      check.expect(bench.start_base_ == bench.maint_base_of_model() &&
+                       bench.start_limit_ == bench.maint_limit_of_model(),
+                   "start with range [%#llx, %#llx)", (unsigned long long)bench.start_base_,
+                   (unsigned long long)bench.start_limit_);
+    }
+    return started;
+  };
+
+  for (int n = 0; n < 40; n++) {
+    // a range, then a command, refused writes while busy, then the done pulse
+    bench.write(HDC_REG_MAINT_BASE_LO, static_cast<uint32_t>(bench.random()()), 0xF, false);
+    bench.write(HDC_REG_MAINT_BASE_HI, static_cast<uint32_t>(bench.random()()), 0xF, false);
+    bench.write(HDC_REG_MAINT_SIZE_LO, static_cast<uint32_t>(bench.random()()), 0xF, false);
+    bench.write(HDC_REG_MAINT_SIZE_HI,
+                (n % 3 == 0) ? 0xFFFFu : static_cast<uint32_t>(bench.random()() & 0xF), 0xF,
+                false);
+    bench.check_outputs("maintenance range");
+    uint32_t strobe = (n % 5 == 0) ? 0 : (n % 5 == 1) ? 0xEu : 0xFu;
+    bool started = maint_command(static_cast<uint32_t>(bench.random()()), strobe);
+    if (!started) {
+      check.expect(!dut->maint_busy_i, "engine busy after a write without strobes");
+      bench.check_all_registers("command write without strobes");
+      continue;
+    }
+    check.expect((bench.read(HDC_REG_MAINT_STATUS) & HDC_MAINT_STATUS_BUSY) != 0, "BUSY not shown");
+    uint64_t before = bench.starts_;
+    uint32_t kept = bench.maint_cmd_;
+    bench.write(HDC_REG_MAINT_CMD, ~kept, 0xF, true);
+    bench.edge();
+    check.expect(bench.starts_ == before, "a write while busy started a command");
+    check.expect(bench.read(HDC_REG_MAINT_CMD) == kept, "a refused write changed MAINT_CMD");
+    bench.write(HDC_REG_MAINT_STATUS, 0xFFFFFFFFu, 0xF, false);  // DONE clear, BUSY kept
+    bench.maint_done_ = false;
+    bench.check_all_registers("command running");
+    if (n % 4 == 0) bench.write(HDC_REG_DONE_IRQ_ENABLE, n & 3 ? 0 : 1, 0xF, false);
+    bench.pulse_maint_done();
+    bench.check_all_registers("command done");
+    check.expect(bench.read(HDC_REG_MAINT_STATUS) == HDC_MAINT_STATUS_DONE, "MAINT_STATUS after done");
+    bench.write(HDC_REG_DONE_IRQ_ENABLE, HDC_DONE_IRQ_MAINT, 0xF, false);
+    check.expect(dut->irq_done_o, "irq_done low with MAINT enabled and DONE set");
+    bench.write(HDC_REG_DONE_IRQ_ENABLE, HDC_DONE_IRQ_FLIP, 0xF, false);
+    check.expect(!dut->irq_done_o, "irq_done high with MAINT disabled");
+    bench.write(HDC_REG_DONE_IRQ_ENABLE, HDC_DONE_IRQ_MAINT, 0xF, false);
+    if (n % 2) {
+      // a clear without DONE's strobe or bit changes nothing
+      bench.write(HDC_REG_MAINT_STATUS, HDC_MAINT_STATUS_DONE, 0xE, false);
+      bench.write(HDC_REG_MAINT_STATUS, ~HDC_MAINT_STATUS_DONE, 0xF, false);
+      bench.check_all_registers("DONE kept");
+      bench.write(HDC_REG_MAINT_STATUS, HDC_MAINT_STATUS_DONE, 0xF, false);
+      bench.maint_done_ = false;
+      check.expect(!dut->irq_done_o, "irq_done high after DONE cleared");
+    }
+    bench.check_all_registers("after the command");
+  }
+
+  // A done pulse in the cycle of a clear leaves DONE set
+  bench.maint_done_ = false;
+  bench.write(HDC_REG_MAINT_STATUS, HDC_MAINT_STATUS_DONE, 0xF, false);
+  dut->maint_done_i = 1;
+  bench.write(HDC_REG_MAINT_STATUS, HDC_MAINT_STATUS_DONE, 0xF, false);
+  dut->maint_done_i = 0;
+  dut->eval();
+  bench.maint_done_ = true;
+  bench.check_all_registers("done against a clear");
+  bench.write(HDC_REG_MAINT_STATUS, HDC_MAINT_STATUS_DONE, 0xF, false);
+  bench.maint_done_ = false;
+
+  // Busy from the engine alone refuses a start
+  bench.engine_follows_ = false;
+  dut->maint_busy_i = 1;
+  bench.write(HDC_REG_MAINT_CMD, 1, 0xF, true);
+  bench.edge();
+  dut->maint_busy_i = 0;
+  dut->eval();
+  bench.check_all_registers("start refused while the engine is busy");
+  bench.engine_follows_ = true;
+
+  // FLIP COMMAND QUEUE
+  for (int n = 0; n < 60; n++) {
+    bench.write(HDC_REG_FLIP_ADDR_LO, static_cast<uint32_t>(bench.random()()), 0xF, false);
+    bench.write(HDC_REG_FLIP_ADDR_HI, static_cast<uint32_t>(bench.random()()), 0xF, false);
+    dut->flip_level_i = bench.random()() % 9;
+    dut->flip_full_i = dut->flip_level_i == 8;
+    dut->flip_busy_i = dut->flip_level_i != 0;
+    dut->flip_count_i = static_cast<uint16_t>(bench.random()());
+    dut->eval();
+    bench.check_outputs("flip address");
+    bool full = dut->flip_full_i;
+    uint32_t data = static_cast<uint32_t>(bench.random()());
+    uint32_t strobe = (n % 7 == 0) ? 0 : (n % 7 == 1) ? 0xEu : 0xFu;
+    uint64_t before = bench.pushes_;
+    bench.write(HDC_REG_FLIP_CMD, data, strobe, full);
+    check.expect(bench.pushes_ == before, "push in the access cycle");
+    bench.edge();
+    bool pushed = !full && strobe != 0;
+    check.expect(bench.pushes_ == before + (pushed ? 1 : 0), "%llu pushes, full %d strobe %#x",
+                 (unsigned long long)(bench.pushes_ - before), full, strobe);
+    if (pushed) {
+      check.expect(bench.push_page_ == bench.flip_page_of_model() &&
+                       bench.push_to_ == bool(data & strobe & HDC_FLIP_CMD_TO_DEVICE),
+                   "pushed page %#llx to %d", (unsigned long long)bench.push_page_,
+                   bench.push_to_);
+    }
+    bench.check_all_registers("flip queue");
+    if (n % 3 == 0) {
+      bench.write(HDC_REG_DONE_IRQ_ENABLE, static_cast<uint32_t>(bench.random()()), 0xF, false);
+      bench.pulse_flip_done();
+      bench.check_all_registers("flip done");
+    }
+    if (n % 3 == 2) {
+      bench.write(HDC_REG_FLIP_STATUS, HDC_FLIP_STATUS_DONE, 0xD, false);  // lane 1 not strobed
+      bench.check_all_registers("flip DONE kept");
+      bench.write(HDC_REG_FLIP_STATUS, 0xFFFFFFFFu, 0xF, false);
+      bench.flip_done_ = false;
+      bench.check_all_registers("flip DONE cleared");
+    }
+  }
+  dut->flip_level_i = 0;
+  dut->flip_full_i = 0;
+  dut->flip_busy_i = 0;
+  dut->eval();
+
+  // ERROR LOG WINDOW
+  // Every word is forwarded; read data and PSLVERR come from the log.
+  for (int n = 0; n < 400; n++) {
+    uint32_t offset = 0x180u + 4u * static_cast<uint32_t>(bench.random()() % 32) +
+                      static_cast<uint32_t>(bench.random()() % 4);
+    bool write = bench.random()() & 1;
+    uint32_t data = static_cast<uint32_t>(bench.random()());
+    uint32_t strobe = static_cast<uint32_t>(bench.random()() % 16);
+    Response response = bench.transfer(write, offset, data, strobe);
+    check.expect(response.error == bench.elog_refuse_, "window %#x: pslverr %d, log said %d",
+                 offset, response.error, bench.elog_refuse_);
+    if (!write) {
+      uint32_t expected = bench.elog_refuse_ ? 0 : bench.elog_answer_;
+      check.expect(response.data == expected, "window %#x read %#x, expected %#x", offset,
+                   response.data, expected);
+    }
+  }
+  bench.check_all_registers("after the error log window");
 
   // STICKY FATAL
   bench.fatal_pulse();

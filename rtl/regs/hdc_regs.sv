@@ -22,10 +22,33 @@ module hdc_regs
     output logic                  apb_pslverr_o,
 
     output csr_cfg_t csr_o,
-    input  logic     init_done_i,
-    input  logic     fatal_i,      // any unit; status is sticky
-    output logic     contain_o,
-    output logic     irq_fatal_o
+
+    // Maintenance
+    output logic       maint_start_o,
+    output maint_cmd_t maint_cmd_o,
+    input  logic       maint_busy_i,
+    input  logic       maint_done_i,
+
+    // Flip command queue
+    output logic         flip_push_o,
+    output flip_cmd_t    flip_cmd_o,
+    input  flip_status_t flip_status_i,
+    input  logic         flip_done_i,
+
+    // Error log window
+    output logic                  elog_sel_o,
+    output logic                  elog_write_o,
+    output logic [           4:0] elog_word_o,
+    output logic [APB_DATA_W-1:0] elog_wdata_o,
+    output logic [           3:0] elog_strb_o,
+    input  logic [APB_DATA_W-1:0] elog_rdata_i,
+    input  logic                  elog_error_i,
+    output logic                  irq_done_o,
+
+    input  logic init_done_i,
+    input  logic fatal_i,      // any unit; status is sticky
+    output logic contain_o,
+    output logic irq_fatal_o
 );
 
   typedef logic [APB_DATA_W-1:0] word_t;
@@ -47,6 +70,21 @@ module hdc_regs
   localparam word_addr_t ADDR_BIAS_TABLE_BASE_LO = word_addr_t'(12'h030 >> 2);
   localparam word_addr_t ADDR_BIAS_TABLE_BASE_HI = word_addr_t'(12'h034 >> 2);
   localparam word_addr_t ADDR_SCRUB_INTERVAL = word_addr_t'(12'h038 >> 2);
+  localparam word_addr_t ADDR_MAINT_CMD = word_addr_t'(12'h100 >> 2);
+  localparam word_addr_t ADDR_MAINT_STATUS = word_addr_t'(12'h104 >> 2);
+  localparam word_addr_t ADDR_MAINT_BASE_LO = word_addr_t'(12'h108 >> 2);
+  localparam word_addr_t ADDR_MAINT_BASE_HI = word_addr_t'(12'h10C >> 2);
+  localparam word_addr_t ADDR_MAINT_SIZE_LO = word_addr_t'(12'h110 >> 2);
+  localparam word_addr_t ADDR_MAINT_SIZE_HI = word_addr_t'(12'h114 >> 2);
+  localparam word_addr_t ADDR_DONE_IRQ_ENABLE = word_addr_t'(12'h120 >> 2);
+  localparam word_addr_t ADDR_FLIP_ADDR_LO = word_addr_t'(12'h140 >> 2);
+  localparam word_addr_t ADDR_FLIP_ADDR_HI = word_addr_t'(12'h144 >> 2);
+  localparam word_addr_t ADDR_FLIP_CMD = word_addr_t'(12'h148 >> 2);
+  localparam word_addr_t ADDR_FLIP_STATUS = word_addr_t'(12'h14C >> 2);
+
+  // Error log window, 0x180 to 0x1FC, answered by the error log
+  localparam int unsigned ELOG_WORD_W = 5;
+  localparam logic [WORD_ADDR_W-ELOG_WORD_W-1:0] ELOG_WINDOW = 5'(12'h180 >> 7);
 
   localparam word_t ID_VALUE = 32'h4844_4348;
   localparam word_t VERSION_VALUE = 32'h0001_0000;
@@ -59,6 +97,14 @@ module hdc_regs
   localparam word_t LINE_LO_MASK = 32'hFFFF_FFC0;
   localparam word_t HI_MASK = 32'h0000_FFFF;
   localparam word_t SCRUB_INTERVAL_MASK = 32'hFFFF_FFFF;
+  localparam word_t MAINT_CMD_MASK = 32'h0000_0003;
+  localparam word_t DONE_IRQ_ENABLE_MASK = 32'h0000_0003;
+
+  // Status bits
+  localparam int unsigned MAINT_STATUS_DONE = 1;
+  localparam int unsigned FLIP_STATUS_DONE = 8;
+  localparam int unsigned DONE_IRQ_MAINT = 0;
+  localparam int unsigned DONE_IRQ_FLIP = 1;
 
   // STATE
   word_t control_q;
@@ -69,6 +115,19 @@ module hdc_regs
   word_t bias_table_base_lo_q;
   word_t bias_table_base_hi_q;
   word_t scrub_interval_q;
+  word_t maint_cmd_q;
+  word_t maint_base_lo_q;
+  word_t maint_base_hi_q;
+  word_t maint_size_lo_q;
+  word_t maint_size_hi_q;
+  word_t done_irq_enable_q;
+  word_t flip_addr_lo_q;
+  word_t flip_addr_hi_q;
+  logic maint_done_q;
+  logic flip_done_q;
+  logic maint_start_q;
+  logic flip_push_q;
+  logic flip_to_q;
   logic fatal_q;
   page_addr_t devmem_limit_q;
 
@@ -79,11 +138,18 @@ module hdc_regs
   word_t byte_mask;
   logic mapped;
   logic read_only;
+  logic refused;  // a mapped register turns the transfer away
+  logic elog_window;
+  logic maint_busy;
   word_t read_data;
 
   assign access = apb_psel_i && apb_penable_i;
   assign write = access && apb_pwrite_i;
   assign word_addr = apb_paddr_i[APB_ADDR_W-1:2];
+  assign elog_window = word_addr[WORD_ADDR_W-1:ELOG_WORD_W] == ELOG_WINDOW;
+
+  // A start waiting in its register counts as busy
+  assign maint_busy = maint_busy_i || maint_start_q;
 
   for (genvar lane = 0; lane < APB_DATA_W / 8; lane++) begin : gen_lane
     assign byte_mask[lane*8+:8] = {8{apb_pstrb_i[lane]}};
@@ -96,6 +162,7 @@ module hdc_regs
   always_comb begin
     mapped = 1'b1;
     read_only = 1'b0;
+    refused = 1'b0;
     read_data = '0;
     unique case (word_addr)
       ADDR_ID: begin
@@ -126,14 +193,41 @@ module hdc_regs
       ADDR_BIAS_TABLE_BASE_LO: read_data = bias_table_base_lo_q;
       ADDR_BIAS_TABLE_BASE_HI: read_data = bias_table_base_hi_q;
       ADDR_SCRUB_INTERVAL: read_data = scrub_interval_q;
-      default: mapped = 1'b0;
+      ADDR_MAINT_CMD: begin
+        refused   = apb_pwrite_i && maint_busy;
+        read_data = maint_cmd_q;
+      end
+      ADDR_MAINT_STATUS: begin
+        read_data[0] = maint_busy;
+        read_data[MAINT_STATUS_DONE] = maint_done_q;
+      end
+      ADDR_MAINT_BASE_LO: read_data = maint_base_lo_q;
+      ADDR_MAINT_BASE_HI: read_data = maint_base_hi_q;
+      ADDR_MAINT_SIZE_LO: read_data = maint_size_lo_q;
+      ADDR_MAINT_SIZE_HI: read_data = maint_size_hi_q;
+      ADDR_DONE_IRQ_ENABLE: read_data = done_irq_enable_q;
+      ADDR_FLIP_ADDR_LO: read_data = flip_addr_lo_q;
+      ADDR_FLIP_ADDR_HI: read_data = flip_addr_hi_q;
+      ADDR_FLIP_CMD: refused = apb_pwrite_i && flip_status_i.full;
+      ADDR_FLIP_STATUS: begin
+        read_data[3:0] = flip_status_i.level;
+        read_data[4] = flip_status_i.full;
+        read_data[5] = flip_status_i.busy;
+        read_data[FLIP_STATUS_DONE] = flip_done_q;
+        read_data[31:16] = flip_status_i.done_count;
+      end
+      default: begin
+        mapped = elog_window;
+        refused = elog_window && elog_error_i;
+        read_data = elog_window ? elog_rdata_i : '0;
+      end
     endcase
   end
 
   // APB RESPONSE
   assign apb_pready_o  = access;
-  assign apb_pslverr_o = access && (!mapped || (apb_pwrite_i && read_only));
-  assign apb_prdata_o  = (access && !apb_pwrite_i && mapped) ? read_data : '0;
+  assign apb_pslverr_o = access && (!mapped || refused || (apb_pwrite_i && read_only));
+  assign apb_prdata_o  = (access && !apb_pwrite_i && mapped && !refused) ? read_data : '0;
 
   // RW REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,6 +240,13 @@ module hdc_regs
       bias_table_base_lo_q <= '0;
       bias_table_base_hi_q <= '0;
       scrub_interval_q <= '0;
+      maint_base_lo_q <= '0;
+      maint_base_hi_q <= '0;
+      maint_size_lo_q <= '0;
+      maint_size_hi_q <= '0;
+      done_irq_enable_q <= '0;
+      flip_addr_lo_q <= '0;
+      flip_addr_hi_q <= '0;
     end else if (write) begin
       unique case (word_addr)
         ADDR_CONTROL: control_q <= merge(control_q, CONTROL_MASK);
@@ -156,6 +257,13 @@ module hdc_regs
         ADDR_BIAS_TABLE_BASE_LO: bias_table_base_lo_q <= merge(bias_table_base_lo_q, LINE_LO_MASK);
         ADDR_BIAS_TABLE_BASE_HI: bias_table_base_hi_q <= merge(bias_table_base_hi_q, HI_MASK);
         ADDR_SCRUB_INTERVAL: scrub_interval_q <= merge(scrub_interval_q, SCRUB_INTERVAL_MASK);
+        ADDR_MAINT_BASE_LO: maint_base_lo_q <= merge(maint_base_lo_q, LINE_LO_MASK);
+        ADDR_MAINT_BASE_HI: maint_base_hi_q <= merge(maint_base_hi_q, HI_MASK);
+        ADDR_MAINT_SIZE_LO: maint_size_lo_q <= merge(maint_size_lo_q, LINE_LO_MASK);
+        ADDR_MAINT_SIZE_HI: maint_size_hi_q <= merge(maint_size_hi_q, HI_MASK);
+        ADDR_DONE_IRQ_ENABLE: done_irq_enable_q <= merge(done_irq_enable_q, DONE_IRQ_ENABLE_MASK);
+        ADDR_FLIP_ADDR_LO: flip_addr_lo_q <= merge(flip_addr_lo_q, PAGE_LO_MASK);
+        ADDR_FLIP_ADDR_HI: flip_addr_hi_q <= merge(flip_addr_hi_q, HI_MASK);
         default: ;
       endcase
     end
@@ -187,22 +295,100 @@ module hdc_regs
     end
   end
 
+  // MAINTENANCE COMMAND
+  // A write with no strobe bit set changes nothing and starts nothing.
+  logic maint_write;
+  logic flip_write;
+
+  assign maint_write = write && word_addr == ADDR_MAINT_CMD && !maint_busy && (|apb_pstrb_i);
+  assign flip_write  = write && word_addr == ADDR_FLIP_CMD && !flip_status_i.full && (|apb_pstrb_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_cmd_q   <= '0;
+      maint_start_q <= 1'b0;
+    end else begin
+      maint_start_q <= maint_write;
+      if (maint_write) maint_cmd_q <= merge(maint_cmd_q, MAINT_CMD_MASK);
+    end
+  end
+
+  line_addr_t maint_base;
+  line_addr_t maint_size;
+
+  assign maint_base = {maint_base_hi_q[15:0], maint_base_lo_q[31:LINE_OFFSET_W]};
+  assign maint_size = {maint_size_hi_q[15:0], maint_size_lo_q[31:LINE_OFFSET_W]};
+
+  assign maint_start_o = maint_start_q;
+  assign maint_cmd_o.inval = maint_cmd_q[0];
+  assign maint_cmd_o.whole = maint_cmd_q[1];
+  assign maint_cmd_o.base = maint_base;
+  assign maint_cmd_o.limit = maint_base + maint_size;
+
+  // FLIP COMMAND
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_push_q <= 1'b0;
+      flip_to_q   <= 1'b0;
+    end else begin
+      flip_push_q <= flip_write;
+      if (flip_write) flip_to_q <= apb_pwdata_i[0] && apb_pstrb_i[0];
+    end
+  end
+
+  assign flip_push_o = flip_push_q;
+  assign flip_cmd_o.page = {flip_addr_hi_q[15:0], flip_addr_lo_q[31:PAGE_OFFSET_W]};
+  assign flip_cmd_o.to = bias_e'(flip_to_q);
+
+  // DONE BITS, a finish wins over a clear in the same cycle
+  logic maint_done_clear;
+  logic flip_done_clear;
+
+  assign maint_done_clear = write && word_addr == ADDR_MAINT_STATUS &&
+      apb_pstrb_i[0] && apb_pwdata_i[MAINT_STATUS_DONE];
+  assign flip_done_clear = write && word_addr == ADDR_FLIP_STATUS &&
+      apb_pstrb_i[1] && apb_pwdata_i[FLIP_STATUS_DONE];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_done_q <= 1'b0;
+      flip_done_q  <= 1'b0;
+    end else begin
+      maint_done_q <= maint_done_i || (maint_done_q && !maint_done_clear);
+      flip_done_q  <= flip_done_i || (flip_done_q && !flip_done_clear);
+    end
+  end
+
+  assign irq_done_o = (maint_done_q && done_irq_enable_q[DONE_IRQ_MAINT]) ||
+      (flip_done_q && done_irq_enable_q[DONE_IRQ_FLIP]);
+
+  // ERROR LOG WINDOW
+  assign elog_sel_o = access && elog_window;
+  assign elog_write_o = apb_pwrite_i;
+  assign elog_word_o = apb_paddr_i[ELOG_WORD_W+1:2];
+  assign elog_wdata_o = apb_pwdata_i;
+  assign elog_strb_o = apb_pstrb_i;
+
   // OUTPUTS
-  // The configuration has no enable for the scrubber, so the interval is
-  // shown as zero, which stops the patrol, while SCRUB_EN is clear.
   assign csr_o.devmem_base = devmem_base;
   assign csr_o.devmem_limit = devmem_limit_q;
   assign csr_o.bias_table_base = {
     bias_table_base_hi_q[15:0], bias_table_base_lo_q[31:LINE_OFFSET_W]
   };
   assign csr_o.scrub_interval = control_q[0] ? scrub_interval_q : '0;
-  assign contain_o = fatal_q;
-  assign irq_fatal_o = fatal_q;
+  assign csr_o.scrub_en = control_q[0];
+  // Containment leaves in the cycle a unit reports, a cycle ahead of STATUS, to meet its
+  // bound from the access that found the error. Every fatal input comes from a sticky flop.
+  assign contain_o = fatal_q || fatal_i;
+  assign irq_fatal_o = contain_o;
 
   logic unused_inputs;
   assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0], control_q[31:1], devmem_base_lo_q[11:0],
                            devmem_size_lo_q[11:0], devmem_base_hi_q[31:16], devmem_size_hi_q[31:16],
-                           bias_table_base_lo_q[5:0], bias_table_base_hi_q[31:16]};
+                           bias_table_base_lo_q[5:0], bias_table_base_hi_q[31:16],
+                           maint_cmd_q[31:2], maint_base_lo_q[5:0], maint_base_hi_q[31:16],
+                           maint_size_lo_q[5:0], maint_size_hi_q[31:16], done_irq_enable_q[31:2],
+                           flip_addr_lo_q[11:0], flip_addr_hi_q[31:16]};
 
   // CHECKS
   `HDC_ASSERT_KNOWN(select_known_a, apb_psel_i)
@@ -212,7 +398,11 @@ module hdc_regs
                                ({apb_pwrite_i, apb_paddr_i, apb_pwdata_i, apb_pstrb_i}))
   `HDC_ASSERT(error_in_access_a, apb_pslverr_o |-> apb_pready_o)
   `HDC_ASSERT(fatal_sticky_a, $past(fatal_q) |-> fatal_q)
-  `HDC_ASSERT(contain_follows_fatal_a, contain_o == fatal_q && irq_fatal_o == fatal_q)
+  `HDC_ASSERT(contain_follows_fatal_a, contain_o == (fatal_q || fatal_i) && irq_fatal_o == contain_o)
+  `HDC_ASSERT(start_when_idle_a, maint_start_o |-> !maint_busy_i)
+  `HDC_ASSERT(push_when_room_a, flip_push_o |-> !flip_status_i.full)
+  `HDC_ASSERT(elog_answer_known_a, elog_sel_o |-> !$isunknown({elog_rdata_i, elog_error_i}))
+  `HDC_ASSERT(done_follows_finish_a, maint_done_i |=> maint_done_q)
   `HDC_ASSERT_INIT(
       build_fields_a,
       CFG.ways < 256 && CFG.banks < 16 && CFG.ports < 16 && CFG.sets < 65536 && CFG.host_trackers < 65536 && CFG.bias_entries < 65536)

@@ -1,0 +1,1 @@
+rtl/errlog/hdc_err_log.sv

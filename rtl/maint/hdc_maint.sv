@@ -1,0 +1,388 @@
+// Maintenance engine: register flush and invalidate, flip passes and the patrol scrubber.
+
+`include "hdc_assert.svh"
+
+module hdc_maint
+  import hdc_pkg::*;
+#(
+    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
+    localparam int unsigned BANKS = CFG.banks,
+    localparam int unsigned VB_ENTRIES = CFG.dirty_victims + CFG.clean_notices
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input csr_cfg_t csr_i,
+    input logic     enable_i,
+
+    // Register commands
+    input  logic       start_i,
+    input  maint_cmd_t cmd_i,
+    output logic       busy_o,
+    output logic       done_o,   // one cycle, the command has finished
+
+    // Flip sequencer
+    input  logic       flip_pass_valid_i,
+    output logic       flip_pass_ready_o,
+    input  flip_pass_t flip_pass_i,
+    output logic       flip_pass_done_o,
+
+    // Banks, one pass in flight per bank
+    output logic            [     BANKS-1:0] bank_valid_o,
+    input  logic            [     BANKS-1:0] bank_ready_i,
+    output bank_maint_req_t [     BANKS-1:0] bank_o,
+    input  logic            [     BANKS-1:0] bank_done_i,
+    input  vb_view_t        [VB_ENTRIES-1:0] vb_view_i
+);
+
+  localparam int unsigned BANK_BITS = CFG.bank_bits;
+  localparam int unsigned WAYS = CFG.ways;
+  localparam int unsigned SETS = CFG.sets_per_bank;
+  localparam int unsigned PAGE_LINE_W = PAGE_OFFSET_W - LINE_OFFSET_W;
+  localparam int unsigned ROW_W = LINE_ADDR_W - BANK_BITS + 1;  // one bit above the line space
+  localparam int unsigned CURSOR_W = LINE_ADDR_W + 1;
+
+  localparam int unsigned SCRUB_OWED_W = 2;
+
+  localparam way_idx_t LAST_WAY = way_idx_t'(WAYS - 1);
+  localparam set_idx_t LAST_SET = set_idx_t'(SETS - 1);
+
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [CURSOR_W-1:0] cursor_t;
+  typedef logic [PAGE_LINE_W:0] page_cursor_t;  // top bit set once the page is walked
+  typedef logic [BANK_BITS-1:0] bank_sel_t;
+
+  typedef enum logic [1:0] {
+    PASS_COMMAND = 2'd0,
+    PASS_FLIP    = 2'd1,
+    PASS_SCRUB   = 2'd2
+  } pass_kind_e;
+
+  // COMMAND STATE
+  logic busy_q;
+  logic whole_q;
+  maint_op_e command_op_q;
+  line_addr_t base_q;
+  line_addr_t limit_q;
+
+  // FLIP STATE
+  logic flip_active_q;
+  maint_op_e flip_op_q;
+  page_addr_t flip_page_q;
+
+  // SCRUB TIMER
+  logic scrub_run;
+  logic scrub_tick;
+  logic [31:0] scrub_count_q;
+
+  assign scrub_run  = csr_i.scrub_en && csr_i.scrub_interval != '0;
+  assign scrub_tick = scrub_run && (scrub_count_q + 32'd1 >= csr_i.scrub_interval);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_count_q <= '0;
+    end else if (!scrub_run || scrub_tick) begin
+      scrub_count_q <= '0;
+    end else begin
+      scrub_count_q <= scrub_count_q + 32'd1;
+    end
+  end
+
+  // PER-BANK WALKERS
+  logic [BANKS-1:0] command_left;  // the bank has command passes still to issue
+  logic [BANKS-1:0] flip_left;
+  logic [BANKS-1:0] command_outstanding;
+  logic [BANKS-1:0] flip_outstanding;
+  logic start;
+  logic flip_accept;
+
+  assign start = start_i && !busy_q;
+  assign flip_accept = flip_pass_valid_i && flip_pass_ready_o;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
+    localparam bank_sel_t BANK_SEL = bank_sel_t'(bank);
+
+    // Pass register
+    logic valid_q;
+    logic inflight_q;
+    pass_kind_e kind_q;  // of the pass in the register
+    pass_kind_e flight_kind_q;  // of the pass in flight
+    bank_maint_req_t pass_q;
+    logic free;
+    logic load;
+    logic shown;
+    logic take;
+    logic drop;
+
+    // Range cursor, the bank's lines of [base, limit) in ascending order
+    row_t row_q;
+    cursor_t cursor;
+    row_t first_row;
+
+    // Whole-cache cursor
+    set_idx_t whole_set_q;
+    way_idx_t whole_way_q;
+    logic whole_left_q;
+
+    // Flip cursor, the bank's lines of the page
+    page_cursor_t flip_line_q;
+
+    // Scrub cursor and request
+    set_idx_t scrub_set_q;
+    way_idx_t scrub_way_q;
+    logic [SCRUB_OWED_W-1:0] scrub_owed_q;  // ticks not yet served, saturating
+
+    logic pick_flip;
+    logic pick_command;
+    logic pick_scrub;
+
+    assign cursor = {row_q, BANK_SEL};
+    assign command_left[bank] = busy_q && (whole_q ? whole_left_q : (cursor < {1'b0, limit_q}));
+    assign flip_left[bank] = flip_active_q && !flip_line_q[PAGE_LINE_W];
+
+    // The first line of the bank at or above the base
+    assign first_row = {1'b0, cmd_i.base[LINE_ADDR_W-1:BANK_BITS]} +
+        row_t'(int'(cmd_i.base[BANK_BITS-1:0]) > bank);
+
+    // The next pass is chosen while the current one is in flight and shown
+    // from the cycle of its done pulse, so the bank loses no cycle between
+    // passes. A chosen scrub pass that is not yet shown gives way to flip and
+    // command passes, and to a stopped patrol.
+    assign free = !valid_q && enable_i;
+    assign pick_flip = flip_left[bank];
+    assign pick_command = !pick_flip && command_left[bank];
+    assign pick_scrub = !pick_flip && !pick_command && scrub_owed_q != '0;
+    assign load = free && (pick_flip || pick_command || pick_scrub);
+    assign shown = valid_q && (!inflight_q || bank_done_i[bank]);
+    assign take = shown && bank_ready_i[bank];
+    assign drop = valid_q && !shown && kind_q == PASS_SCRUB &&
+        (!scrub_run || flip_left[bank] || command_left[bank]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+        inflight_q <= 1'b0;
+        kind_q <= PASS_COMMAND;
+        flight_kind_q <= PASS_COMMAND;
+        pass_q <= '0;
+      end else begin
+        if (take) begin
+          valid_q <= 1'b0;
+          inflight_q <= 1'b1;
+          flight_kind_q <= kind_q;
+        end else if (bank_done_i[bank]) begin
+          inflight_q <= 1'b0;
+        end
+
+        if (drop) valid_q <= 1'b0;
+
+        if (load) begin
+          valid_q <= 1'b1;
+          pass_q  <= '0;
+          if (pick_flip) begin
+            kind_q <= PASS_FLIP;
+            pass_q.op <= flip_op_q;
+            pass_q.flip <= 1'b1;
+            pass_q.addr <= {flip_page_q, flip_line_q[PAGE_LINE_W-1:0]};
+          end else if (pick_command) begin
+            kind_q <= PASS_COMMAND;
+            pass_q.op <= command_op_q;
+            pass_q.by_way <= whole_q;
+            pass_q.set <= whole_set_q;
+            pass_q.way <= whole_way_q;
+            pass_q.addr <= whole_q ? '0 : cursor[LINE_ADDR_W-1:0];
+          end else begin
+            kind_q <= PASS_SCRUB;
+            pass_q.op <= MOP_SCRUB;
+            pass_q.by_way <= 1'b1;
+            pass_q.set <= scrub_set_q;
+            pass_q.way <= scrub_way_q;
+          end
+        end
+      end
+    end
+
+    assign bank_valid_o[bank] = shown;
+    assign bank_o[bank] = pass_q;
+    assign command_outstanding[bank] = (valid_q && kind_q == PASS_COMMAND) ||
+        (inflight_q && flight_kind_q == PASS_COMMAND);
+    assign flip_outstanding[bank] = (valid_q && kind_q == PASS_FLIP) ||
+        (inflight_q && flight_kind_q == PASS_FLIP);
+
+    // Command cursors
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_q <= '0;
+        whole_set_q <= '0;
+        whole_way_q <= '0;
+        whole_left_q <= 1'b0;
+      end else if (start) begin
+        row_q <= first_row;
+        whole_set_q <= '0;
+        whole_way_q <= '0;
+        whole_left_q <= cmd_i.whole;
+      end else if (load && pick_command) begin
+        row_q <= row_q + row_t'(1);
+        whole_way_q <= (whole_way_q == LAST_WAY) ? '0 : whole_way_q + way_idx_t'(1);
+        if (whole_way_q == LAST_WAY) begin
+          whole_set_q <= whole_set_q + set_idx_t'(1);
+          if (whole_set_q == LAST_SET) whole_left_q <= 1'b0;
+        end
+      end
+    end
+
+    // Flip cursor
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flip_line_q <= '1;
+      end else if (flip_accept) begin
+        flip_line_q <= page_cursor_t'(bank);
+      end else if (load && pick_flip) begin
+        flip_line_q <= flip_line_q + page_cursor_t'(BANKS);
+      end
+    end
+
+    // Scrub cursor, way-minor through every set, stepped when a pass is taken
+    logic scrub_taken;
+
+    assign scrub_taken = take && kind_q == PASS_SCRUB;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scrub_set_q  <= '0;
+        scrub_way_q  <= '0;
+        scrub_owed_q <= '0;
+      end else begin
+        if (!scrub_run) begin
+          scrub_owed_q <= '0;
+        end else if (scrub_tick && !scrub_taken && scrub_owed_q != '1) begin
+          scrub_owed_q <= scrub_owed_q + 1'b1;
+        end else if (!scrub_tick && scrub_taken && scrub_owed_q != '0) begin
+          scrub_owed_q <= scrub_owed_q - 1'b1;
+        end
+
+        if (scrub_taken) begin
+          scrub_way_q <= (scrub_way_q == LAST_WAY) ? '0 : scrub_way_q + way_idx_t'(1);
+          if (scrub_way_q == LAST_WAY) scrub_set_q <= scrub_set_q + set_idx_t'(1);
+        end
+      end
+    end
+
+    // CHECKS
+    `HDC_ASSERT(one_pass_in_flight_a, take |-> (!inflight_q || bank_done_i[bank]))
+    `HDC_ASSERT(done_needs_pass_a, bank_done_i[bank] |-> inflight_q)
+    `HDC_ASSERT_STABLE(pass_stable_a, bank_valid_o[bank], bank_ready_i[bank], pass_q)
+    `HDC_ASSERT(range_line_of_bank_a,
+                (valid_q && kind_q == PASS_COMMAND && !pass_q.by_way) |->
+                (pass_q.addr[BANK_BITS-1:0] == BANK_SEL && pass_q.addr >= base_q
+                 && pass_q.addr < limit_q))
+    `HDC_ASSERT(range_ascends_a, (load && pick_command && !whole_q) |=> (row_q > $past(row_q)))
+    `HDC_ASSERT(flip_line_of_bank_a,
+                (valid_q && kind_q == PASS_FLIP) |->
+                (pass_q.addr[BANK_BITS-1:0] == BANK_SEL && pass_q.flip))
+    `HDC_ASSERT(scrub_way_in_range_a,
+                (valid_q && kind_q == PASS_SCRUB) |->
+                (int'(pass_q.way) < int'(WAYS) && pass_q.by_way && pass_q.op == MOP_SCRUB))
+    `HDC_ASSERT(scrub_step_order_a,
+                scrub_taken |=> ((scrub_way_q == $past(
+                    scrub_way_q
+                ) + way_idx_t'(1) && scrub_set_q == $past(
+                    scrub_set_q
+                )) || (scrub_way_q == '0 && $past(
+                    scrub_way_q
+                ) == LAST_WAY && scrub_set_q == $past(
+                    scrub_set_q
+                ) + set_idx_t'(1))))
+    `HDC_ASSERT(
+        whole_way_in_range_a,
+        (valid_q && kind_q == PASS_COMMAND && pass_q.by_way) |-> int'(pass_q.way) < int'(WAYS))
+  end
+
+  // REGISTER COMMANDS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_q <= 1'b0;
+      command_op_q <= MOP_FLUSH;
+      base_q <= '0;
+      limit_q <= '0;
+    end else if (start) begin
+      whole_q <= cmd_i.whole;
+      command_op_q <= cmd_i.inval ? MOP_INVAL : MOP_FLUSH;
+      base_q <= cmd_i.base;
+      limit_q <= cmd_i.limit;
+    end
+  end
+
+  // Victim entries of the command, compared a cycle late for timing
+  logic [VB_ENTRIES-1:0] victim_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_hit_q <= '0;
+    end else begin
+      for (int entry = 0; entry < int'(VB_ENTRIES); entry++) begin
+        victim_hit_q[entry] <= vb_view_i[entry].valid && (whole_q ||
+            (vb_view_i[entry].addr >= base_q && vb_view_i[entry].addr < limit_q));
+      end
+    end
+  end
+
+  // A command ends when its passes have finished and, from a view sampled
+  // after the last pass finished, no victim entry holds one of its lines.
+  logic passes_finished;
+  logic settled_q;
+  logic finish;
+
+  assign passes_finished = busy_q && !(|command_left) && !(|command_outstanding) && !start_i;
+  assign finish = passes_finished && settled_q && !(|victim_hit_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= passes_finished && !finish;
+      if (start) begin
+        busy_q <= 1'b1;
+      end else if (finish) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign busy_o = busy_q;
+  assign done_o = finish;
+
+  // FLIP PASSES
+  logic flip_finish;
+
+  assign flip_finish = flip_active_q && !(|flip_left) && !(|flip_outstanding);
+  assign flip_pass_ready_o = !flip_active_q;
+  assign flip_pass_done_o = flip_finish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_active_q <= 1'b0;
+      flip_op_q <= MOP_FLUSH;
+      flip_page_q <= '0;
+    end else if (flip_accept) begin
+      flip_active_q <= 1'b1;
+      flip_op_q <= (flip_pass_i.step == FLIP_STEP_OWN) ? MOP_OWN : MOP_FLUSH;
+      flip_page_q <= flip_pass_i.page;
+    end else if (flip_finish) begin
+      flip_active_q <= 1'b0;
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{csr_i.devmem_base, csr_i.devmem_limit, csr_i.bias_table_base};
+
+  // CHECKS
+  `HDC_ASSERT(done_when_busy_a, done_o |-> busy_o)
+  `HDC_ASSERT(start_when_idle_a, start_i |-> !busy_o)
+  `HDC_ASSERT(flip_done_when_active_a, flip_pass_done_o |-> flip_active_q)
+  `HDC_ASSERT_STABLE(flip_pass_stable_a, flip_pass_valid_i, flip_pass_ready_o, flip_pass_i)
+  `HDC_ASSERT_INIT(
+      geometry_a,
+      BANKS == (1 << BANK_BITS) && WAYS <= (1 << WAY_IDX_W) && SETS == (1 << SET_IDX_W) && BANKS <= (1 << PAGE_LINE_W))
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/maint/hdc_maint.sv
