@@ -18,21 +18,21 @@ module hdc_wdata_path_formal
     input logic enable_i,
 
     // Port side, free
-    input logic       [PORTS-1:0]               wvalid_i,
-    input logic       [PORTS-1:0][  DATA_W-1:0] wdata_i,
-    input logic       [PORTS-1:0][DATA_W/8-1:0] wstrb_i,
-    input logic       [PORTS-1:0]               wlast_i,
+    input logic       [PORTS-1:0]                wvalid_i,
+    input logic       [PORTS-1:0][   DATA_W-1:0] wdata_i,
+    input logic       [PORTS-1:0][ DATA_W/8-1:0] wstrb_i,
+    input logic       [PORTS-1:0]                wlast_i,
     input logic       [PORTS-1:0][DATA_W/64-1:0] wuser_i,
-    input logic       [PORTS-1:0]               open_valid_i,
-    input line_addr_t [PORTS-1:0]               open_line_i,
-    input axi_id_t    [PORTS-1:0]               open_id_i,
-    input logic       [PORTS-1:0][ BURST_W-1:0] open_entry_i,
-    input beat_plan_t [PORTS-1:0]               open_plan_i,
-    input line_addr_t [PORTS-1:0]               check_line_i,
-    input logic       [PORTS-1:0][   SLOTS-1:0] check_older_i,
-    input logic       [PORTS-1:0]               issue_take_i,
-    input logic       [PORTS-1:0]               done_i,
-    input logic       [PORTS-1:0][  SLOT_W-1:0] done_slot_i,
+    input logic       [PORTS-1:0]                open_valid_i,
+    input line_addr_t [PORTS-1:0]                open_line_i,
+    input axi_id_t    [PORTS-1:0]                open_id_i,
+    input logic       [PORTS-1:0][  BURST_W-1:0] open_entry_i,
+    input beat_plan_t [PORTS-1:0]                open_plan_i,
+    input line_addr_t [PORTS-1:0]                check_line_i,
+    input logic       [PORTS-1:0][    SLOTS-1:0] check_older_i,
+    input logic       [PORTS-1:0]                issue_take_i,
+    input logic       [PORTS-1:0]                done_i,
+    input logic       [PORTS-1:0][   SLOT_W-1:0] done_slot_i,
 
     // Bank side, free except that a bank names itself in its pulls
     input logic      [BANKS-1:0] bank_pull_valid_i,
@@ -41,16 +41,16 @@ module hdc_wdata_path_formal
     input lb_idx_t   [BANKS-1:0] bank_pull_lb_i
 );
 
-  logic      [PORTS-1:0] port_pull_valid;
-  logic      [PORTS-1:0] port_pull_ready;
-  wr_pull_t  [PORTS-1:0] port_pull;
-  logic      [PORTS-1:0] port_wdata_valid;
-  logic      [PORTS-1:0] port_wdata_ready;
-  wr_data_t  [PORTS-1:0] port_wdata;
-  wr_pull_t  [BANKS-1:0] bank_pull;
-  logic      [BANKS-1:0] bank_pull_ready;
-  logic      [BANKS-1:0] bank_wdata_valid;
-  wr_data_t  [BANKS-1:0] bank_wdata;
+  logic     [PORTS-1:0] port_pull_valid;
+  logic     [PORTS-1:0] port_pull_ready;
+  wr_pull_t [PORTS-1:0] port_pull;
+  logic     [PORTS-1:0] port_wdata_valid;
+  logic     [PORTS-1:0] port_wdata_ready;
+  wr_data_t [PORTS-1:0] port_wdata;
+  wr_pull_t [BANKS-1:0] bank_pull;
+  logic     [BANKS-1:0] bank_pull_ready;
+  logic     [BANKS-1:0] bank_wdata_valid;
+  wr_data_t [BANKS-1:0] bank_wdata;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     assign bank_pull[bank].port = bank_pull_port_i[bank];
@@ -130,7 +130,9 @@ module hdc_wdata_path_formal
         .wdata_valid_o    (port_wdata_valid[port]),
         .wdata_ready_i    (port_wdata_ready[port]),
         .wdata_o          (port_wdata[port]),
-        .err_o            ()
+        .err_o            (),
+        .poison_o         (),
+        .poison_room_i    (1'b1)
     );
   end
 

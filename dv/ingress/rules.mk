@@ -9,7 +9,8 @@ INGRESS_VFLAGS := --cc --exe --build --assert -Wno-fatal -j 4 --x-assign unique 
 	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/ingress"
 
 INGRESS_TESTS := ingress_random_large ingress_random_small ingress_reset_large ingress_reset_small \
-	ingress_latency_large ingress_latency_small ingress_ecc_large ingress_ecc_small
+	ingress_latency_large ingress_latency_small ingress_ecc_large ingress_ecc_small \
+	ingress_hold_large ingress_hold_small ingress_poison_large ingress_poison_small
 TESTS += $(INGRESS_TESTS)
 
 # One simulator build per build of the design, shared by its tests. Tests run
@@ -47,3 +48,7 @@ $(eval $(call INGRESS_TEST,ingress_latency_large,large,latency,5))
 $(eval $(call INGRESS_TEST,ingress_latency_small,small,latency,5))
 $(eval $(call INGRESS_TEST,ingress_ecc_large,large,ecc,7))
 $(eval $(call INGRESS_TEST,ingress_ecc_small,small,ecc,8))
+$(eval $(call INGRESS_TEST,ingress_hold_large,large,hold,31))
+$(eval $(call INGRESS_TEST,ingress_hold_small,small,hold,32))
+$(eval $(call INGRESS_TEST,ingress_poison_large,large,poison,41))
+$(eval $(call INGRESS_TEST,ingress_poison_small,small,poison,42))

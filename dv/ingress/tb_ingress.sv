@@ -92,6 +92,12 @@ module tb_ingress
     output logic [BANKS-1:0][LINE_BYTES-1:0] bank_wdata_mask_o,
     output logic [BANKS-1:0][ LINE_BITS-1:0] bank_wdata_data_o,
 
+    // Flip hold, shared by every port, and the issued-operation bitmaps
+    input  logic                                 hold_valid_i,
+    input  logic [PAGE_ADDR_W-1:0]               hold_page_i,
+    output logic [      PORTS-1:0][RD_SLOTS-1:0] rd_busy_o,
+    output logic [      PORTS-1:0][WR_SLOTS-1:0] wr_busy_o,
+
     output logic [PORTS-1:0]                  err_valid_o,
     output logic [PORTS-1:0][            1:0] err_cls_o,
     output logic [PORTS-1:0][            3:0] err_src_o,
@@ -175,6 +181,10 @@ module tb_ingress
         .wdata_valid_o(port_wdata_valid[port]),
         .wdata_ready_i(port_wdata_ready[port]),
         .wdata_o      (port_wdata[port]),
+        .hold_valid_i (hold_valid_i),
+        .hold_page_i  (hold_page_i),
+        .rd_busy_o    (rd_busy_o[port]),
+        .wr_busy_o    (wr_busy_o[port]),
         .err_o        (err[port])
     );
 

@@ -2,6 +2,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -33,8 +34,13 @@ constexpr unsigned kLineAddrBits = 42;
 constexpr uint64_t kRegionBytes = 8192;  // per port, two pages
 constexpr uint64_t kWatchdogCycles = 4000;
 
+constexpr unsigned kRdSlots = 64, kWrSlots = 32;
+constexpr unsigned kPageAddrBits = 36;
+
 enum ErrSrc { kSrcRob = 2, kSrcWlb = 3 };
-enum ErrCls { kCorrectable = 0, kUncorrectable = 1 };
+enum ErrCls { kCorrectable = 0, kUncorrectable = 1, kPoisonIn = 3 };
+
+uint64_t page_of_line(uint64_t line) { return line >> 6; }
 
 struct ErrEvent {
   unsigned port, cls, src;
@@ -70,7 +76,10 @@ class Bench {
   // line that was part way through its beats
   std::unique_ptr<AxiMaster> make_master(unsigned p) {
     auto master = std::make_unique<AxiMaster>(chk, rng, p, kBusBytes, kIds);
-    master->on_addr = [this](const AxiTxnPtr& txn) { model.on_addr(txn); };
+    master->on_addr = [this, p](const AxiTxnPtr& txn) {
+      model.on_addr(txn);
+      expect_poison(*txn, p);
+    };
     master->on_done = [this](const AxiTxnPtr& txn) { model.on_done(txn, contain); };
     return master;
   }
@@ -105,6 +114,7 @@ class Bench {
           printf("TRACE %llu port %u r %d id %u last %d b %d id %u\n", (unsigned long long)chk.cycle, p, slave[p].rvalid,
                  slave[p].rid, slave[p].r.last, slave[p].bvalid, slave[p].bid);
     }
+    if (top->rst_ni && top->enable_i) check_issued();
     top->clk_i = 1;
     top->eval();
     if (top->rst_ni) {
@@ -219,6 +229,89 @@ class Bench {
     }
   }
 
+  // POISONED WRITES
+  // One event per line of a burst that has a WUSER bit on any of its beats. The two visits of
+  // a WRAP burst to its first line are one line.
+  void expect_poison(const AxiTxn& txn, unsigned port) {
+    if (!txn.write) return;
+    std::set<uint64_t> lines;
+    for (const LineOp& op : split_burst(txn, kBusBytes))
+      if (op.poison) lines.insert(op.line);
+    for (uint64_t line : lines) poison_expected[{port, line}]++;
+  }
+
+  void check_poison_events() {
+    for (auto& [key, count] : poison_expected)
+      if (count)
+        chk.error("port %u line 0x%llx: %u poisoned-write events missing", key.first, (unsigned long long)key.second,
+                  count);
+  }
+
+  // ISSUED OPERATIONS AND HOLD
+  // A line operation a bank holds (request taken, response not yet handed back) must show in
+  // its port's busy bitmap. While the hold is up, a bank may only receive a line of the held
+  // page that was issued before the hold rose.
+  bool busy_bit(bool write, unsigned port, unsigned slot) const {
+    return write ? sig_get(top->wr_busy_o, port * kWrSlots + slot, 1) : sig_get(top->rd_busy_o, port * kRdSlots + slot, 1);
+  }
+
+  void check_issued() {
+    for (unsigned b = 0; b < kBanks; b++) {
+      const BankModel::In& in = bank_in[b];
+      if (in.req_valid && banks[b]->out.req_ready) {
+        unsigned slot = in.req.write ? in.req.wslot : in.req.rob;
+        issued.insert({in.req.write, in.req.port, slot});
+        if (hold_on && page_of_line(in.req.line) == hold_page) {
+          held_page_reqs++;
+          if (!hold_snapshot.count({in.req.write, in.req.port, slot}))
+            chk.error("port %u: %s of line 0x%llx reached bank %u while its page was held", in.req.port,
+                      in.req.write ? "write" : "read", (unsigned long long)in.req.line, b);
+        }
+        if (!hold_on && page_of_line(in.req.line) == hold_page && chk.cycle - hold_released < 64) released_reqs++;
+      }
+      if (banks[b]->out.rsp_valid && in.rsp_ready) {
+        const BankRsp& rsp = banks[b]->out.rsp;
+        issued.erase({rsp.write, rsp.port, rsp.slot});
+        hold_snapshot.erase({rsp.write, rsp.port, rsp.slot});
+      }
+    }
+    // A snapshot slot whose data or completion is back in the ingress is done
+    for (auto it = hold_snapshot.begin(); it != hold_snapshot.end();) {
+      auto& [write, port, slot] = *it;
+      it = busy_bit(write, port, slot) ? std::next(it) : hold_snapshot.erase(it);
+    }
+    for (auto& [write, port, slot] : issued)
+      if (!busy_bit(write, port, slot))
+        chk.error("port %u: %s slot %u is held by a bank but not busy", port, write ? "write" : "read", slot);
+  }
+
+  void check_busy_clear() {
+    for (unsigned p = 0; p < kPorts; p++) {
+      for (unsigned slot = 0; slot < kRdSlots; slot++)
+        if (busy_bit(false, p, slot)) chk.error("port %u: read slot %u busy while idle", p, slot);
+      for (unsigned slot = 0; slot < kWrSlots; slot++)
+        if (busy_bit(true, p, slot)) chk.error("port %u: write slot %u busy while idle", p, slot);
+    }
+  }
+
+  void set_hold(bool on, uint64_t page) {
+    top->hold_valid_i = on;
+    sig_set(top->hold_page_i, 0, kPageAddrBits, page);
+    if (on) {
+      hold_page = page;
+      hold_snapshot.clear();
+      for (unsigned p = 0; p < kPorts; p++) {
+        for (unsigned slot = 0; slot < kRdSlots; slot++)
+          if (busy_bit(false, p, slot)) hold_snapshot.insert({false, p, slot});
+        for (unsigned slot = 0; slot < kWrSlots; slot++)
+          if (busy_bit(true, p, slot)) hold_snapshot.insert({true, p, slot});
+      }
+    } else {
+      hold_released = chk.cycle;
+    }
+    hold_on = on;
+  }
+
   void collect_errors() {
     for (unsigned p = 0; p < kPorts; p++) {
       if (!sig_get(top->err_valid_o, p, 1)) continue;
@@ -226,6 +319,16 @@ class Bench {
                      sig_get(top->err_addr_o, p * kLineAddrBits, kLineAddrBits)};
       chk.check(sig_get(top->err_unit_o, p * 4, 4) == p, "port %u: error event names unit %llu", p,
                 (unsigned long long)sig_get(top->err_unit_o, p * 4, 4));
+      if (event.cls == kPoisonIn) {
+        poison_events++;
+        unsigned& count = poison_expected[{p, event.line}];
+        if (event.src != kSrcWlb || count == 0)
+          chk.error("port %u: unexpected poisoned-write event source %u line 0x%llx", p, event.src,
+                    (unsigned long long)event.line);
+        else
+          count--;
+        continue;
+      }
       errors_seen.push_back(event);
       if (!errors_expected)
         chk.error("port %u: unexpected error event class %u source %u line 0x%llx", p, event.cls, event.src,
@@ -278,6 +381,7 @@ class Bench {
     while (!idle() && chk.cycle < end && !chk.stop() && !stalled) cycle();
     for (unsigned i = 0; i < 20; i++) cycle();
     if (!idle()) chk.error("traffic did not drain in %llu cycles", (unsigned long long)limit);
+    if (idle()) check_busy_clear();
     return idle();
   }
 
@@ -373,6 +477,14 @@ class Bench {
   std::map<std::pair<unsigned, unsigned>, bool> partial_of;
   BankReq last_req;
   std::vector<ErrEvent> errors_seen;
+  std::map<std::pair<unsigned, uint64_t>, unsigned> poison_expected;
+  uint64_t poison_events = 0;
+  std::set<std::tuple<bool, unsigned, unsigned>> issued;
+  std::set<std::tuple<bool, unsigned, unsigned>> hold_snapshot;
+  bool hold_on = false;
+  uint64_t hold_page = ~uint64_t(0);
+  uint64_t hold_released = 0;
+  uint64_t held_page_reqs = 0, released_reqs = 0;
   bool errors_expected = false;
   bool contain = false;
   bool r_frozen = false;
@@ -390,6 +502,7 @@ class Bench {
 // TESTS
 int finish(Bench& bench, const char* name) {
   Checker& chk = bench.chk;
+  bench.check_poison_events();
   printf("%s %s: %llu cycles, %llu reads and %llu writes checked, %llu read beats, %llu poisoned read lines\n", name,
          kBuildName, (unsigned long long)chk.cycle, (unsigned long long)bench.model.reads_checked,
          (unsigned long long)bench.model.writes_checked, (unsigned long long)bench.model.beats_checked,
@@ -444,6 +557,8 @@ int test_reset(Bench& bench, unsigned bursts) {
     bench.top->enable_i = 0;
     bench.top->eval();
     bench.model.restart(bench.memory);
+    bench.poison_expected.clear();
+    bench.issued.clear();
     for (unsigned i = 0; i < 3; i++) bench.cycle();
     bench.top->rst_ni = 1;
 
@@ -752,6 +867,59 @@ int test_ecc(Bench& bench) {
   return finish(bench, "ingress_ecc");
 }
 
+// Flip hold on one page at a time under random traffic. Each port works in two pages of its
+// own, and the held page is one of them.
+int test_hold(Bench& bench, unsigned bursts) {
+  bench.reset(3, 3);
+  unsigned rounds = 12;
+  for (unsigned round = 0; round < rounds && !bench.chk.stop(); round++) {
+    bench.random_knobs();
+    random_traffic(bench, bursts / 4, 0.5);
+    unsigned lead = 20 + unsigned(bench.rng.below(300));
+    for (unsigned i = 0; i < lead && !bench.chk.stop(); i++) bench.cycle();
+
+    unsigned port = unsigned(bench.rng.below(kPorts));
+    uint64_t page = (region_base(port) >> 12) + bench.rng.below(2);
+    bench.hold_watchdog = true;
+    bench.set_hold(true, page);
+    unsigned span = 400 + unsigned(bench.rng.below(1200));
+    for (unsigned i = 0; i < span && !bench.chk.stop(); i++) bench.cycle();
+
+    // Every line of the page issued before the hold has been performed by now
+    for (auto& [write, p, slot] : bench.hold_snapshot)
+      bench.chk.error("port %u: %s slot %u issued before the hold still not performed after %u cycles", p,
+                      write ? "write" : "read", slot, span);
+    bench.set_hold(false, page);
+    bench.hold_watchdog = false;
+    bench.run_until_idle(400000);
+  }
+  bench.check_image();
+  printf("hold: %llu lines of held pages reached a bank while held (issued before the hold), %llu in the 64 "
+         "cycles after release\n",
+         (unsigned long long)bench.held_page_reqs, (unsigned long long)bench.released_reqs);
+  bench.chk.check(bench.released_reqs > 0, "no held line was released in %u rounds", rounds);
+  return finish(bench, "ingress_hold");
+}
+
+// Every beat of every write poisoned: one event per line, none lost while the write line buffer
+// waits for room in the event queue
+int test_poison(Bench& bench, unsigned bursts) {
+  bench.reset(3, 3);
+  bench.poison_chance = 1.0;
+  for (auto& m : bench.masters) m->knobs.w_idle = 0.0;
+  for (unsigned p = 0; p < kPorts; p++)
+    for (unsigned i = 0; i < bursts / 2; i++) bench.masters[p]->push(bench.random_burst(p, true));
+  bench.run_until_idle(400000);
+  bench.poison_chance = 0.1;
+  bench.random_knobs();
+  random_traffic(bench, bursts / 2, 0.7);
+  bench.run_until_idle(400000);
+  bench.check_image();
+  printf("poison: %llu poisoned-write events\n", (unsigned long long)bench.poison_events);
+  bench.chk.check(bench.poison_events > 0, "no poisoned-write event seen");
+  return finish(bench, "ingress_poison");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -769,6 +937,7 @@ int main(int argc, char** argv) {
   bench.top->rst_ni = 1;
   bench.top->enable_i = 0;
   bench.top->contain_i = 0;
+  bench.top->hold_valid_i = 0;
   bench.top->clk_i = 0;
   bench.top->eval();
   printf("test %s, %s build, seed %llu\n", test.c_str(), kBuildName, (unsigned long long)seed);
@@ -776,6 +945,8 @@ int main(int argc, char** argv) {
   if (test == "reset") return test_reset(bench, bursts);
   if (test == "latency") return test_latency(bench);
   if (test == "ecc") return test_ecc(bench);
+  if (test == "hold") return test_hold(bench, bursts);
+  if (test == "poison") return test_poison(bench, bursts);
   printf("FAIL unknown test %s\n", test.c_str());
   return 1;
 }

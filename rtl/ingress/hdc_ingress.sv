@@ -74,6 +74,12 @@ module hdc_ingress
     input  logic     wdata_ready_i,
     output wr_data_t wdata_o,
 
+    // Flip hold and drain
+    input  logic                      hold_valid_i,  // issue no line of the page
+    input  page_addr_t                hold_page_i,
+    output logic       [RD_SLOTS-1:0] rd_busy_o,     // line read issued, data not yet returned
+    output logic       [WR_SLOTS-1:0] wr_busy_o,     // line write issued, not yet performed
+
     output err_event_t err_o
 );
 
@@ -182,6 +188,8 @@ module hdc_ingress
   logic                     line_done;
   logic       [BURST_W-1:0] line_done_entry;
   err_event_t               wlb_err;
+  err_event_t               poison_event;
+  logic                     poison_room;
 
   assign write_done = rsp_valid_i && (rsp_i.kind == PRSP_WRITE);
 
@@ -226,7 +234,9 @@ module hdc_ingress
       .wdata_valid_o    (wdata_valid_o),
       .wdata_ready_i    (wdata_ready_i),
       .wdata_o          (wdata_o),
-      .err_o            (wlb_err)
+      .err_o            (wlb_err),
+      .poison_o         (poison_event),
+      .poison_room_i    (poison_room)
   );
 
   // B CHANNEL
@@ -332,8 +342,17 @@ module hdc_ingress
   // younger read would still be waiting for this write.
   assign war_span_hit = rd_held && !older_q[issue_entry] && span_hit(rd_span, issue_line);
 
-  assign rd_ready = rd_valid && rob_free && !raw_slot_hit && !raw_span_hit;
-  assign wr_ready = issue_valid && !war_hit && !war_span_hit;
+  // FLIP HOLD
+  // The page is compared at the line operation about to issue, so a burst accepted before
+  // the hold stops at its first line of the page and everything behind it waits.
+  logic rd_hold;
+  logic wr_hold;
+
+  assign rd_hold  = hold_valid_i && (rd_line[LINE_ADDR_W-1:PAGE_LINES_W] == hold_page_i);
+  assign wr_hold  = hold_valid_i && (issue_line[LINE_ADDR_W-1:PAGE_LINES_W] == hold_page_i);
+
+  assign rd_ready = rd_valid && rob_free && !raw_slot_hit && !raw_span_hit && !rd_hold;
+  assign wr_ready = issue_valid && !war_hit && !war_span_hit && !wr_hold;
 
   // LINE OPERATION OUTPUT
   // Reads and writes take turns when both are ready. A spare register keeps
@@ -406,12 +425,44 @@ module hdc_ingress
   assign req_valid_o = out_valid_q;
   assign req_o = out_q;
 
+  // ISSUED OPERATIONS
+  // A slot is busy from its issue until the bank has performed it: read data back in the
+  // reorder buffer, or the write completion back from the bank.
+  logic [RD_SLOTS-1:0] rd_busy_q;
+  logic [WR_SLOTS-1:0] wr_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_q <= '0;
+      wr_busy_q <= '0;
+    end else begin
+      if (read_fill) begin
+        rd_busy_q[rsp_i.slot[ROB_W-1:0]] <= 1'b0;
+      end
+      if (rd_take) begin
+        rd_busy_q[rob_slot] <= 1'b1;
+      end
+      if (write_done) begin
+        wr_busy_q[rsp_i.slot[WLB_W-1:0]] <= 1'b0;
+      end
+      if (wr_take) begin
+        wr_busy_q[issue_slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign rd_busy_o = rd_busy_q;
+  assign wr_busy_o = wr_busy_q;
+
   // ERROR EVENTS
   // Each source has a short queue, and one event leaves per cycle with the
   // sources taking turns. An event that finds its queue full is dropped, except
-  // that an uncorrectable one replaces the newest queued event.
-  localparam int unsigned ERR_SOURCES = 2;  // reorder buffer, write line buffer
+  // that an uncorrectable one replaces the newest queued event. Poisoned-write
+  // events are never dropped, because the write line buffer stops taking W beats
+  // while their queue could not take one more.
+  localparam int unsigned ERR_SOURCES = 3;  // reorder buffer, write line buffer, poison
   localparam int unsigned ERR_QUEUE = 2;  // events waiting per source
+  localparam int unsigned POISON_SOURCE = 2;
 
   err_event_t [ERR_SOURCES-1:0]                source_event;
   err_event_t [ERR_SOURCES-1:0][ERR_QUEUE-1:0] err_queue_q;
@@ -419,19 +470,55 @@ module hdc_ingress
   err_event_t [ERR_SOURCES-1:0]                err_pending;
   logic       [ERR_SOURCES-1:0]                err_send;
   err_event_t                                  err_q;
-  logic                                        rob_turn_q;
+  logic       [ERR_SOURCES-1:0]                turn_q;  // one-hot, first choice
   logic                                        err_placed;
+  logic       [ERR_SOURCES-1:0]                pending_valid;
+  logic       [ERR_SOURCES-1:0]                pending_first;
+  logic       [ERR_SOURCES-1:0]                pending_any;
+  err_event_t                                  err_next;
 
   assign source_event[0] = rob_err;
   assign source_event[1] = wlb_err;
+  assign source_event[POISON_SOURCE] = poison_event;
 
   for (genvar source = 0; source < ERR_SOURCES; source++) begin : gen_err_pending
     assign err_pending[source] = err_queue_q[source][0].valid ? err_queue_q[source][0] :
                                                                  source_event[source];
   end
 
-  assign err_send[0] = err_pending[0].valid && (!err_pending[1].valid || rob_turn_q);
-  assign err_send[1] = err_pending[1].valid && !err_send[0];
+  for (genvar source = 0; source < ERR_SOURCES; source++) begin : gen_pending_valid
+    assign pending_valid[source] = err_pending[source].valid;
+  end
+
+  // Round robin from turn_q: sources at or after the turn first, then the rest
+  always_comb begin
+    pending_first = '0;
+    pending_any   = '0;
+    for (int source = ERR_SOURCES - 1; source >= 0; source--) begin
+      if (pending_valid[source]) begin
+        pending_any = ERR_SOURCES'(1) << source;
+      end
+    end
+    for (int source = ERR_SOURCES - 1; source >= 0; source--) begin
+      if (pending_valid[source] && ((ERR_SOURCES'(1) << source) >= turn_q)) begin
+        pending_first = ERR_SOURCES'(1) << source;
+      end
+    end
+  end
+
+  assign err_send = (|pending_first) ? pending_first : pending_any;
+
+  always_comb begin
+    err_next = '0;
+    for (int source = 0; source < ERR_SOURCES; source++) begin
+      if (err_send[source]) err_next = err_pending[source];
+    end
+  end
+
+  // Room for one more poison event, counting the one that may arrive next cycle
+  assign poison_room = !err_queue_q[POISON_SOURCE][ERR_QUEUE-1].valid &&
+                       !(err_queue_q[POISON_SOURCE][ERR_QUEUE-2].valid &&
+                         source_event[POISON_SOURCE].valid);
 
   always_comb begin
     err_queue_d = err_queue_q;
@@ -464,12 +551,12 @@ module hdc_ingress
     if (!rst_ni) begin
       err_queue_q <= '0;
       err_q       <= '0;
-      rob_turn_q  <= 1'b0;
+      turn_q      <= ERR_SOURCES'(1);
     end else begin
       err_queue_q <= err_queue_d;
-      err_q <= err_send[0] ? err_pending[0] : (err_send[1] ? err_pending[1] : '0);
+      err_q <= err_next;
       if (|err_send) begin
-        rob_turn_q <= err_send[1];
+        turn_q <= {err_send[ERR_SOURCES-2:0], err_send[ERR_SOURCES-1]};
       end
     end
   end
@@ -493,6 +580,21 @@ module hdc_ingress
   `HDC_COVER(war_wait_c, issue_valid && war_hit)
   `HDC_COVER(war_span_wait_c, issue_valid && war_span_hit)
   `HDC_COVER(spare_used_c, spare_valid_q)
+  `HDC_ASSERT(hold_read_a,
+              (rd_take && hold_valid_i) |-> (rd_line[LINE_ADDR_W-1:PAGE_LINES_W] != hold_page_i))
+  `HDC_ASSERT(hold_write_a,
+              (wr_take && hold_valid_i) |-> (issue_line[LINE_ADDR_W-1:PAGE_LINES_W] != hold_page_i))
+  `HDC_ASSERT(rd_busy_fill_a, read_fill |-> rd_busy_q[rsp_i.slot[ROB_W-1:0]])
+  `HDC_ASSERT(wr_busy_done_a, write_done |-> wr_busy_q[rsp_i.slot[WLB_W-1:0]])
+  `HDC_ASSERT(rd_busy_take_a, rd_take |-> !rd_busy_q[rob_slot])
+  `HDC_ASSERT(wr_busy_take_a, wr_take |-> !wr_busy_q[issue_slot])
+  `HDC_ASSERT_NEVER(
+      poison_dropped_a,
+      source_event[POISON_SOURCE].valid && err_queue_q[POISON_SOURCE][ERR_QUEUE-1].valid && !err_send[POISON_SOURCE])
+  `HDC_ASSERT(err_send_onehot_a, $onehot0(err_send))
+  `HDC_COVER(read_held_c, rd_valid && rd_hold)
+  `HDC_COVER(write_held_c, issue_valid && wr_hold)
+  `HDC_COVER(poison_stall_c, !poison_room)
   for (genvar source = 0; source < ERR_SOURCES; source++) begin : gen_err_checks
     `HDC_ASSERT_NEVER(err_queue_packed_a,
                       !err_queue_q[source][0].valid && err_queue_q[source][ERR_QUEUE-1].valid)

@@ -63,7 +63,9 @@ module hdc_wlb
     input  logic     wdata_ready_i,
     output wr_data_t wdata_o,
 
-    output err_event_t err_o
+    output err_event_t err_o,
+    output err_event_t poison_o,      // one per line with a WUSER bit on any of its beats
+    input  logic       poison_room_i
 );
 
   localparam int unsigned META_W = LINE_BYTES + 1;  // byte mask and poison
@@ -136,8 +138,8 @@ module hdc_wlb
   logic [USER_W-1:0] w_user_q;
   logic              w_use;
 
-  assign w_use    = w_valid_q && gather_ready;
-  assign wready_o = enable_i && (!w_valid_q || gather_ready);
+  assign w_use    = w_valid_q && gather_ready && poison_room_i;
+  assign wready_o = enable_i && (!w_valid_q || (gather_ready && poison_room_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -455,6 +457,25 @@ module hdc_wlb
   end
 
   assign err_o = err_q;
+
+  // POISONED INPUT
+  // The two visits of a WRAP line make one event, sent with the tail.
+  err_event_t poison_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_q <= '0;
+    end else begin
+      poison_q.valid <= line_write && line_poison && !gather_head.plan.revisit_head;
+      poison_q.cls <= ERR_POISON_IN;
+      poison_q.src <= ESRC_WLB;
+      poison_q.unit <= 4'(PORT);
+      poison_q.syndrome <= '0;
+      poison_q.addr <= line_q[gather_head.slot];
+    end
+  end
+
+  assign poison_o = poison_q;
 
   // CHECKS
   `HDC_ASSERT(open_room_a, open_go |-> ((open_ptr_q - issue_ptr_q) < PTR_W'(SLOTS)))
