@@ -4,9 +4,12 @@
 
 module hdc_bias
   import hdc_pkg::*;
+  import hdc_flip_pkg::*;
 #(
     parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
-    localparam int unsigned BANKS = CFG.banks
+    localparam int unsigned BANKS = CFG.banks,
+    localparam int unsigned PORTS = CFG.ports,
+    localparam int unsigned VB_ENTRIES = CFG.dirty_victims + CFG.clean_notices
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -31,8 +34,35 @@ module hdc_bias
     input  logic        hbm_wr_rsp_valid_i,
     input  hbm_wr_rsp_t hbm_wr_rsp_i,
 
+    // Host memory engine lookups
+    input  logic      hm_req_valid_i,
+    output logic      hm_req_ready_o,
+    input  bias_req_t hm_req_i,
+    output logic      hm_rsp_valid_o,
+    output bias_rsp_t hm_rsp_o,
+
+    // Flip command queue
+    input  logic         flip_push_i,
+    input  flip_cmd_t    flip_cmd_i,
+    output flip_status_t flip_status_o,
+    output logic         flip_done_o,    // one cycle per finished flip
+
+    // Flip sequencer
+    output logic                                           hold_valid_o,
+    output page_addr_t                                     hold_page_o,
+    input  logic       [          PORTS-1:0][RD_SLOTS-1:0] port_rd_busy_i,
+    input  logic       [          PORTS-1:0][WR_SLOTS-1:0] port_wr_busy_i,
+    output logic                                           flip_pass_valid_o,
+    input  logic                                           flip_pass_ready_i,
+    output flip_pass_t                                     flip_pass_o,
+    input  logic                                           flip_pass_done_i,
+    input  vb_view_t   [     VB_ENTRIES-1:0]               vb_view_i,
+    output logic                                           hm_flip_active_o,
+    input  logic       [MAX_HM_TRACKERS-1:0]               hm_rd_busy_i,
+    input  logic       [MAX_HM_TRACKERS-1:0]               hm_wr_busy_i,
+
     output err_event_t err_o,
-    output logic       fatal_o  // poisoned or failed table read
+    output logic       fatal_o  // poisoned or failed table read or write
 );
 
   // TABLE GEOMETRY
@@ -70,9 +100,16 @@ module hdc_bias
   } entry_t;
 
   typedef struct packed {
+    lookup_client_e client;
+    trk_id_t tag;
+    page_addr_t page;
+  } lookup_t;
+
+  typedef struct packed {
     logic valid;
     logic has_mshr;
     mshr_t mshr;
+    lookup_client_e client;
     trk_id_t tag;
     page_addr_t page;  // for a replay
     bit_t bit_index;
@@ -82,59 +119,89 @@ module hdc_bias
     logic valid;
     word_idx_t word;
     logic read_sent;
+    logic returned;  // the table read has come back
     logic data_valid;
     logic written;  // in the cache, or not to be written
     word_t data;
   } mshr_state_t;
 
-  waiter_state_t [WAITERS-1:0] waiter_q;
-  mshr_state_t   [  MSHRS-1:0] mshr_q;
-  logic          [ENTRIES-1:0] entry_valid_q;
-  lookup_count_t               lookups_q;
+  waiter_state_t   [WAITERS-1:0] waiter_q;
+  mshr_state_t     [  MSHRS-1:0] mshr_q;
+  logic            [ENTRIES-1:0] entry_valid_q;
+  lookup_count_t                 lookups_q;
+  flip_cache_req_t               flip_cache;
+  flip_cache_rsp_t               flip_cache_rsp;
 
   // ACCEPT
   // Lookups in flight are limited to the waiter count, so a lookup that misses always finds a
-  // free waiter. A pending cache fill closes the input for one cycle to free the RAM port.
-  logic          [  BANKS-1:0] bank_grant;
-  logic                        fill_hold;
-  logic                        replay_go;
-  waiter_t                     replay_waiter;
-  logic                        bank_accept;
-  bias_req_t                   bank_winner;
-  logic                        s1_load;
-  bias_req_t                   s1_in;
+  // free waiter. A pending cache write closes the input for one cycle to free the RAM port.
+  // The host memory engine is the last requester of the arbiter, and the flip sequencer's
+  // word fetch goes ahead of both.
+  localparam int unsigned CLIENTS = BANKS + 1;
+
+  logic      [CLIENTS-1:0] client_valid;
+  logic      [CLIENTS-1:0] client_grant;
+  logic                    write_hold;
+  logic                    replay_go;
+  waiter_t                 replay_waiter;
+  logic                    lookup_room;
+  logic                    fetch_go;
+  logic                    arb_accept;
+  bias_req_t               arb_winner;
+  logic                    s1_load;
+  lookup_t                 s1_in;
+
+  assign client_valid = {hm_req_valid_i, bank_req_valid_i};
 
   hdc_rr_arb #(
-      .N(BANKS)
+      .N(CLIENTS)
   ) u_req_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (bank_req_valid_i),
-      .gnt_o    (bank_grant),
-      .advance_i(bank_accept)
+      .req_i    (client_valid),
+      .gnt_o    (client_grant),
+      .advance_i(arb_accept)
   );
 
   always_comb begin
-    bank_winner = '0;
+    arb_winner = client_grant[BANKS] ? hm_req_i : '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (bank_grant[bank]) bank_winner = bank_winner | bank_req_i[bank];
+      if (client_grant[bank]) arb_winner = arb_winner | bank_req_i[bank];
     end
   end
 
-  assign bank_accept = (|bank_req_valid_i) && !fill_hold && !replay_go &&
-                       (lookups_q < lookup_count_t'(WAITERS));
-  assign bank_req_ready_o = bank_grant & {BANKS{bank_accept}};
+  assign lookup_room = !write_hold && !replay_go && (lookups_q < lookup_count_t'(WAITERS));
+  assign fetch_go = flip_cache.fetch && lookup_room;
+  assign arb_accept = (|client_valid) && lookup_room && !flip_cache.fetch;
+  assign bank_req_ready_o = client_grant[BANKS-1:0] & {BANKS{arb_accept}};
+  assign hm_req_ready_o = client_grant[BANKS] && arb_accept;
 
-  assign s1_load = bank_accept || replay_go;
-  assign s1_in.tag = replay_go ? waiter_q[replay_waiter].tag : bank_winner.tag;
-  assign s1_in.page = replay_go ? waiter_q[replay_waiter].page : bank_winner.page;
+  always_comb begin
+    s1_in.client = client_grant[BANKS] ? LOOKUP_HOST : LOOKUP_BANK;
+    s1_in.tag = arb_winner.tag;
+    s1_in.page = arb_winner.page;
+    if (replay_go) begin
+      s1_in.client = waiter_q[replay_waiter].client;
+      s1_in.tag = waiter_q[replay_waiter].tag;
+      s1_in.page = waiter_q[replay_waiter].page;
+    end else if (flip_cache.fetch) begin
+      s1_in.client = LOOKUP_FLIP;
+      s1_in.tag = '0;
+      s1_in.page = flip_cache.page;
+    end
+  end
+
+  assign s1_load = arb_accept || fetch_go || replay_go;
 
   // STAGE 1, TABLE POSITION AND CACHE READ
+  // A host memory access outside the device memory window is answered as host bias, and
+  // never reaches the cache or the table.
   logic       s1_valid_q;
-  bias_req_t  s1_q;
+  lookup_t    s1_q;
   page_addr_t s1_page_index;
   word_idx_t  s1_word;
   index_t     s1_index;
+  logic       s1_outside;
   logic       cache_write;
   index_t     cache_write_index;
   entry_t     cache_write_entry;
@@ -153,6 +220,7 @@ module hdc_bias
   end
 
   assign s1_page_index = s1_q.page - csr_i.devmem_base;
+  assign s1_outside = (s1_q.page < csr_i.devmem_base) || (s1_q.page >= csr_i.devmem_limit);
   assign s1_word = s1_page_index[PAGE_ADDR_W-1:BIT_W];
   assign s1_index = s1_word[INDEX_W-1:0];
 
@@ -169,24 +237,36 @@ module hdc_bias
   );
 
   // STAGE 2, CORRECT AND COMPARE
-  logic                      s2_valid_q;
-  trk_id_t                   s2_tag_q;
-  page_addr_t                s2_page_q;
-  word_idx_t                 s2_word_q;
-  bit_t                      s2_bit_q;
-  logic                      s2_entry_valid_q;
-  entry_data_t               s2_entry;
-  logic        [CHECK_W-1:0] s2_syndrome;
-  logic                      s2_corrected;
-  logic                      s2_uncorrectable;
-  logic                      s2_hit;
-  logic                      s2_miss;
-  bank_id_t                  s2_bank;
-  index_t                    s2_index;
+  // From the bit change until the table write is acknowledged, the flipping word is answered
+  // from the sequencer's copy, so a corrupted entry can neither lose the new bit nor send a
+  // table read of the word.
+  logic                         s2_valid_q;
+  lookup_client_e               s2_client_q;
+  logic                         s2_outside_q;
+  trk_id_t                      s2_tag_q;
+  page_addr_t                   s2_page_q;
+  word_idx_t                    s2_word_q;
+  bit_t                         s2_bit_q;
+  logic                         s2_entry_valid_q;
+  entry_data_t                  s2_entry;
+  logic           [CHECK_W-1:0] s2_syndrome;
+  logic                         s2_corrected;
+  logic                         s2_uncorrectable;
+  logic                         s2_hit;
+  logic                         s2_miss;
+  logic                         s2_pinned;
+  word_t                        s2_word_value;
+  bank_id_t                     s2_bank;
+  index_t                       s2_index;
+  logic                         pin_active;
+  index_t                       pin_index;
+  logic                         update_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
+      s2_client_q <= LOOKUP_BANK;
+      s2_outside_q <= 1'b0;
       s2_tag_q <= '0;
       s2_page_q <= '0;
       s2_word_q <= '0;
@@ -195,6 +275,8 @@ module hdc_bias
     end else begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
+        s2_client_q <= s1_q.client;
+        s2_outside_q <= s1_outside;
         s2_tag_q <= s1_q.tag;
         s2_page_q <= s1_q.page;
         s2_word_q <= s1_word;
@@ -215,11 +297,15 @@ module hdc_bias
       .uncorrectable_o(s2_uncorrectable)
   );
 
+  assign pin_active = flip_cache.pin || update_write;
+  assign pin_index = flip_cache.word_index[INDEX_W-1:0];
   assign s2_index = s2_word_q[INDEX_W-1:0];
   assign s2_bank = s2_tag_q[TRK_IDX_W+:BANK_W];
-  assign s2_hit = s2_valid_q && s2_entry_valid_q && !s2_uncorrectable &&
-                  (s2_entry.tag == s2_word_q[WORD_W-1:INDEX_W]);
+  assign s2_pinned = pin_active && (s2_word_q == flip_cache.word_index);
+  assign s2_hit = s2_valid_q && (s2_outside_q || s2_pinned || (s2_entry_valid_q &&
+                  !s2_uncorrectable && (s2_entry.tag == s2_word_q[WORD_W-1:INDEX_W])));
   assign s2_miss = s2_valid_q && !s2_hit;
+  assign s2_word_value = s2_pinned ? flip_cache.word : s2_entry.word;
 
   // MISS HANDLING
   logic          [MSHRS-1:0] mshr_match;
@@ -260,6 +346,7 @@ module hdc_bias
     park_state.valid = 1'b1;
     park_state.has_mshr = mshr_matched || mshr_free_found;
     park_state.mshr = mshr_matched ? mshr_match_index : mshr_free_index;
+    park_state.client = s2_client_q;
     park_state.tag = s2_tag_q;
     park_state.page = s2_page_q;
     park_state.bit_index = s2_bit_q;
@@ -272,6 +359,7 @@ module hdc_bias
   // WAITERS
   logic    [WAITERS-1:0] waiter_free;
   logic    [WAITERS-1:0] waiter_ready;
+  logic    [WAITERS-1:0] waiter_blocked;  // its answer port takes a hit this cycle
   logic    [WAITERS-1:0] waiter_retry;
   logic                  waiter_answer;
   waiter_t               answer_waiter;
@@ -280,9 +368,11 @@ module hdc_bias
 
   for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : gen_waiter_state
     assign waiter_free[waiter] = !waiter_q[waiter].valid;
+    assign waiter_blocked[waiter] = s2_hit && (waiter_q[waiter].client == s2_client_q) &&
+        ((s2_client_q != LOOKUP_BANK) || (waiter_q[waiter].tag[TRK_IDX_W+:BANK_W] == s2_bank));
     assign waiter_ready[waiter] = waiter_q[waiter].valid && waiter_q[waiter].has_mshr &&
                                   mshr_q[waiter_q[waiter].mshr].data_valid &&
-                                  !(s2_hit && (waiter_q[waiter].tag[TRK_IDX_W+:BANK_W] == s2_bank));
+                                  !waiter_blocked[waiter];
     assign waiter_retry[waiter] = waiter_q[waiter].valid && !waiter_q[waiter].has_mshr;
   end
 
@@ -306,7 +396,7 @@ module hdc_bias
   end
 
   // A lookup that found every miss register busy goes round again once one is free
-  assign replay_go = replay_found && mshr_free_found && !fill_hold;
+  assign replay_go = replay_found && mshr_free_found && !write_hold;
 
   always_comb begin
     mshr_referenced = '0;
@@ -343,7 +433,8 @@ module hdc_bias
   word_t                   rsp_word;
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : gen_read_want
-    assign read_want[mshr] = mshr_q[mshr].valid && !mshr_q[mshr].read_sent;
+    assign read_want[mshr] = mshr_q[mshr].valid && !mshr_q[mshr].read_sent &&
+        !((flip_cache.update || flip_cache.pin) && (mshr_q[mshr].word == flip_cache.word_index));
   end
 
   always_comb begin
@@ -377,17 +468,26 @@ module hdc_bias
       mshr_q[rsp_mshr].word[GRANULE_W-1:0]*GRANULE_BITS+:GRANULE_BITS];
 
   // CACHE WRITES
-  // Fills are the only writer for now. Flip updates join this mux, take their free cycle the
-  // same way through fill_hold, and send the word through the table write port.
+  // The flip's bit change and the repair of a pinned entry go ahead of fills. A fill into the
+  // pinned entry's index waits until the pin is released, and its lookups are answered from
+  // the miss register meanwhile. The bit change also waits while a table read of the word sits
+  // in the output register, because that read could not be recalled once the write is out.
   logic        [  MSHRS-1:0] fill_pending;
   mshr_t                     fill_mshr;
+  logic                      fill_hold;
   logic                      fill_write;
   entry_data_t               fill_data;
-  logic        [CHECK_W-1:0] fill_check;
+  logic                      repair_q;  // pinned entry seen uncorrectable
+  logic                      read_of_flip_word;
+  logic                      flip_write_want;
+  logic                      flip_write;
+  entry_data_t               write_data;
+  logic        [CHECK_W-1:0] write_check;
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : gen_fill_pending
     assign fill_pending[mshr] = mshr_q[mshr].valid && mshr_q[mshr].data_valid &&
-                                !mshr_q[mshr].written;
+                                !mshr_q[mshr].written &&
+                                !(pin_active && (mshr_q[mshr].word[INDEX_W-1:0] == pin_index));
   end
 
   always_comb begin
@@ -397,29 +497,44 @@ module hdc_bias
     end
   end
 
+  assign read_of_flip_word = rd_slot_valid_q &&
+                             (mshr_q[mshr_t'(rd_slot_q.id)].word == flip_cache.word_index);
+  assign flip_write_want = (flip_cache.update && !read_of_flip_word) || repair_q;
   assign fill_hold = |fill_pending;
-  assign fill_write = fill_hold && !s1_valid_q;
+  assign write_hold = fill_hold || flip_write_want;
+  assign flip_write = flip_write_want && !s1_valid_q;
+  assign fill_write = fill_hold && !flip_write_want && !s1_valid_q;
+  assign update_write = flip_write && flip_cache.update;
   assign fill_data.tag = mshr_q[fill_mshr].word[WORD_W-1:INDEX_W];
   assign fill_data.word = mshr_q[fill_mshr].data;
+  assign write_data.tag = flip_write_want ? flip_cache.word_index[WORD_W-1:INDEX_W] : fill_data.tag;
+  assign write_data.word = flip_write_want ? flip_cache.word : fill_data.word;
 
   hdc_secded_enc #(
       .DATA_W(ENTRY_DATA_W)
   ) u_entry_encode (
-      .data_i (fill_data),
-      .check_o(fill_check)
+      .data_i (write_data),
+      .check_o(write_check)
   );
 
-  assign cache_write = fill_write;
-  assign cache_write_index = mshr_q[fill_mshr].word[INDEX_W-1:0];
-  assign cache_write_entry.check = fill_check;
-  assign cache_write_entry.data = fill_data;
+  assign cache_write = flip_write || fill_write;
+  assign cache_write_index = flip_write ? pin_index : mshr_q[fill_mshr].word[INDEX_W-1:0];
+  assign cache_write_entry.check = write_check;
+  assign cache_write_entry.data = write_data;
 
-  assign hbm_wr_valid_o = 1'b0;
-  assign hbm_wr_o = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_q <= 1'b0;
+    end else if (s2_valid_q && s2_entry_valid_q && s2_uncorrectable && pin_active &&
+                 (s2_index == pin_index)) begin
+      repair_q <= 1'b1;
+    end else if (flip_write || !flip_cache.pin) begin
+      repair_q <= 1'b0;
+    end
+  end
 
-  logic unused_table_write;
-  assign unused_table_write = ^{hbm_wr_ready_i, hbm_wr_rsp_i.id, csr_i.devmem_limit,
-                                csr_i.scrub_interval};
+  logic unused_inputs;
+  assign unused_inputs = ^{hbm_wr_rsp_i.id, csr_i.scrub_interval, csr_i.scrub_en};
 
   // MISS REGISTERS
   logic fatal_read;
@@ -437,21 +552,37 @@ module hdc_bias
           mshr_q[mshr].valid <= 1'b1;
           mshr_q[mshr].word <= s2_word_q;
           mshr_q[mshr].read_sent <= 1'b0;
+          mshr_q[mshr].returned <= 1'b0;
           mshr_q[mshr].data_valid <= 1'b0;
           mshr_q[mshr].written <= 1'b0;
         end
         if (read_load && (read_mshr == mshr_t'(mshr))) begin
           mshr_q[mshr].read_sent <= 1'b1;
         end
-        // A poisoned table word still answers the waiters, which then run under containment,
-        // but it never enters the cache.
+        // A poisoned table word answers its waiters as device bias, which then run under
+        // containment, and never enters the cache. A word that a flip changed meanwhile keeps
+        // the new value.
         if (hbm_rd_rsp_valid_i && (rsp_mshr == mshr_t'(mshr))) begin
-          mshr_q[mshr].data_valid <= 1'b1;
-          mshr_q[mshr].data <= rsp_word;
-          mshr_q[mshr].written <= hbm_rd_rsp_i.poison;
+          mshr_q[mshr].returned <= 1'b1;
+          if (!mshr_q[mshr].data_valid) begin
+            mshr_q[mshr].data_valid <= 1'b1;
+            mshr_q[mshr].data <= hbm_rd_rsp_i.poison ? '1 : rsp_word;
+            mshr_q[mshr].written <= hbm_rd_rsp_i.poison;
+          end
         end
         if (fill_write && (fill_mshr == mshr_t'(mshr))) begin
           mshr_q[mshr].written <= 1'b1;
+        end
+        // Bit change: a miss of the flipping word takes the new word and sends no table read.
+        // Its read may already be out, and it still waits for the answer to free the id.
+        if (update_write && mshr_q[mshr].valid && (mshr_q[mshr].word == flip_cache.word_index)) begin
+          mshr_q[mshr].data_valid <= 1'b1;
+          mshr_q[mshr].data <= flip_cache.word;
+          mshr_q[mshr].written <= 1'b1;
+          mshr_q[mshr].read_sent <= 1'b1;
+          if (!mshr_q[mshr].read_sent) begin
+            mshr_q[mshr].returned <= 1'b1;
+          end
         end
         if (mshr_release[mshr]) begin
           mshr_q[mshr].valid <= 1'b0;
@@ -460,7 +591,8 @@ module hdc_bias
     end
 
     assign mshr_release[mshr] = mshr_q[mshr].valid && mshr_q[mshr].written &&
-                                !mshr_referenced[mshr] && !mshr_attach[mshr];
+                                mshr_q[mshr].returned && !mshr_referenced[mshr] &&
+                                !mshr_attach[mshr];
   end
 
   // CACHE VALID BITS
@@ -468,7 +600,8 @@ module hdc_bias
     if (!rst_ni) begin
       entry_valid_q <= '0;
     end else begin
-      if (s2_valid_q && s2_entry_valid_q && s2_uncorrectable) begin
+      if (s2_valid_q && s2_entry_valid_q && s2_uncorrectable &&
+          !(pin_active && (s2_index == pin_index))) begin
         entry_valid_q[s2_index] <= 1'b0;
       end
       if (cache_write) begin
@@ -478,45 +611,85 @@ module hdc_bias
   end
 
   // RESPONSES
-  logic      [BANKS-1:0] rsp_valid_q;
-  bias_rsp_t [BANKS-1:0] rsp_q;
-  bank_id_t              answer_bank;
-  bias_rsp_t             answer_rsp;
-  bias_rsp_t             hit_rsp;
+  logic           rsp_valid_q    [BANKS];
+  bias_rsp_t      rsp_q          [BANKS];
+  logic           hm_rsp_valid_q;
+  bias_rsp_t      hm_rsp_q;
+  logic           fetch_done_q;
+  word_t          fetch_word_q;
+  lookup_client_e answer_client;
+  bank_id_t       answer_bank;
+  word_t          answer_word;
+  bias_rsp_t      answer_rsp;
+  bias_rsp_t      hit_rsp;
+  logic           hit_bank;
+  logic           answer_to_bank;
 
+  assign answer_client = waiter_q[answer_waiter].client;
   assign answer_bank = waiter_q[answer_waiter].tag[TRK_IDX_W+:BANK_W];
+  assign answer_word = mshr_q[waiter_q[answer_waiter].mshr].data;
   assign answer_rsp.tag = waiter_q[answer_waiter].tag;
-  assign answer_rsp.bias = bias_e'(mshr_q[waiter_q[answer_waiter].mshr].data[
-      waiter_q[answer_waiter].bit_index]);
+  assign answer_rsp.bias = bias_e'(answer_word[waiter_q[answer_waiter].bit_index]);
   assign hit_rsp.tag = s2_tag_q;
-  assign hit_rsp.bias = bias_e'(s2_entry.word[s2_bit_q]);
+  assign hit_rsp.bias = s2_outside_q ? BIAS_HOST : bias_e'(s2_word_value[s2_bit_q]);
+  assign hit_bank = s2_hit && (s2_client_q == LOOKUP_BANK);
+  assign answer_to_bank = waiter_answer && (answer_client == LOOKUP_BANK);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= '0;
-      rsp_q <= '0;
-    end else begin
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_rsp
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         rsp_valid_q[bank] <= 1'b0;
-        if (s2_hit && (s2_bank == bank_id_t'(bank))) begin
+        rsp_q[bank] <= '0;
+      end else begin
+        rsp_valid_q[bank] <= 1'b0;
+        if (hit_bank && (s2_bank == bank_id_t'(bank))) begin
           rsp_valid_q[bank] <= 1'b1;
           rsp_q[bank] <= hit_rsp;
-        end else if (waiter_answer && (answer_bank == bank_id_t'(bank))) begin
+        end else if (answer_to_bank && (answer_bank == bank_id_t'(bank))) begin
           rsp_valid_q[bank] <= 1'b1;
           rsp_q[bank] <= answer_rsp;
         end
       end
     end
+
+    assign bank_rsp_valid_o[bank] = rsp_valid_q[bank];
+    assign bank_rsp_o[bank] = rsp_q[bank];
   end
 
-  assign bank_rsp_valid_o = rsp_valid_q;
-  assign bank_rsp_o = rsp_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hm_rsp_valid_q <= 1'b0;
+      hm_rsp_q <= '0;
+      fetch_done_q <= 1'b0;
+      fetch_word_q <= '0;
+    end else begin
+      hm_rsp_valid_q <= 1'b0;
+      fetch_done_q   <= 1'b0;
+      if (s2_hit && (s2_client_q == LOOKUP_HOST)) begin
+        hm_rsp_valid_q <= 1'b1;
+        hm_rsp_q <= hit_rsp;
+      end else if (waiter_answer && (answer_client == LOOKUP_HOST)) begin
+        hm_rsp_valid_q <= 1'b1;
+        hm_rsp_q <= answer_rsp;
+      end
+      if (s2_hit && (s2_client_q == LOOKUP_FLIP)) begin
+        fetch_done_q <= 1'b1;
+        fetch_word_q <= s2_word_value;
+      end else if (waiter_answer && (answer_client == LOOKUP_FLIP)) begin
+        fetch_done_q <= 1'b1;
+        fetch_word_q <= answer_word;
+      end
+    end
+  end
+
+  assign hm_rsp_valid_o = hm_rsp_valid_q;
+  assign hm_rsp_o = hm_rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookups_q <= '0;
     end else begin
-      lookups_q <= lookups_q + lookup_count_t'(bank_accept) - lookup_count_t'(s2_hit)
+      lookups_q <= lookups_q + lookup_count_t'(arb_accept || fetch_go) - lookup_count_t'(s2_hit)
                    - lookup_count_t'(waiter_answer);
     end
   end
@@ -589,19 +762,94 @@ module hdc_bias
   `HDC_ASSERT_NEVER(write_during_read_a, cache_write && s1_valid_q)
   `HDC_ASSERT_NEVER(
       read_rsp_unknown_a,
-      hbm_rd_rsp_valid_i && ((32'(hbm_rd_rsp_i.id) >= MSHRS) || !mshr_q[rsp_mshr].read_sent || mshr_q[rsp_mshr].data_valid))
+      hbm_rd_rsp_valid_i && ((32'(hbm_rd_rsp_i.id) >= MSHRS) || !mshr_q[rsp_mshr].read_sent || mshr_q[rsp_mshr].returned))
   `HDC_ASSERT_NEVER(answer_without_data_a,
                     waiter_answer && !mshr_q[waiter_q[answer_waiter].mshr].valid)
   `HDC_ASSERT_STABLE(rd_stable_a, hbm_rd_valid_o, hbm_rd_ready_i, hbm_rd_o)
-  `HDC_ASSERT_KNOWN(rsp_valid_known_a, {bank_rsp_valid_o, hbm_rd_valid_o, fatal_o})
+  `HDC_ASSERT_KNOWN(rsp_valid_known_a, {bank_rsp_valid_o, hm_rsp_valid_o, hbm_rd_valid_o, fatal_o})
   `HDC_ASSERT(fatal_held_a, fatal_q |=> fatal_q)
+  `HDC_ASSERT_STABLE(hm_req_stable_a, hm_req_valid_i, hm_req_ready_o, hm_req_i)
+  `HDC_ASSERT_NEVER(
+      two_answers_a,
+      (s2_hit && waiter_answer && (s2_client_q == answer_client)) && ((s2_client_q != LOOKUP_BANK) || (s2_bank == answer_bank)))
+
+  // Flip word while its table write is outstanding
+  `HDC_ASSERT_NEVER(
+      pinned_read_a,
+      (read_load || hbm_rd_valid_o) && pin_active && (mshr_q[read_load?read_mshr : mshr_t'(rd_slot_q.id)].word == flip_cache.word_index))
+  `HDC_ASSERT_NEVER(pinned_miss_a, s2_miss && pin_active && (s2_word_q == flip_cache.word_index))
+  `HDC_ASSERT_NEVER(pinned_fill_a, fill_write && pin_active && (cache_write_index == pin_index))
+  `HDC_ASSERT_NEVER(pinned_drop_a, flip_cache.pin && !entry_valid_q[pin_index])
+  `HDC_ASSERT(new_bit_a,
+              (s2_hit && s2_pinned) |-> (hit_rsp.bias == bias_e'(flip_cache.word[s2_bit_q])))
+  `HDC_ASSERT_NEVER(
+      fetch_outside_a,
+      fetch_go && ((flip_cache.page < csr_i.devmem_base) || (flip_cache.page >= csr_i.devmem_limit)))
 
   `HDC_COVER(all_reads_out_c, mshr_busy == '1)
   `HDC_COVER(replay_c, replay_go)
   `HDC_COVER(answer_with_hit_c, waiter_answer && s2_hit)
+  `HDC_COVER(host_lookup_c, hm_req_valid_i && hm_req_ready_o)
+  `HDC_COVER(pinned_repair_c, flip_write && !update_write)
+  `HDC_COVER(change_waits_read_c, flip_cache.update && read_of_flip_word)
 `endif
 
   `HDC_ASSERT_INIT(geometry_a,
                    ENTRIES >= 2 && MSHRS >= 1 && MSHRS <= (1 << HBM_LOCAL_ID_W) && CHECK_W <= 8)
+
+  // FLIP QUEUE AND SEQUENCER
+  logic      flip_head_valid;
+  flip_cmd_t flip_head;
+  logic      flip_running;
+  logic      flip_finished;
+
+  hdc_flip_queue u_flip_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (flip_push_i),
+      .cmd_i       (flip_cmd_i),
+      .head_valid_o(flip_head_valid),
+      .head_o      (flip_head),
+      .running_i   (flip_running),
+      .done_i      (flip_finished),
+      .status_o    (flip_status_o),
+      .done_o      (flip_done_o)
+  );
+
+  hdc_flip_seq #(
+      .PORTS     (PORTS),
+      .VB_ENTRIES(VB_ENTRIES)
+  ) u_flip_seq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .csr_i             (csr_i),
+      .head_valid_i      (flip_head_valid),
+      .head_i            (flip_head),
+      .running_o         (flip_running),
+      .done_o            (flip_finished),
+      .hold_valid_o      (hold_valid_o),
+      .hold_page_o       (hold_page_o),
+      .port_rd_busy_i    (port_rd_busy_i),
+      .port_wr_busy_i    (port_wr_busy_i),
+      .hm_flip_active_o  (hm_flip_active_o),
+      .hm_rd_busy_i      (hm_rd_busy_i),
+      .hm_wr_busy_i      (hm_wr_busy_i),
+      .flip_pass_valid_o (flip_pass_valid_o),
+      .flip_pass_ready_i (flip_pass_ready_i),
+      .flip_pass_o       (flip_pass_o),
+      .flip_pass_done_i  (flip_pass_done_i),
+      .vb_view_i         (vb_view_i),
+      .cache_o           (flip_cache),
+      .cache_i           (flip_cache_rsp),
+      .hbm_wr_valid_o    (hbm_wr_valid_o),
+      .hbm_wr_ready_i    (hbm_wr_ready_i),
+      .hbm_wr_o          (hbm_wr_o),
+      .hbm_wr_rsp_valid_i(hbm_wr_rsp_valid_i)
+  );
+
+  assign flip_cache_rsp.fetch_accept = fetch_go;
+  assign flip_cache_rsp.fetch_done   = fetch_done_q;
+  assign flip_cache_rsp.fetch_word   = fetch_word_q;
+  assign flip_cache_rsp.update_done  = update_write;
 
 endmodule
