@@ -12,7 +12,8 @@ module tb_dmi;
   localparam int unsigned READER_BIAS = BANKS;
   localparam int unsigned READER_HM = BANKS + 1;
   localparam int unsigned WRITERS = 3;  // victim, bias, host memory engine
-  localparam int unsigned WATCHDOG = CYCLES + 5000;
+  localparam int unsigned BLOCKED_CYCLES = 4000;
+  localparam int unsigned WATCHDOG = CYCLES + BLOCKED_CYCLES + 6000;
 
   logic                         clk = 1'b0;
   logic                         rst_n = 1'b0;
@@ -241,6 +242,27 @@ module tb_dmi;
   int max_latency = 40;
   bit traffic = 0;
 
+  // DIRECTED BLOCKING
+  // One reader holds its response ready low while another streams reads
+  bit directed = 0;
+  int blocked_reader = 0;
+  int streaming_reader = 1;
+  longint unsigned responses[READERS];
+  longint unsigned last_response_at[READERS];
+  longint unsigned longest_gap = 0;
+  longint unsigned blocked_valid_cycles = 0;
+
+  function automatic bit issues(int reader);
+    if (directed) return reader == blocked_reader || reader == streaming_reader;
+    return traffic && $urandom_range(99) < request_rate;
+  endfunction
+
+  function automatic bit next_ready(int reader);
+    if (directed && reader == blocked_reader) return 1'b0;
+    if (directed && reader == streaming_reader) return 1'b1;
+    return $urandom_range(99) < ready_rate;
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
@@ -269,10 +291,17 @@ module tb_dmi;
             read_local_busy[reader].delete(int'(rsp[reader].id));
             reads_by_id.delete(full_id);
             reads_done++;
+            if (directed && reader == streaming_reader &&
+                cycle - last_response_at[reader] > longest_gap) begin
+              longest_gap = cycle - last_response_at[reader];
+            end
+            responses[reader]++;
+            last_response_at[reader] = cycle;
           end
         end
         if (rsp_valid[reader] && !takes) stalls_seen++;
-        if (reader != int'(READER_BIAS)) rsp_ready[reader] <= ($urandom_range(99) < ready_rate);
+        if (directed && reader == blocked_reader && rsp_valid[reader]) blocked_valid_cycles++;
+        if (reader != int'(READER_BIAS)) rsp_ready[reader] <= next_ready(reader);
       end
       for (int writer = 0; writer < int'(WRITERS); writer++) begin
         if (wr_rsp_valid[writer]) begin
@@ -303,7 +332,7 @@ module tb_dmi;
           check(!reads_by_id.exists(full_id), "testbench reused a read id");
           reads_by_id[full_id] = open;
           rd_valid[reader] <= 1'b0;
-        end else if (!rd_valid[reader] && traffic && $urandom_range(99) < request_rate) begin
+        end else if (!rd_valid[reader] && issues(reader)) begin
           int local_id;
           local_id = $urandom_range(local_ids(reader_client(reader)) - 1);
           if (!read_local_busy[reader].exists(local_id)) begin
@@ -482,6 +511,29 @@ module tb_dmi;
     ready_rate = 100;
     contain <= 1'b0;
     repeat (600) @(posedge clk);
+
+    // The streaming bank keeps its responses while the blocked bank's wait
+    max_latency = 40;
+    directed = 1;
+    last_response_at[streaming_reader] = cycle;
+    responses[streaming_reader] = 0;
+    responses[blocked_reader] = 0;
+    repeat (BLOCKED_CYCLES) @(posedge clk);
+    if (cycle - last_response_at[streaming_reader] > longest_gap) begin
+      longest_gap = cycle - last_response_at[streaming_reader];
+    end
+    check(responses[blocked_reader] == 0, "the blocked bank took a response with ready low");
+    check(blocked_valid_cycles > BLOCKED_CYCLES / 2, $sformatf(
+          "the blocked bank had a response waiting for only %0d cycles", blocked_valid_cycles));
+    check(responses[streaming_reader] > BLOCKED_CYCLES / 20, $sformatf(
+          "the streaming bank got %0d responses in %0d cycles beside a blocked bank",
+          responses[streaming_reader],
+          BLOCKED_CYCLES
+          ));
+    check(longest_gap < 4 * max_latency, $sformatf(
+          "the streaming bank waited %0d cycles for a response", longest_gap));
+    directed = 0;
+    repeat (600) @(posedge clk);
     check(reads_by_id.num() == 0, $sformatf("%0d reads never answered", reads_by_id.num()));
     check(writes_by_id.num() == 0, $sformatf("%0d writes never answered", writes_by_id.num()));
     check(write_errors == write_errors_reported && write_errors > 0, $sformatf(
@@ -492,6 +544,8 @@ module tb_dmi;
     $display("tb_dmi %s: %0d reads (%0d poisoned), %0d writes (%0d errors), %0d stalls",
              (BUILD == hdc_cfg_pkg::BUILD_SMALL) ? "small" : "large", reads_done, poisoned_reads,
              writes_done, write_errors, stalls_seen);
+    $display("tb_dmi: bank %0d took %0d responses beside blocked bank %0d, longest gap %0d",
+             streaming_reader, responses[streaming_reader], blocked_reader, longest_gap);
     $display("tb_dmi: %0d checks, %0d failures", checks, failures);
     if (failures != 0 || checks == 0) $error("tb_dmi: FAIL");
     else $display("tb_dmi: PASS");

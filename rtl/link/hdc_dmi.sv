@@ -94,7 +94,19 @@ module hdc_dmi
   localparam int unsigned WRITER_BIAS = 1;
   localparam int unsigned WRITER_HM = 2;
   localparam int unsigned W_DEPTH = 4;  // write data queued behind accepted AW
-  localparam int unsigned R_DEPTH = 2;
+  localparam int unsigned A_DEPTH = 2;  // AR and AW queues
+  localparam int unsigned A_COUNT_W = $clog2(A_DEPTH + 1);
+
+  // Return rows per reader, which bound its reads in flight
+  localparam int unsigned RETURN_SLOTS = 8;
+  localparam int unsigned SLOT_W = $clog2(RETURN_SLOTS);
+  localparam int unsigned CREDIT_W = $clog2(RETURN_SLOTS + 1);
+  localparam int unsigned RETURN_ROWS = READERS * RETURN_SLOTS;
+  localparam int unsigned ROW_W = $clog2(RETURN_ROWS);
+  localparam int unsigned READER_W = $clog2(READERS);
+  // Three entries let one reader take a line every cycle behind the RAM read
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   localparam logic [7:0] AXI_LEN_ONE = 8'd0;
   localparam logic [2:0] AXI_SIZE_LINE = 3'd6;
@@ -108,12 +120,6 @@ module hdc_dmi
 
   typedef struct packed {
     hbm_id_t id;
-    logic poison;
-    line_data_t data;
-  } r_beat_t;
-
-  typedef struct packed {
-    hbm_id_t id;
     line_addr_t addr;
   } a_req_t;
 
@@ -122,30 +128,39 @@ module hdc_dmi
   endfunction
 
   // READ ADDRESS
-  logic   [READERS-1:0] rd_valid;
-  logic   [READERS-1:0] rd_grant;
-  a_req_t [READERS-1:0] rd_req;
-  a_req_t               rd_winner;
-  logic                 ar_valid_q;
-  a_req_t               ar_q;
-  logic                 ar_load;
+  // AR and AW leave through two-entry queues whose ready is a register, so
+  // ARREADY and AWREADY reach no client handshake in the same cycle.
+  logic   [  READERS-1:0] rd_valid;
+  logic   [  READERS-1:0] rd_grant;
+  a_req_t [  READERS-1:0] rd_req;
+  a_req_t                 rd_winner;
+  a_req_t                 ar_out;
+  logic                   ar_room;
+  logic                   ar_load;
+  logic   [A_COUNT_W-1:0] ar_count;
+
+  logic   [  READERS-1:0] rd_request;
+  logic   [  READERS-1:0] rd_accept;
+  logic   [  READERS-1:0] return_room;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_rd
-    assign rd_valid[bank] = bank_rd_valid_i[bank];
+    assign rd_request[bank] = bank_rd_valid_i[bank];
     assign rd_req[bank].id = axi_id(
         HBM_CLIENT_BANK, {BANK_W'(bank), bank_rd_i[bank].id[TRK_IDX_W-1:0]}
     );
     assign rd_req[bank].addr = bank_rd_i[bank].addr;
   end
 
-  assign rd_valid[READER_BIAS] = bias_rd_valid_i;
+  assign rd_request[READER_BIAS] = bias_rd_valid_i;
   assign rd_req[READER_BIAS].id = axi_id(HBM_CLIENT_BIAS, bias_rd_i.id);
   assign rd_req[READER_BIAS].addr = bias_rd_i.addr;
-  assign rd_valid[READER_HM] = hm_rd_valid_i;
+  assign rd_request[READER_HM] = hm_rd_valid_i;
   assign rd_req[READER_HM].id = axi_id(HBM_CLIENT_HOSTMEM, hm_rd_i.id);
   assign rd_req[READER_HM].addr = hm_rd_i.addr;
 
-  assign ar_load = (|rd_valid) && (!ar_valid_q || hbm_arready_i);
+  // A reader competes for AR only while it has a return row to spare
+  assign rd_valid = rd_request & return_room;
+  assign ar_load = (|rd_valid) && ar_room;
 
   hdc_rr_arb #(
       .N(READERS)
@@ -164,25 +179,28 @@ module hdc_dmi
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_q <= '0;
-    end else if (ar_load) begin
-      ar_valid_q <= 1'b1;
-      ar_q <= rd_winner;
-    end else if (hbm_arready_i) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
+  hdc_fifo #(
+      .T    (a_req_t),
+      .DEPTH(A_DEPTH)
+  ) u_ar_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_load),
+      .in_ready_o (ar_room),
+      .in_data_i  (rd_winner),
+      .out_valid_o(hbm_arvalid_o),
+      .out_ready_i(hbm_arready_i),
+      .out_data_o (ar_out),
+      .count_o    (ar_count)
+  );
 
-  assign bank_rd_ready_o = rd_grant[BANKS-1:0] & {BANKS{ar_load}};
-  assign bias_rd_ready_o = rd_grant[READER_BIAS] && ar_load;
-  assign hm_rd_ready_o = rd_grant[READER_HM] && ar_load;
+  assign rd_accept = rd_grant & {READERS{ar_load}};
+  assign bank_rd_ready_o = rd_accept[BANKS-1:0];
+  assign bias_rd_ready_o = rd_accept[READER_BIAS];
+  assign hm_rd_ready_o = rd_accept[READER_HM];
 
-  assign hbm_arvalid_o = ar_valid_q;
-  assign hbm_arid_o = ar_q.id;
-  assign hbm_araddr_o = {ar_q.addr, LINE_OFFSET_W'(0)};
+  assign hbm_arid_o = ar_out.id;
+  assign hbm_araddr_o = {ar_out.addr, LINE_OFFSET_W'(0)};
   assign hbm_arlen_o = AXI_LEN_ONE;
   assign hbm_arsize_o = AXI_SIZE_LINE;
   assign hbm_arburst_o = AXI_BURST_INCR;
@@ -195,8 +213,10 @@ module hdc_dmi
   hbm_client_e [          WRITERS-1:0] wr_client;
   hbm_wr_req_t                         wr_winner;
   hbm_client_e                         wr_winner_client;
-  logic                                aw_valid_q;
-  a_req_t                              aw_q;
+  a_req_t                              aw_in;
+  a_req_t                              aw_out;
+  logic                                aw_room;
+  logic        [        A_COUNT_W-1:0] aw_count;
   logic                                wr_load;
   logic                                w_ready;
   w_beat_t                             w_in;
@@ -209,7 +229,7 @@ module hdc_dmi
   assign wr_client[WRITER_BIAS] = HBM_CLIENT_BIAS;
   assign wr_client[WRITER_HM] = HBM_CLIENT_HOSTMEM;
 
-  assign wr_load = (|wr_valid) && (!aw_valid_q || hbm_awready_i) && w_ready;
+  assign wr_load = (|wr_valid) && aw_room && w_ready;
 
   hdc_rr_arb #(
       .N(WRITERS)
@@ -232,18 +252,23 @@ module hdc_dmi
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_q <= '0;
-    end else if (wr_load) begin
-      aw_valid_q <= 1'b1;
-      aw_q.id <= axi_id(wr_winner_client, wr_winner.id);
-      aw_q.addr <= wr_winner.addr;
-    end else if (hbm_awready_i) begin
-      aw_valid_q <= 1'b0;
-    end
-  end
+  assign aw_in.id   = axi_id(wr_winner_client, wr_winner.id);
+  assign aw_in.addr = wr_winner.addr;
+
+  hdc_fifo #(
+      .T    (a_req_t),
+      .DEPTH(A_DEPTH)
+  ) u_aw_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wr_load),
+      .in_ready_o (aw_room),
+      .in_data_i  (aw_in),
+      .out_valid_o(hbm_awvalid_o),
+      .out_ready_i(hbm_awready_i),
+      .out_data_o (aw_out),
+      .count_o    (aw_count)
+  );
 
   assign vb_wr_ready_o = wr_grant[WRITER_VB] && wr_load;
   assign bias_wr_ready_o = wr_grant[WRITER_BIAS] && wr_load;
@@ -268,9 +293,8 @@ module hdc_dmi
       .count_o    (w_count)
   );
 
-  assign hbm_awvalid_o = aw_valid_q;
-  assign hbm_awid_o = aw_q.id;
-  assign hbm_awaddr_o = {aw_q.addr, LINE_OFFSET_W'(0)};
+  assign hbm_awid_o = aw_out.id;
+  assign hbm_awaddr_o = {aw_out.addr, LINE_OFFSET_W'(0)};
   assign hbm_awlen_o = AXI_LEN_ONE;
   assign hbm_awsize_o = AXI_SIZE_LINE;
   assign hbm_awburst_o = AXI_BURST_INCR;
@@ -291,70 +315,199 @@ module hdc_dmi
     end
   end
 
-  // READ DATA
-  // R is queued before it is routed, so RREADY comes from a register and not from a client.
-  r_beat_t                             r_in;
-  r_beat_t                             r_head;
-  logic                                r_head_valid;
-  logic                                r_ready;
-  logic                                r_head_ready;
-  logic        [$clog2(R_DEPTH+1)-1:0] r_count;
-  hbm_client_e                         r_client;
-  bank_id_t                            r_bank;
+  // READ RETURN
+  // Each reader owns RETURN_SLOTS rows of one return RAM and may have a read
+  // outstanding only for a row it holds, so R is never stalled and a reader
+  // that is not ready backs up into its own rows alone. A row is given back
+  // when the reader takes the line.
+  logic        [ READERS-1:0][CREDIT_W-1:0] credits_q;
+  logic        [ READERS-1:0][  SLOT_W-1:0] tail_q;
+  logic        [ READERS-1:0][  SLOT_W-1:0] head_q;
+  logic        [ READERS-1:0][CREDIT_W-1:0] stored_q;
+  logic        [ READERS-1:0]               out_valid;
+  logic        [ READERS-1:0]               out_ready;
+  logic        [ READERS-1:0]               out_room;
+  logic        [ READERS-1:0]               out_take;
+  hbm_rd_rsp_t [ READERS-1:0]               out_rsp;
 
-  assign r_in.id = hbm_rid_i;
-  assign r_in.poison = (|hbm_ruser_i) || hbm_rresp_i[1];
-  assign r_in.data = hbm_rdata_i;
+  // R beat, registered before it is written
+  logic                                     r_valid_q;
+  logic        [READER_W-1:0]               r_reader_q;
+  hbm_rd_rsp_t                              r_rsp_q;
+  hbm_client_e                              r_client;
+  logic        [READER_W-1:0]               r_reader;
+  hbm_rd_rsp_t                              r_rsp;
+  logic                                     r_take;
 
-  hdc_fifo #(
-      .T    (r_beat_t),
-      .DEPTH(R_DEPTH)
-  ) u_r_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (hbm_rvalid_i && active_q),
-      .in_ready_o (r_ready),
-      .in_data_i  (r_in),
-      .out_valid_o(r_head_valid),
-      .out_ready_i(r_head_ready),
-      .out_data_o (r_head),
-      .count_o    (r_count)
-  );
-
-  assign hbm_rready_o = r_ready && active_q;
-  assign r_client = hbm_client_e'(r_head.id[HBM_LOCAL_ID_W+:HBM_CLIENT_W]);
-  assign r_bank = r_head.id[TRK_IDX_W+:BANK_W];
+  assign hbm_rready_o = active_q;
+  assign r_take = hbm_rvalid_i && hbm_rready_o;
+  assign r_client = hbm_client_e'(hbm_rid_i[HBM_LOCAL_ID_W+:HBM_CLIENT_W]);
 
   always_comb begin
-    r_head_ready = 1'b0;
+    r_reader = READER_W'(READER_HM);
+    r_rsp.id = hbm_rid_i[HBM_LOCAL_ID_W-1:0];
     case (r_client)
       HBM_CLIENT_BANK: begin
-        for (int unsigned bank = 0; bank < BANKS; bank++) begin
-          if (r_bank == bank_id_t'(bank)) r_head_ready = bank_rsp_ready_i[bank];
-        end
+        r_reader = READER_W'(hbm_rid_i[TRK_IDX_W+:BANK_W]);
+        r_rsp.id = hbm_local_id_t'(hbm_rid_i[TRK_IDX_W-1:0]);
       end
-      HBM_CLIENT_BIAS: r_head_ready = 1'b1;
-      HBM_CLIENT_HOSTMEM: r_head_ready = hm_rd_rsp_ready_i;
-      default: r_head_ready = 1'b1;
+      HBM_CLIENT_BIAS: r_reader = READER_W'(READER_BIAS);
+      default: r_reader = READER_W'(READER_HM);
     endcase
   end
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_rsp
-    assign bank_rsp_valid_o[bank] = r_head_valid && (r_client == HBM_CLIENT_BANK) &&
-                                    (r_bank == bank_id_t'(bank));
-    assign bank_rsp_o[bank].id = hbm_local_id_t'(r_head.id[TRK_IDX_W-1:0]);
-    assign bank_rsp_o[bank].poison = r_head.poison;
-    assign bank_rsp_o[bank].data = r_head.data;
+  assign r_rsp.poison = (|hbm_ruser_i) || hbm_rresp_i[1];
+  assign r_rsp.data   = hbm_rdata_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q  <= 1'b0;
+      r_reader_q <= '0;
+    end else begin
+      r_valid_q <= r_take;
+      if (r_take) r_reader_q <= r_reader;
+    end
   end
 
-  assign bias_rd_rsp_valid_o = r_head_valid && (r_client == HBM_CLIENT_BIAS);
-  assign bias_rd_rsp_o.id = r_head.id[HBM_LOCAL_ID_W-1:0];
-  assign bias_rd_rsp_o.poison = r_head.poison;
-  assign bias_rd_rsp_o.data = r_head.data;
-  assign hm_rd_rsp_valid_o = r_head_valid && (r_client == HBM_CLIENT_HOSTMEM);
-  assign hm_rd_rsp_o.id = r_head.id[HBM_LOCAL_ID_W-1:0];
-  assign hm_rd_rsp_o.poison = r_head.poison;
-  assign hm_rd_rsp_o.data = r_head.data;
+  always_ff @(posedge clk_i) begin
+    if (r_take) r_rsp_q <= r_rsp;
+  end
+
+  // RETURN RAM READ
+  // A reader is picked when it has a stored line and its output queue has
+  // room for that line beside the one already being read.
+  logic        [ READERS-1:0]                  pick_request;
+  logic        [ READERS-1:0]                  pick;
+  logic                                        read_any;
+  logic                                        read_valid_q;
+  logic        [ READERS-1:0]                  read_reader_q;
+  logic        [ READERS-1:0][     SLOT_W-1:0] pick_head;
+  logic        [  SLOT_W-1:0]                  read_slot;
+  logic        [READER_W-1:0]                  read_reader;
+  logic        [ READERS-1:0][OUT_COUNT_W-1:0] out_count;
+  hbm_rd_rsp_t                                 ram_rdata;
+
+  for (genvar reader = 0; reader < READERS; reader++) begin : gen_pick
+    logic [OUT_COUNT_W:0] out_claimed;
+
+    assign out_claimed = (OUT_COUNT_W + 1)'(out_count[reader]) +
+        (OUT_COUNT_W + 1)'(read_valid_q && read_reader_q[reader]);
+    assign pick_request[reader] = (stored_q[reader] != '0) &&
+        (out_claimed < (OUT_COUNT_W + 1)'(OUT_DEPTH));
+    assign pick_head[reader] = pick[reader] ? head_q[reader] : '0;
+  end
+
+  hdc_rr_arb #(
+      .N(READERS)
+  ) u_return_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (pick_request),
+      .gnt_o    (pick),
+      .advance_i(read_any)
+  );
+
+  assign read_any = |pick_request;
+
+  always_comb begin
+    read_slot   = '0;
+    read_reader = '0;
+    for (int unsigned reader = 0; reader < READERS; reader++) begin
+      read_slot = read_slot | pick_head[reader];
+      if (pick[reader]) read_reader = read_reader | READER_W'(reader);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q  <= 1'b0;
+      read_reader_q <= '0;
+    end else begin
+      read_valid_q  <= read_any;
+      read_reader_q <= pick;
+    end
+  end
+
+  hdc_ram_1r1w #(
+      .DEPTH(RETURN_ROWS),
+      .WIDTH($bits(hbm_rd_rsp_t))
+  ) u_return_ram (
+      // The reset terms keep a random start state, seen at the first edge of reset before
+      // the flops clear, from reaching outside the rows.
+      .clk_i  (clk_i),
+      .re_i   (read_any && rst_ni),
+      .raddr_i(ROW_W'({read_reader, read_slot})),
+      .rdata_o(ram_rdata),
+      .we_i   (r_valid_q && rst_ni),
+      .waddr_i(ROW_W'({r_reader_q, tail_q[r_reader_q]})),
+      .wdata_i(r_rsp_q)
+  );
+
+  // PER-READER STATE AND OUTPUT QUEUES
+  for (genvar reader = 0; reader < READERS; reader++) begin : gen_return
+    logic write_here;
+    logic read_here;
+    logic issued_here;
+
+    assign write_here  = r_valid_q && (r_reader_q == READER_W'(reader));
+    assign read_here   = read_any && pick[reader];
+    assign issued_here = rd_accept[reader];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credits_q[reader] <= CREDIT_W'(RETURN_SLOTS);
+        tail_q[reader]    <= '0;
+        head_q[reader]    <= '0;
+        stored_q[reader]  <= '0;
+      end else begin
+        if (issued_here && !out_take[reader]) begin
+          credits_q[reader] <= credits_q[reader] - 1'b1;
+        end else if (out_take[reader] && !issued_here) begin
+          credits_q[reader] <= credits_q[reader] + 1'b1;
+        end
+        if (write_here) tail_q[reader] <= tail_q[reader] + 1'b1;
+        if (read_here) head_q[reader] <= head_q[reader] + 1'b1;
+        if (write_here && !read_here) begin
+          stored_q[reader] <= stored_q[reader] + 1'b1;
+        end else if (read_here && !write_here) begin
+          stored_q[reader] <= stored_q[reader] - 1'b1;
+        end
+      end
+    end
+
+    assign return_room[reader] = (credits_q[reader] != '0);
+
+    hdc_fifo #(
+        .T    (hbm_rd_rsp_t),
+        .DEPTH(OUT_DEPTH)
+    ) u_out_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (read_valid_q && read_reader_q[reader]),
+        .in_ready_o (out_room[reader]),
+        .in_data_i  (ram_rdata),
+        .out_valid_o(out_valid[reader]),
+        .out_ready_i(out_ready[reader]),
+        .out_data_o (out_rsp[reader]),
+        .count_o    (out_count[reader])
+    );
+
+    assign out_take[reader] = out_valid[reader] && out_ready[reader];
+  end
+
+  // CLIENT RESPONSES
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_rsp
+    assign out_ready[bank] = bank_rsp_ready_i[bank];
+    assign bank_rsp_valid_o[bank] = out_valid[bank];
+    assign bank_rsp_o[bank] = out_rsp[bank];
+  end
+
+  assign out_ready[READER_BIAS] = 1'b1;
+  assign bias_rd_rsp_valid_o = out_valid[READER_BIAS];
+  assign bias_rd_rsp_o = out_rsp[READER_BIAS];
+  assign out_ready[READER_HM] = hm_rd_rsp_ready_i;
+  assign hm_rd_rsp_valid_o = out_valid[READER_HM];
+  assign hm_rd_rsp_o = out_rsp[READER_HM];
 
   // WRITE RESPONSES
   logic        b_valid_q;
@@ -391,7 +544,7 @@ module hdc_dmi
 
   // Only the error bit of RRESP and BRESP matters, because EXOKAY is never asked for
   logic unused_status;
-  assign unused_status = ^{w_count, r_count, hbm_rresp_i[0], hbm_bresp_i[0]};
+  assign unused_status = ^{w_count, ar_count, aw_count, hbm_rresp_i[0], hbm_bresp_i[0]};
 
   // CHECKS
 `ifndef SYNTHESIS
@@ -441,17 +594,45 @@ module hdc_dmi
   `HDC_ASSERT_STABLE(aw_stable_a, hbm_awvalid_o, hbm_awready_i, {hbm_awid_o, hbm_awaddr_o})
   `HDC_ASSERT_STABLE(w_stable_a, hbm_wvalid_o, hbm_wready_i, {hbm_wdata_o, hbm_wstrb_o, hbm_wuser_o
                      })
-  `HDC_ASSERT_NEVER(read_to_victim_a, r_head_valid && (r_client == HBM_CLIENT_VICTIM))
+  `HDC_ASSERT_NEVER(read_to_victim_a, r_take && (r_client == HBM_CLIENT_VICTIM))
   `HDC_ASSERT_NEVER(write_rsp_to_bank_a, b_valid_q && (b_client == HBM_CLIENT_BANK))
   if (BANKS < MAX_BANKS) begin : gen_bank_range_check
-    `HDC_ASSERT_NEVER(
-        read_rsp_bank_range_a,
-        r_head_valid && (r_client == HBM_CLIENT_BANK) && (r_bank >= bank_id_t'(BANKS)))
+    `HDC_ASSERT_NEVER(read_rsp_bank_range_a,
+                      r_take && (r_client == HBM_CLIENT_BANK) &&
+        (hbm_rid_i[TRK_IDX_W+:BANK_W] >= bank_id_t'(BANKS)))
   end
   `HDC_ASSERT_KNOWN(axi_valid_known_a, {hbm_arvalid_o, hbm_awvalid_o, hbm_wvalid_o, hbm_rready_o,
                                         hbm_bready_o})
 
-  `HDC_COVER(r_stall_c, hbm_rvalid_i && !hbm_rready_o)
+
+  // Every return row of a reader is free, reserved by a read, or holds its line
+  for (genvar reader = 0; reader < READERS; reader++) begin : gen_return_checks
+    logic [  CREDIT_W:0] outstanding_q;
+    logic [CREDIT_W+2:0] rows_held;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        outstanding_q <= '0;
+      end else begin
+        outstanding_q <= outstanding_q + (CREDIT_W + 1)'(rd_accept[reader]) -
+            (CREDIT_W + 1)'(r_take && (r_reader == READER_W'(reader)));
+      end
+    end
+
+    assign rows_held = (CREDIT_W + 3)'(credits_q[reader]) + (CREDIT_W + 3)'(outstanding_q) +
+        (CREDIT_W + 3)'(r_valid_q && (r_reader_q == READER_W'(reader))) +
+        (CREDIT_W + 3)'(stored_q[reader]) +
+        (CREDIT_W + 3)'(read_valid_q && read_reader_q[reader]) +
+        (CREDIT_W + 3)'(out_count[reader]);
+
+    `HDC_ASSERT(return_rows_a, rows_held == (CREDIT_W + 3)'(RETURN_SLOTS))
+    `HDC_ASSERT_NEVER(out_overflow_a, read_valid_q && read_reader_q[reader] && !out_room[reader])
+    `HDC_ASSERT_NEVER(return_without_row_a, rd_accept[reader] && credits_q[reader] == '0)
+    `HDC_COVER(reader_out_of_rows_c, rd_request[reader] && !return_room[reader])
+  end
+
+  `HDC_ASSERT(return_one_pick_a, $onehot0(pick))
+  `HDC_COVER(return_passes_stalled_c, (|(out_valid & ~out_ready)) && read_any)
   `HDC_COVER(poison_in_c, hbm_rvalid_i && (|hbm_ruser_i))
 `endif
 
