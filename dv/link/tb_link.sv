@@ -10,6 +10,8 @@ module tb_link;
   localparam int unsigned BANKS = CFG.banks;
   localparam int unsigned POOL = CFG.rx_pool_entries;
   localparam int unsigned RSP_CREDITS = CFG.h2d_rsp_credits;
+  localparam int unsigned SNOOP_CREDITS = CFG.snoop_credits;
+  localparam int unsigned ERR_LATENCY = 8;  // event to report, with the error queue
   localparam int unsigned POOL_LATENCY = 2;  // pool read handshake to data
   localparam int unsigned SOURCES = BANKS + 1;  // bank request sources, then the victim buffer
   localparam int unsigned WATCHDOG = CYCLES + 5000;
@@ -42,6 +44,9 @@ module tb_link;
   logic       [  LINE_BITS-1:0] d2h_data_data;
   logic                         d2h_data_credit = 1'b0;
   logic                         h2d_snp_valid = 1'b0;
+  logic       [            1:0] h2d_snp_op = '0;
+  logic       [  SNP_TAG_W-1:0] h2d_snp_tag = '0;
+  logic       [LINE_ADDR_W-1:0] h2d_snp_addr = '0;
   logic                         h2d_snp_credit;
   logic                         h2d_rsp_valid = 1'b0;
   logic       [            2:0] h2d_rsp_op = '0;
@@ -74,6 +79,15 @@ module tb_link;
   logic                         vb_data_valid = 1'b0;
   logic                         vb_data_ready;
   d2h_data_t                    vb_data = '0;
+  logic                         snp_valid;
+  h2d_snp_t                     snp;
+  logic                         snp_free = 1'b0;
+  logic                         snp_rsp_valid = 1'b0;
+  logic                         snp_rsp_ready;
+  d2h_rsp_t                     snp_rsp = '0;
+  logic                         snp_data_valid = 1'b0;
+  logic                         snp_data_ready;
+  d2h_data_t                    snp_data = '0;
   err_event_t                   err;
 
   hdc_link #(
@@ -99,9 +113,9 @@ module tb_link;
       .host_d2h_data_data_o  (d2h_data_data),
       .host_d2h_data_credit_i(d2h_data_credit),
       .host_h2d_snp_valid_i  (h2d_snp_valid),
-      .host_h2d_snp_op_i     (2'b00),
-      .host_h2d_snp_tag_i    ('0),
-      .host_h2d_snp_addr_i   ('0),
+      .host_h2d_snp_op_i     (h2d_snp_op),
+      .host_h2d_snp_tag_i    (h2d_snp_tag),
+      .host_h2d_snp_addr_i   (h2d_snp_addr),
       .host_h2d_snp_credit_o (h2d_snp_credit),
       .host_h2d_rsp_valid_i  (h2d_rsp_valid),
       .host_h2d_rsp_op_i     (h2d_rsp_op),
@@ -132,6 +146,15 @@ module tb_link;
       .vb_data_valid_i       (vb_data_valid),
       .vb_data_ready_o       (vb_data_ready),
       .vb_data_i             (vb_data),
+      .snp_valid_o           (snp_valid),
+      .snp_o                 (snp),
+      .snp_free_i            (snp_free),
+      .snp_rsp_valid_i       (snp_rsp_valid),
+      .snp_rsp_ready_o       (snp_rsp_ready),
+      .snp_rsp_i             (snp_rsp),
+      .snp_data_valid_i      (snp_data_valid),
+      .snp_data_ready_o      (snp_data_ready),
+      .snp_data_i            (snp_data),
       .err_o                 (err)
   );
 
@@ -165,10 +188,50 @@ module tb_link;
   int d2h_rsp_credits = 0;
   int initial_data_pulses = 0;
   int initial_rsp_pulses = 0;
+  int initial_snp_pulses = 0;
   int data_pulse_gaps = 0;
   int rsp_pulse_gaps = 0;
+  int snp_pulse_gaps = 0;
   bit data_initial_done = 0;
   bit rsp_initial_done = 0;
+  bit snp_initial_done = 0;
+
+  // Snoops: host to engine, the engine model's answers, responses and data back to the host
+  typedef struct {
+    h2d_snp_t snp;
+    longint unsigned due;
+  } snoop_due_t;
+  snoop_due_t snoop_due[$];
+  typedef struct {
+    h2d_snp_t snp;
+    longint unsigned ready_at;
+    bit forward;
+    bit rsp_done;
+    bit data_done;
+  } engine_snoop_t;
+  engine_snoop_t engine[$];
+  int snoop_outstanding = 0;  // sent by the host, credit not yet returned
+  int frees_owed = 0;
+  bit [255:0] snoop_tag_busy = '0;
+  d2h_rsp_t expected_rsp[$];
+  int unsigned snoops_sent = 0;
+  int unsigned snoop_rsp_seen = 0;
+  int unsigned snoop_data_seen = 0;
+  int snoop_rate = 20;
+  int poison_rate = 12;  // percent of H2D lines sent poisoned
+
+  // Error events expected, matched in any order within their deadline
+  typedef struct {
+    err_class_e cls;
+    logic [3:0] unit;
+    int kind;  // pool error kind (1 correctable, 2 uncorrectable), 0 for poison in
+    longint unsigned deadline;
+  } err_due_t;
+  err_due_t err_due[$];
+  int unsigned poison_in_expected = 0;
+  int unsigned poison_in_seen = 0;
+  int unsigned err_pairs = 0;  // cycles with both error sources at once
+  int unsigned err_room_stalls = 0;
 
   // D2H request streams, one per source, and what the host must see
   int unsigned source_sent[SOURCES];
@@ -254,13 +317,18 @@ module tb_link;
   int read_rate = 30;  // percent chance a bank starts a pool read
 
   // MAIN LOOP
-  bit error_due;
 
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
       // CREDITS TO THE HOST
-      if (h2d_snp_credit) host_snp_credits++;
+      if (h2d_snp_credit) begin
+        host_snp_credits++;
+        if (!snp_initial_done) initial_snp_pulses++;
+      end else if (enable && !snp_initial_done && initial_snp_pulses > 0) begin
+        snp_pulse_gaps++;
+      end
+      if (initial_snp_pulses == int'(SNOOP_CREDITS)) snp_initial_done = 1;
       if (h2d_rsp_credit) begin
         host_rsp_credits++;
         if (!rsp_initial_done) initial_rsp_pulses++;
@@ -277,7 +345,11 @@ module tb_link;
       if (initial_data_pulses == int'(POOL)) data_initial_done = 1;
       check(enable || !(h2d_snp_credit || h2d_rsp_credit || h2d_data_credit),
             "credit pulse before enable");
-      check(host_snp_credits == 0, "snoop credit given with no snoop engine");
+      check(host_snp_credits + snoop_outstanding <= int'(SNOOP_CREDITS), $sformatf(
+            "snoop credits %0d with %0d snoops outstanding exceed the engine's slots",
+            host_snp_credits,
+            snoop_outstanding
+            ));
       check(host_data_credits + pool_entries_held <= int'(POOL), $sformatf(
             "data credits %0d with %0d entries held exceed the pool",
             host_data_credits,
@@ -314,7 +386,24 @@ module tb_link;
         end
         req_seen++;
       end
-      if (d2h_rsp_valid) check(0, "snoop response with no snoop engine");
+      if (d2h_rsp_valid) begin
+        d2h_rsp_credits--;
+        check(d2h_rsp_credits >= 0, "snoop response sent without a credit");
+        check(expected_rsp.size() > 0, "snoop response nobody offered");
+        if (expected_rsp.size() > 0) begin
+          d2h_rsp_t want;
+          want = expected_rsp.pop_front();
+          check(d2h_rsp_op == 3'(want.op) && d2h_rsp_tag == want.tag, $sformatf(
+                "snoop response %0d tag %h, expected %0d tag %h",
+                d2h_rsp_op,
+                d2h_rsp_tag,
+                want.op,
+                want.tag
+                ));
+        end
+        snoop_rsp_seen++;
+      end
+      if (d2h_data_valid && d2h_data_kind == D2H_DATA_SNOOP) snoop_data_seen++;
       if (d2h_data_valid) begin
         d2h_data_credits--;
         check(d2h_data_credits >= 0, "data sent without a credit");
@@ -348,6 +437,91 @@ module tb_link;
         sent.poison = vb_data.poison || contain;
         expected_data.push_back(sent);
         vb_data_valid <= 1'b0;
+      end
+      check(!(vb_data_valid && vb_data_ready && snp_data_valid && snp_data_ready),
+            "both data sources taken in one cycle");
+
+      // SNOOP ENGINE MODEL
+      // Snoops reach the engine one cycle after the host sends them, like an H2D response
+      // reaches its owner (HP-E-14).
+      if (snp_valid) begin
+        check(snoop_due.size() > 0 && snoop_due[0].due == cycle,
+              "snoop at the engine at the wrong time");
+        if (snoop_due.size() > 0) begin
+          engine_snoop_t item;
+          check(snp == snoop_due[0].snp, "snoop payload differs at the engine");
+          item.snp = snoop_due[0].snp;
+          item.ready_at = cycle + $urandom_range(1, 30);
+          item.forward = ($urandom_range(2) == 0);
+          item.rsp_done = 0;
+          item.data_done = !item.forward;
+          engine.push_back(item);
+          void'(snoop_due.pop_front());
+        end
+      end
+      check(snoop_due.size() == 0 || snoop_due[0].due >= cycle, "snoop never reached the engine");
+      if (snp_rsp_valid && snp_rsp_ready) begin
+        expected_rsp.push_back(snp_rsp);
+        snp_rsp_valid <= 1'b0;
+        foreach (engine[index]) begin
+          if (engine[index].snp.tag == snp_rsp.tag && !engine[index].rsp_done) begin
+            engine[index].rsp_done = 1;
+          end
+        end
+      end
+      if (snp_data_valid && snp_data_ready) begin
+        d2h_data_t sent;
+        sent = snp_data;
+        sent.poison = snp_data.poison || contain;
+        expected_data.push_back(sent);
+        snp_data_valid <= 1'b0;
+        foreach (engine[index]) begin
+          if (req_tag_t'(engine[index].snp.tag) == snp_data.tag && !engine[index].data_done) begin
+            engine[index].data_done = 1;
+          end
+        end
+      end
+      snp_free <= 1'b0;
+      if (frees_owed > 0) begin
+        snp_free <= 1'b1;
+        frees_owed--;
+        snoop_outstanding--;
+      end
+      for (int index = int'(engine.size()) - 1; index >= 0; index--) begin
+        if (engine[index].rsp_done && engine[index].data_done) begin
+          snoop_tag_busy[engine[index].snp.tag] = 1'b0;
+          engine.delete(index);
+          frees_owed++;
+        end
+      end
+      // Response and data of one snoop are offered in either order
+      if ((!snp_rsp_valid || snp_rsp_ready) && $urandom_range(99) < 50) begin
+        foreach (engine[index]) begin
+          if (!engine[index].rsp_done && engine[index].ready_at <= cycle &&
+              !(snp_rsp_valid && snp_rsp.tag == engine[index].snp.tag)) begin
+            d2h_rsp_t offer;
+            offer.op  = engine[index].forward ? RSP_I_FWD_M : d2h_rsp_op_e'($urandom_range(2));
+            offer.tag = engine[index].snp.tag;
+            snp_rsp <= offer;
+            snp_rsp_valid <= 1'b1;
+            break;
+          end
+        end
+      end
+      if ((!snp_data_valid || snp_data_ready) && $urandom_range(99) < 50) begin
+        foreach (engine[index]) begin
+          if (!engine[index].data_done && engine[index].ready_at <= cycle &&
+              !(snp_data_valid && snp_data.tag == req_tag_t'(engine[index].snp.tag))) begin
+            d2h_data_t offer;
+            offer.kind = D2H_DATA_SNOOP;
+            offer.tag = req_tag_t'(engine[index].snp.tag);
+            offer.poison = ($urandom_range(9) == 0);
+            offer.data = random_line();
+            snp_data <= offer;
+            snp_data_valid <= 1'b1;
+            break;
+          end
+        end
       end
 
       // NEW D2H OFFERS
@@ -399,7 +573,7 @@ module tb_link;
         d2h_data_credit <= 1'b1;
         d2h_data_credits++;
       end
-      if ($urandom_range(99) < 5 && d2h_rsp_credits < 8) begin
+      if ($urandom_range(99) < d2h_credit_rate && d2h_rsp_credits < 200) begin
         d2h_rsp_credit <= 1'b1;
         d2h_rsp_credits++;
       end
@@ -455,7 +629,6 @@ module tb_link;
       end
 
       // POOL READS AND DATA
-      error_due = 0;
       for (int bank = 0; bank < int'(BANKS); bank++) begin
         if (pool_data_valid[bank]) begin
           check(pool_reads.size() > 0 && pool_reads[0].due == cycle && pool_reads[0].bank == bank,
@@ -476,19 +649,39 @@ module tb_link;
             check(pool_data[bank].poison == read.expect_poison, $sformatf(
                   "pool poison %0b, expected %0b", pool_data[bank].poison, read.expect_poison));
             if (read.expect_error != 0) begin
-              check(
-                  err.valid && err.src == ESRC_RX_POOL && err.unit == 4'(bank) &&
-                    err.cls == ((read.expect_error == 2) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE),
-                  "pool error not reported as expected");
-              errors_seen[read.expect_error]++;
-              error_due = 1;
+              err_due_t item;
+              item.cls = (read.expect_error == 2) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+              item.unit = 4'(bank);
+              item.kind = read.expect_error;
+              item.deadline = cycle + ERR_LATENCY;
+              err_due.push_back(item);
             end
             if (read.flip >= 0) flips_read[read.flip][read.line.poison]++;
             lines_read++;
           end
         end
       end
-      check(err.valid == error_due, "error report without a flipped line, or missing");
+      // ERROR EVENTS
+      if (err.valid) begin
+        int found;
+        found = -1;
+        foreach (err_due[index]) begin
+          if (found < 0 && err_due[index].cls == err.cls && err_due[index].unit == err.unit) begin
+            found = index;
+          end
+        end
+        check(err.src == ESRC_RX_POOL, "error event of a foreign source");
+        check(found >= 0, $sformatf(
+              "error event class %0d unit %0d nobody caused", err.cls, err.unit));
+        if (found >= 0) begin
+          if (err_due[found].kind != 0) errors_seen[err_due[found].kind]++;
+          else poison_in_seen++;
+          err_due.delete(found);
+        end
+      end
+      check(err_due.size() == 0 || err_due[0].deadline >= cycle, "error event never reported");
+      if (dut.err_event[0].valid && dut.err_event[1].valid) err_pairs++;
+      if (!dut.err_room) err_room_stalls++;
       check(pool_reads.size() == 0 || pool_reads[0].due >= cycle, "pool data never came");
 
       for (int bank = 0; bank < int'(BANKS); bank++) begin
@@ -544,6 +737,27 @@ module tb_link;
       // H2D MESSAGES FROM THE HOST
       h2d_rsp_valid  <= 1'b0;
       h2d_data_valid <= 1'b0;
+      h2d_snp_valid  <= 1'b0;
+      if (host_active && host_snp_credits > 0 && $urandom_range(99) < snoop_rate) begin
+        snoop_due_t item;
+        int tag;
+        tag = $urandom_range(255);
+        if (!snoop_tag_busy[tag]) begin
+          snoop_tag_busy[tag] = 1'b1;
+          host_snp_credits--;
+          snoop_outstanding++;
+          item.snp.op = h2d_snp_op_e'($urandom_range(2));
+          item.snp.tag = snp_tag_t'(tag);
+          item.snp.addr = {$urandom, 10'($urandom)};
+          item.due = cycle + 2;
+          snoop_due.push_back(item);
+          h2d_snp_valid <= 1'b1;
+          h2d_snp_op <= 2'(item.snp.op);
+          h2d_snp_tag <= item.snp.tag;
+          h2d_snp_addr <= item.snp.addr;
+          snoops_sent++;
+        end
+      end
       if (host_active && host_rsp_credits > 0 && $urandom_range(99) < 50) begin
         rsp_due_t item;
         host_rsp_credits--;
@@ -573,9 +787,18 @@ module tb_link;
         if (!tag_busy.exists(line.tag)) begin
           host_data_credits--;
           tag_busy[line.tag] = 1'b1;
-          line.poison = ($urandom_range(7) == 0);
+          line.poison = ($urandom_range(99) < poison_rate);
           line.data = random_line();
           landing.push_back(line);
+          if (line.poison) begin
+            err_due_t item;
+            item.cls = ERR_POISON_IN;
+            item.unit = 4'(line.tag[7:5]);
+            item.kind = 0;
+            item.deadline = cycle + ERR_LATENCY;
+            err_due.push_back(item);
+            poison_in_expected++;
+          end
           pool_entries_held++;
           h2d_data_valid <= 1'b1;
           h2d_data_tag <= line.tag;
@@ -669,7 +892,10 @@ module tb_link;
           "%0d initial data credits, expected %0d", host_data_credits, POOL));
     check(rsp_initial_done && host_rsp_credits == int'(RSP_CREDITS), $sformatf(
           "%0d initial response credits, expected %0d", host_rsp_credits, RSP_CREDITS));
-    check(data_pulse_gaps == 0 && rsp_pulse_gaps == 0, "initial credits not one per cycle");
+    check(snp_initial_done && host_snp_credits == int'(SNOOP_CREDITS), $sformatf(
+          "%0d initial snoop credits, expected %0d", host_snp_credits, SNOOP_CREDITS));
+    check(data_pulse_gaps == 0 && rsp_pulse_gaps == 0 && snp_pulse_gaps == 0,
+          "initial credits not one per cycle");
 
     // Random traffic in phases: credit stalls, slow bank reads, containment
     host_active = 1;
@@ -677,6 +903,8 @@ module tb_link;
     for (int phase = 0; phase < 8; phase++) begin
       d2h_credit_rate = (phase % 3 == 1) ? 0 : ((phase % 3 == 2) ? 10 : 60);
       read_rate = (phase % 4 == 3) ? 2 : 40;
+      poison_rate = (phase == 4 || phase == 6) ? 100 : 12;
+      snoop_rate = (phase % 2 == 0) ? 60 : 10;
       contain <= (phase == 5);
       repeat (CYCLES / 16) @(posedge clk);
       inject_flips(12);
@@ -698,6 +926,15 @@ module tb_link;
           "host holds %0d response credits at the end", host_rsp_credits));
     check(host_data_credits == int'(POOL), $sformatf(
           "host holds %0d data credits at the end", host_data_credits));
+    check(host_snp_credits == int'(SNOOP_CREDITS) && engine.size() == 0 && snoop_due.size() == 0,
+          $sformatf("host holds %0d snoop credits at the end", host_snp_credits));
+    check(expected_rsp.size() == 0, "offered snoop responses never sent");
+    check(err_due.size() == 0, "error events never reported");
+    check(poison_in_seen == poison_in_expected && poison_in_expected > 100, $sformatf(
+          "%0d poisoned lines reported of %0d", poison_in_seen, poison_in_expected));
+    check(err_pairs > 0 && err_room_stalls > 0, "the two error sources never met");
+    check(snoops_sent > 1000 && snoop_rsp_seen == snoops_sent && snoop_data_seen > 100,
+          "too few snoops to mean anything");
     check(errors_seen[1] == errors_expected[1] && errors_seen[2] == errors_expected[2], $sformatf(
           "errors seen %0d/%0d, expected %0d/%0d",
           errors_seen[1],
@@ -705,7 +942,7 @@ module tb_link;
           errors_expected[1],
           errors_expected[2]
           ));
-    check(lines_read > 200 && req_seen > 1000 && data_seen > 200 && rsp_routed > 200,
+    check(lines_read > 200 && req_seen > 1000 && data_seen > 400 && rsp_routed > 200,
           "too little traffic to mean anything");
     check(errors_expected[1] > 0 && errors_expected[2] > 0, "no flips landed");
     for (int kind = 0; kind < int'(FLIP_KINDS); kind++) begin
@@ -721,6 +958,9 @@ module tb_link;
     $display("tb_link %s: %0d lines, %0d requests, %0d data, %0d responses, %0d/%0d errors",
              (BUILD == hdc_cfg_pkg::BUILD_SMALL) ? "small" : "large", lines_read, req_seen,
              data_seen, rsp_routed, errors_seen[1], errors_seen[2]);
+    $display(
+        "tb_link: %0d snoops, %0d snoop data, %0d poisoned lines in, %0d cycles with both error sources",
+        snoops_sent, snoop_data_seen, poison_in_seen, err_pairs);
     for (int kind = 0; kind < int'(FLIP_KINDS); kind++) begin
       string name;
       name = flip_name(kind);

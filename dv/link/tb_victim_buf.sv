@@ -47,6 +47,13 @@ module tb_victim_buf;
   hbm_wr_req_t               hbm_req;
   logic                      hbm_rsp_valid = 1'b0;
   hbm_wr_rsp_t               hbm_rsp = '0;
+  logic                      snp_valid = 1'b0;
+  logic                      snp_ready;
+  vb_snp_req_t               snp = '0;
+  logic                      snp_rsp_valid;
+  vb_snp_rsp_t               snp_rsp;
+  logic                      snp_data_valid;
+  snp_data_t                 snp_data;
   err_event_t                err;
 
   hdc_victim_buf #(
@@ -78,6 +85,13 @@ module tb_victim_buf;
       .hbm_wr_o           (hbm_req),
       .hbm_wr_rsp_valid_i (hbm_rsp_valid),
       .hbm_wr_rsp_i       (hbm_rsp),
+      .snp_valid_i        (snp_valid),
+      .snp_ready_o        (snp_ready),
+      .snp_i              (snp),
+      .snp_rsp_valid_o    (snp_rsp_valid),
+      .snp_rsp_o          (snp_rsp),
+      .snp_data_valid_o   (snp_data_valid),
+      .snp_data_o         (snp_data),
       .err_o              (err)
   );
 
@@ -126,6 +140,8 @@ module tb_victim_buf;
     bit pulled;  // WritePull, data owed
     int flip;  // flip kind, or -1
     int flip_granule;
+    bit forwarded;  // a snoop took the line, the host answers WritePullDrop
+    bit snooped;  // a snoop of the entry is in flight, the host holds its answer
   } victim_t;
 
   // Flips requested in the data RAM of a pulled line before it is read
@@ -201,6 +217,26 @@ module tb_victim_buf;
     longint unsigned at;
   } hbm_answer_t;
   hbm_answer_t hbm_answers[$];
+
+  // Snoops from the snoop engine, by slot
+  typedef struct {
+    bit live;
+    int idx;
+    line_addr_t addr;
+    h2d_snp_op_e op;
+    d2h_rsp_op_e rsp;
+    bit forward;
+    line_data_t line;
+    logic poison;
+    bit rsp_seen;
+    bit data_seen;
+  } vb_snoop_t;
+  vb_snoop_t vb_snoops[32];
+  int unsigned snoops_sent = 0;
+  int unsigned snoop_answers[8];
+  int unsigned snoop_forwards = 0;
+  int unsigned snoop_waited = 0;  // cycles a forwarding snoop waited for its line
+  int snoop_rate = 10;
 
   int alloc_rate = 20;
   int ready_rate = 70;
@@ -290,6 +326,7 @@ module tb_victim_buf;
             answer.idx = idx;
             answer.op = (victims[idx].kind == VB_CLEAN_NOTICE) ?
                 H2D_GO_I : ($urandom_range(3) == 0) ? H2D_WRITE_PULL_DROP : H2D_WRITE_PULL;
+            if (victims[idx].forwarded) answer.op = H2D_WRITE_PULL_DROP;
             answer.at = cycle + $urandom_range(1, 40);
             answers.push_back(answer);
           end
@@ -369,8 +406,9 @@ module tb_victim_buf;
         int idx;
         answer = answers[0];
         idx = answer.idx;
-        if (answer.op != H2D_WRITE_PULL || (victims[idx].data_sent &&
-            cycle > victims[idx].data_time + 12)) begin
+        if (victims[idx].forwarded) answer.op = H2D_WRITE_PULL_DROP;
+        if (!victims[idx].snooped && (answer.op != H2D_WRITE_PULL || (victims[idx].data_sent &&
+            cycle > victims[idx].data_time + 12))) begin
           void'(answers.pop_front());
           rsp_valid <= 1'b1;
           rsp.op <= answer.op;
@@ -430,6 +468,115 @@ module tb_victim_buf;
         errors_seen[err.cls]++;
       end
 
+      // SNOOP ANSWERS
+      if (snp_rsp_valid) begin
+        int slot;
+        slot = int'(snp_rsp.slot);
+        check(vb_snoops[slot].live && !vb_snoops[slot].rsp_seen, $sformatf(
+              "snoop answer for slot %0d that waits for none", slot));
+        if (vb_snoops[slot].live) begin
+          check(snp_rsp.rsp == vb_snoops[slot].rsp && snp_rsp.data == vb_snoops[slot].forward,
+                $sformatf(
+                "snoop of entry %0d answered %0d data %0b, expected %0d data %0b",
+                vb_snoops[slot].idx,
+                snp_rsp.rsp,
+                snp_rsp.data,
+                vb_snoops[slot].rsp,
+                vb_snoops[slot].forward
+                ));
+          vb_snoops[slot].rsp_seen = 1;
+          snoop_answers[snp_rsp.rsp]++;
+        end
+      end
+      if (snp_data_valid) begin
+        int slot;
+        slot = int'(snp_data.slot);
+        check(vb_snoops[slot].live && vb_snoops[slot].forward && !vb_snoops[slot].data_seen,
+              $sformatf("snoop data for slot %0d that expects none", slot));
+        if (vb_snoops[slot].live) begin
+          check(snp_data.data == vb_snoops[slot].line, "snoop data differs from the victim");
+          if (contain_steady > 20) begin
+            check(snp_data.poison, "snoop data not poisoned under containment");
+          end else if (contain_clear > 20) begin
+            check(snp_data.poison == vb_snoops[slot].poison, $sformatf(
+                  "snoop data poison %0b, expected %0b", snp_data.poison, vb_snoops[slot].poison));
+          end
+          vb_snoops[slot].data_seen = 1;
+          snoop_forwards++;
+        end
+      end
+      for (int slot = 0; slot < 32; slot++) begin
+        if (vb_snoops[slot].live && vb_snoops[slot].rsp_seen &&
+            (vb_snoops[slot].data_seen || !vb_snoops[slot].forward)) begin
+          vb_snoops[slot].live = 0;
+          if (victims.exists(
+                  vb_snoops[slot].idx
+              ) && victims[vb_snoops[slot].idx].addr == vb_snoops[slot].addr) begin
+            victims[vb_snoops[slot].idx].snooped = 0;
+          end
+        end
+      end
+      if (dut.snoop_forward && !dut.state_q[dut.snoop_entry].data_here) snoop_waited++;
+
+      // SNOOPS TO THE BUFFER
+      // The expected answer is fixed at the handshake, because the host answers no eviction of
+      // a line while its snoop is in flight.
+      if (snp_valid && snp_ready) begin
+        int slot;
+        int idx;
+        slot = int'(snp.slot);
+        idx = (int'(snp.idx) >= int'(DIRTY)) ? int'(snp.idx) - int'(DIRTY) + int'(NOTICE_BASE) :
+            int'(snp.idx);
+        vb_snoops[slot].live = 1;
+        vb_snoops[slot].idx = idx;
+        vb_snoops[slot].addr = snp.addr;
+        vb_snoops[slot].op = snp.op;
+        vb_snoops[slot].rsp_seen = 0;
+        vb_snoops[slot].data_seen = 0;
+        vb_snoops[slot].forward = 0;
+        vb_snoops[slot].rsp = RSP_I_HIT_I;
+        if (victims.exists(
+                idx
+            ) && victims[idx].addr == snp.addr && victims[idx].kind == VB_DIRTY_HOST &&
+                !victims[idx].forwarded &&
+                (victims[idx].step == STEP_NEW || victims[idx].step == STEP_SENT)) begin
+          vb_snoops[slot].forward = 1;
+          vb_snoops[slot].rsp = (snp.op == SNP_CUR) ? RSP_V_FWD_V : RSP_I_FWD_M;
+          vb_snoops[slot].line = victims[idx].line;
+          vb_snoops[slot].poison = victims[idx].poison;
+          if (snp.op != SNP_CUR) victims[idx].forwarded = 1;
+        end
+        snp_valid <= 1'b0;
+        snoops_sent++;
+      end
+      if ((!snp_valid || snp_ready) && traffic && $urandom_range(99) < snoop_rate) begin
+        int slot;
+        int idx;
+        line_addr_t addr;
+        slot = $urandom_range(31);
+        idx = ($urandom_range(1) == 0) ? $urandom_range(DIRTY - 1) :
+            $urandom_range(NOTICE_BASE, NOTICE_BASE + NOTICES - 1);
+        // One snoop per line and per slot, and none while the line's write-pull data is owed
+        if (!vb_snoops[slot].live && !(snp_valid && int'(snp.slot) == slot) && !(victims.exists(
+                idx
+            ) && (victims[idx].snooped || victims[idx].step == STEP_ANSWERED)) &&
+                !(snp_valid && int'(snp.idx) == idx)) begin
+          snp_valid <= 1'b1;
+          snp.slot <= snp_slot_t'(slot);
+          snp.op <= h2d_snp_op_e'($urandom_range(2));
+          snp.idx <= vb_idx_t'(view_index(idx));
+          // Mostly the entry's own line, sometimes a line the entry does not hold. The host holds
+          // its answer to the eviction from the moment it sends the snoop.
+          if (victims.exists(idx) && $urandom_range(9) != 0) begin
+            addr = victims[idx].addr;
+            victims[idx].snooped = 1;
+          end else begin
+            addr = {2'b01, 8'($urandom), 32'($urandom)};
+          end
+          snp.addr <= addr;
+        end
+      end
+
       // BANK DATA
       data_valid <= '0;
       for (int bank = 0; bank < int'(BANKS); bank++) begin
@@ -481,6 +628,8 @@ module tb_victim_buf;
             victim.pulled = 0;
             victim.flip = -1;
             victim.flip_granule = 0;
+            victim.forwarded = 0;
+            victim.snooped = 0;
             victims[idx] = victim;
             allocated[kind]++;
             alloc_valid[bank] <= 1'b1;
@@ -514,6 +663,7 @@ module tb_victim_buf;
     traffic = 1;
     for (int phase = 0; phase < 8; phase++) begin
       alloc_rate = (phase % 2 == 0) ? 30 : 5;
+      snoop_rate = (phase % 4 == 1) ? 20 : ((phase % 4 == 3) ? 0 : 8);
       ready_rate = (phase % 3 == 2) ? 10 : 80;
       contain <= (phase == 6);
       repeat (CYCLES / 8) @(posedge clk);
@@ -523,6 +673,13 @@ module tb_victim_buf;
     contain <= 1'b0;
     ready_rate = 100;
     repeat (500) @(posedge clk);
+    for (int slot = 0; slot < 32; slot++) begin
+      check(!vb_snoops[slot].live, $sformatf("snoop of slot %0d never answered", slot));
+    end
+    check(
+        snoops_sent > 500 && snoop_answers[RSP_I_FWD_M] > 20 && snoop_answers[RSP_V_FWD_V] > 10 &&
+            snoop_answers[RSP_I_HIT_I] > 100 && snoop_waited > 0,
+        "too few snoops of each kind to mean anything");
     check(victims.num() == 0, $sformatf("%0d entries never retired", victims.num()));
     for (int kind = 0; kind < 3; kind++) begin
       check(retired[kind] == allocated[kind] && allocated[kind] > 100, $sformatf(
@@ -559,6 +716,10 @@ module tb_victim_buf;
              (BUILD == hdc_cfg_pkg::BUILD_SMALL) ? "small" : "large", retired[VB_DIRTY_HOST],
              retired[VB_DIRTY_DEVICE], retired[VB_CLEAN_NOTICE], errors_seen[ERR_CORRECTABLE],
              errors_seen[ERR_UNCORRECTABLE]);
+    $display(
+        "tb_victim_buf: %0d snoops, %0d RspIFwdM, %0d RspVFwdV, %0d RspIHitI, %0d cycles waiting for a line",
+        snoops_sent, snoop_answers[RSP_I_FWD_M], snoop_answers[RSP_V_FWD_V],
+        snoop_answers[RSP_I_HIT_I], snoop_waited);
     $display("tb_victim_buf: %0d checks, %0d failures", checks, failures);
     if (failures != 0 || checks == 0) $error("tb_victim_buf: FAIL");
     else $display("tb_victim_buf: PASS");

@@ -6,8 +6,7 @@ module hdc_link
   import hdc_pkg::*;
 #(
     parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
-    // Snoop credits given to the host, zero until the snoop engine takes snoops
-    parameter int unsigned SNOOP_CREDITS = 0,
+    parameter int unsigned SNOOP_CREDITS = CFG.snoop_credits,
     localparam int unsigned BANKS = CFG.banks
 ) (
     input logic clk_i,
@@ -69,6 +68,17 @@ module hdc_link
     input  logic      vb_data_valid_i,
     output logic      vb_data_ready_o,
     input  d2h_data_t vb_data_i,
+
+    // Snoop engine
+    output logic      snp_valid_o,
+    output h2d_snp_t  snp_o,
+    input  logic      snp_free_i,        // a snoop is answered in full
+    input  logic      snp_rsp_valid_i,
+    output logic      snp_rsp_ready_o,
+    input  d2h_rsp_t  snp_rsp_i,
+    input  logic      snp_data_valid_i,
+    output logic      snp_data_ready_o,
+    input  d2h_data_t snp_data_i,
 
     output err_event_t err_o
 );
@@ -166,28 +176,55 @@ module hdc_link
   assign vb_req_ready_o   = req_grant[VB_REQUESTER] && req_credit_ok;
 
   // D2H DATA
-  // Write-pull data from the victim buffer is the only source until snoop data lands.
-  logic data_credit_ok;
+  // EVICT and SNOOP data share the data credits and take turns. The snoop ready does not look
+  // at the snoop valid, so the snoop engine reads its protected buffer only when a line can go,
+  // and lines do not wait for a credit outside the RAM.
+  logic      data_credit_ok;
+  logic      snoop_turn_q;
+  logic      vb_data_fire;
+  logic      snp_data_fire;
+  d2h_data_t data_winner;
 
   assign data_credit_ok = (data_credits_q != '0);
-  assign vb_data_ready_o = data_credit_ok;
-  assign data_send = vb_data_valid_i && data_credit_ok;
+  assign vb_data_ready_o = data_credit_ok && (!snoop_turn_q || !snp_data_valid_i);
+  assign snp_data_ready_o = data_credit_ok && (snoop_turn_q || !vb_data_valid_i);
+  assign vb_data_fire = vb_data_valid_i && vb_data_ready_o;
+  assign snp_data_fire = snp_data_valid_i && snp_data_ready_o;
+  assign data_send = vb_data_fire || snp_data_fire;
+  assign data_winner = snp_data_fire ? snp_data_i : vb_data_i;
 
-  // D2H response channel carries snoop responses only
-  assign rsp_send = 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_turn_q <= 1'b0;
+    end else if (data_send) begin
+      snoop_turn_q <= vb_data_fire;
+    end
+  end
+
+  // D2H RESPONSES
+  // The response channel carries snoop responses only, so its credits are never shared.
+  logic rsp_credit_ok;
+
+  assign rsp_credit_ok = (rsp_credits_q != '0);
+  assign snp_rsp_ready_o = rsp_credit_ok;
+  assign rsp_send = snp_rsp_valid_i && rsp_credit_ok;
 
   // D2H OUTPUT REGISTERS
   logic      d2h_req_valid_q;
   d2h_req_t  d2h_req_q;
+  logic      d2h_rsp_valid_q;
+  d2h_rsp_t  d2h_rsp_q;
   logic      d2h_data_valid_q;
   d2h_data_t d2h_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d2h_req_valid_q  <= 1'b0;
+      d2h_rsp_valid_q  <= 1'b0;
       d2h_data_valid_q <= 1'b0;
     end else begin
       d2h_req_valid_q  <= req_send;
+      d2h_rsp_valid_q  <= rsp_send;
       d2h_data_valid_q <= data_send;
     end
   end
@@ -196,9 +233,13 @@ module hdc_link
     if (req_send) begin
       d2h_req_q <= req_winner;
     end
+    if (rsp_send) begin
+      d2h_rsp_q <= snp_rsp_i;
+    end
+    // Containment poisons the line as it is first presented to the host.
     if (data_send) begin
-      d2h_data_q <= vb_data_i;
-      d2h_data_q.poison <= vb_data_i.poison || contain_i;
+      d2h_data_q <= data_winner;
+      d2h_data_q.poison <= data_winner.poison || contain_i;
     end
   end
 
@@ -207,9 +248,9 @@ module hdc_link
   assign host_d2h_req_tag_o = d2h_req_q.tag;
   assign host_d2h_req_addr_o = d2h_req_q.addr;
 
-  assign host_d2h_rsp_valid_o = 1'b0;
-  assign host_d2h_rsp_op_o = '0;
-  assign host_d2h_rsp_tag_o = '0;
+  assign host_d2h_rsp_valid_o = d2h_rsp_valid_q;
+  assign host_d2h_rsp_op_o = d2h_rsp_q.op;
+  assign host_d2h_rsp_tag_o = d2h_rsp_q.tag;
 
   assign host_d2h_data_valid_o = d2h_data_valid_q;
   assign host_d2h_data_kind_o = d2h_data_q.kind;
@@ -332,6 +373,7 @@ module hdc_link
   end
 
   // RECEIVE POOL READ
+  logic                   err_room;
   logic       [BANKS-1:0] pool_rd_grant;
   logic                   pool_rd_fire;
   pool_rd_t               pool_rd_winner;
@@ -348,8 +390,9 @@ module hdc_link
       .advance_i(pool_rd_fire)
   );
 
-  assign pool_rd_fire = |bank_pool_rd_valid_i;
-  assign bank_pool_rd_ready_o = pool_rd_grant;
+  // A read starts only while the error queue has room for the report its decode may make.
+  assign pool_rd_fire = (|bank_pool_rd_valid_i) && err_room;
+  assign bank_pool_rd_ready_o = pool_rd_grant & {BANKS{err_room}};
 
   always_comb begin
     pool_rd_winner = '0;
@@ -432,20 +475,12 @@ module hdc_link
   logic       data_valid_q;
   bank_id_t   data_bank_q;
   pool_data_t data_q;
-  err_event_t err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_valid_q <= 1'b0;
-      err_q <= '0;
     end else begin
       data_valid_q <= read_valid_q;
-      err_q.valid <= read_valid_q && ((|read_corrected) || (|read_uncorrectable));
-      err_q.cls <= (|read_uncorrectable) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
-      err_q.src <= ESRC_RX_POOL;
-      err_q.unit <= 4'(read_bank_q);
-      err_q.syndrome <= read_first_syndrome;
-      err_q.addr <= '0;
     end
   end
 
@@ -463,7 +498,36 @@ module hdc_link
     assign bank_pool_data_o[bank] = data_q;
   end
 
-  assign err_o = err_q;
+  // ERRORS
+  // A pool read error and a poisoned H2D line can report in one cycle, so both are queued.
+  localparam int unsigned ERR_POOL = 0;
+  localparam int unsigned ERR_POISON = 1;
+
+  err_event_t [1:0] err_event;
+
+  always_comb begin
+    err_event = '0;
+    err_event[ERR_POOL].valid = read_valid_q && ((|read_corrected) || (|read_uncorrectable));
+    err_event[ERR_POOL].cls = (|read_uncorrectable) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+    err_event[ERR_POOL].src = ESRC_RX_POOL;
+    err_event[ERR_POOL].unit = 4'(read_bank_q);
+    err_event[ERR_POOL].syndrome = read_first_syndrome;
+    err_event[ERR_POISON].valid = host_h2d_data_valid_i && host_h2d_data_poison_i;
+    err_event[ERR_POISON].cls = ERR_POISON_IN;
+    err_event[ERR_POISON].src = ESRC_RX_POOL;
+    err_event[ERR_POISON].unit = 4'(host_h2d_data_tag_i[TRK_IDX_W+:BANK_W]);
+  end
+
+  hdc_err_queue #(
+      .SOURCES(2),
+      .DEPTH  (4)
+  ) u_err_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(err_event),
+      .room_o (err_room),
+      .err_o  (err_o)
+  );
 
   // H2D CREDITS TO THE HOST
   // Each channel owes the host its initial count from enable on, plus one for every slot freed.
@@ -471,7 +535,7 @@ module hdc_link
   logic rsp_freed;
   logic data_freed;
 
-  assign snoop_freed = 1'b0;  // the snoop engine frees snoop slots
+  assign snoop_freed = snp_free_i;
   assign rsp_freed   = host_h2d_rsp_valid_i;
   assign data_freed  = pool_rd_fire;
 
@@ -518,10 +582,30 @@ module hdc_link
   assign host_h2d_rsp_credit_o  = rsp_credit_q;
   assign host_h2d_data_credit_o = data_credit_q;
 
-  // Snoops have no consumer until the snoop engine lands
-  logic unused_snoop;
-  assign unused_snoop = ^{host_h2d_snp_op_i, host_h2d_snp_tag_i, host_h2d_snp_addr_i,
-                          rsp_credits_q};
+  // SNOOPS TO THE SNOOP ENGINE
+  // Snoops are registered here like H2D responses. The engine adds its table write, so a snoop
+  // reaches its bank after a GO presented in the same cycle (HP-E-14).
+  logic     snp_valid_q;
+  h2d_snp_t snp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_valid_q <= 1'b0;
+    end else begin
+      snp_valid_q <= host_h2d_snp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (host_h2d_snp_valid_i) begin
+      snp_q.op   <= h2d_snp_op_e'(host_h2d_snp_op_i);
+      snp_q.tag  <= host_h2d_snp_tag_i;
+      snp_q.addr <= host_h2d_snp_addr_i;
+    end
+  end
+
+  assign snp_valid_o = snp_valid_q;
+  assign snp_o = snp_q;
 
   // CHECKS
 `ifndef SYNTHESIS
@@ -583,8 +667,22 @@ module hdc_link
   `HDC_ASSERT(
       rsp_credit_balance_a,
       !enabled_q || (32'(rsp_owed_q) + 32'(rsp_credit_q) + 32'(host_rsp_held_q) == RSP_CREDITS))
-  `HDC_ASSERT(snp_credit_limit_a,
-              32'(snp_owed_q) + 32'(snp_credit_q) + 32'(host_snp_held_q) <= SNOOP_CREDITS)
+  // Snoops passed to the engine and not yet freed
+  h2d_credit_t snp_engine_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_engine_q <= '0;
+    end else begin
+      snp_engine_q <= snp_engine_q + h2d_credit_t'(host_h2d_snp_valid_i) - h2d_credit_t'(snp_free_i);
+    end
+  end
+
+  `HDC_ASSERT(
+      snp_credit_balance_a,
+      !enabled_q || (32'(snp_owed_q) + 32'(snp_credit_q) + 32'(host_snp_held_q) + 32'(snp_engine_q) == SNOOP_CREDITS))
+  `HDC_ASSERT_NEVER(snp_free_unheld_a, snp_free_i && (snp_engine_q == '0))
+  `HDC_ASSERT_NEVER(host_snp_reserved_op_a, host_h2d_snp_valid_i && (host_h2d_snp_op_i == 2'd3))
   `HDC_ASSERT_NEVER(enable_fall_a, enabled_q && !enable_i)
   `HDC_ASSERT_NEVER(credit_before_enable_a,
                     !enabled_q && (snp_credit_q || rsp_credit_q || data_credit_q))
@@ -608,6 +706,11 @@ module hdc_link
   end
   `HDC_ASSERT_STABLE(vb_req_stable_a, vb_req_valid_i, vb_req_ready_o, vb_req_i)
   `HDC_ASSERT_STABLE(vb_data_stable_a, vb_data_valid_i, vb_data_ready_o, vb_data_i)
+  `HDC_ASSERT_STABLE(snp_rsp_stable_a, snp_rsp_valid_i, snp_rsp_ready_o, snp_rsp_i)
+  `HDC_ASSERT_STABLE(snp_data_stable_a, snp_data_valid_i, snp_data_ready_o, snp_data_i)
+  `HDC_ASSERT_NEVER(snp_data_kind_a, snp_data_valid_i && (snp_data_i.kind != D2H_DATA_SNOOP))
+  `HDC_ASSERT_NEVER(vb_data_kind_a, vb_data_valid_i && (vb_data_i.kind != D2H_DATA_EVICT))
+  `HDC_ASSERT_NEVER(d2h_data_two_sends_a, vb_data_fire && snp_data_fire)
   `HDC_ASSERT_KNOWN(host_valid_known_a, {host_h2d_snp_valid_i, host_h2d_rsp_valid_i,
                                          host_h2d_data_valid_i, host_d2h_req_credit_i,
                                          host_d2h_rsp_credit_i, host_d2h_data_credit_i})

@@ -43,6 +43,15 @@ module hdc_victim_buf
     input  logic        hbm_wr_rsp_valid_i,
     input  hbm_wr_rsp_t hbm_wr_rsp_i,
 
+    // Snoops served from the buffer
+    input  logic        snp_valid_i,
+    output logic        snp_ready_o,
+    input  vb_snp_req_t snp_i,
+    output logic        snp_rsp_valid_o,
+    output vb_snp_rsp_t snp_rsp_o,
+    output logic        snp_data_valid_o,
+    output snp_data_t   snp_data_o,
+
     output err_event_t err_o
 );
 
@@ -64,6 +73,7 @@ module hdc_victim_buf
     logic     data_here;   // line written into the data RAM
     logic     pull;        // data owed to the host
     logic     write_back;  // HBM write owed
+    logic     forwarded;   // a snoop took the data, WritePullDrop retires it
     logic     done;        // waits only for retirement
   } entry_state_t;
 
@@ -178,6 +188,73 @@ module hdc_victim_buf
   assign rsp_drop = h2d_rsp_valid_i && (h2d_rsp_i.op == H2D_WRITE_PULL_DROP);
   assign rsp_evicted = h2d_rsp_valid_i && (h2d_rsp_i.op == H2D_GO_I);
 
+  // SNOOPS
+  // A snoop is looked up in stage A. One that forwards waits there until the entry's line is in
+  // the RAM, and reads it ahead of the other readers. Stage B presents the answer with the line
+  // from the decode.
+  logic        err_room;
+  logic        snoop_a_valid_q;
+  vb_snp_req_t snoop_a_q;
+  entry_t      snoop_entry;
+  logic        snoop_dirty;
+  logic        snoop_forward;
+  logic        snoop_read_want;
+  logic        snoop_read_go;
+  logic        snoop_advance;
+  logic        snoop_marks;
+  logic        snoop_read_valid;
+  logic        snoop_read_poison;
+  line_data_t  snoop_read_data;
+  logic        snoop_b_valid_q;
+  vb_snp_rsp_t snoop_b_q;
+
+  // Banks name the entry by its place in view_o, not by its victim tag.
+  assign snoop_entry = entry_t'(snoop_a_q.idx);
+  assign snoop_dirty = (32'(snoop_a_q.idx) < DIRTY) && state_q[snoop_entry].valid &&
+                       (state_q[snoop_entry].kind == VB_DIRTY_HOST) &&
+                       !state_q[snoop_entry].forwarded && !state_q[snoop_entry].done &&
+                       (addr_q[snoop_entry] == snoop_a_q.addr);
+  assign snoop_forward = snoop_a_valid_q && snoop_dirty;
+  assign snoop_read_want = snoop_forward && state_q[snoop_entry].data_here;
+  assign snoop_advance = snoop_a_valid_q && (!snoop_dirty || snoop_read_go);
+  assign snoop_marks = snoop_advance && snoop_dirty && (snoop_a_q.op != SNP_CUR);
+  assign snp_ready_o = !snoop_a_valid_q || snoop_advance;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_a_valid_q <= 1'b0;
+      snoop_a_q <= '0;
+      snoop_b_valid_q <= 1'b0;
+      snoop_b_q <= '0;
+    end else begin
+      if (snp_valid_i && snp_ready_o) begin
+        snoop_a_valid_q <= 1'b1;
+        snoop_a_q <= snp_i;
+      end else if (snoop_advance) begin
+        snoop_a_valid_q <= 1'b0;
+      end
+      snoop_b_valid_q <= snoop_advance;
+      if (snoop_advance) begin
+        snoop_b_q.slot <= snoop_a_q.slot;
+        snoop_b_q.data <= snoop_dirty;
+        if (!snoop_dirty) begin
+          snoop_b_q.rsp <= RSP_I_HIT_I;
+        end else if (snoop_a_q.op == SNP_CUR) begin
+          snoop_b_q.rsp <= RSP_V_FWD_V;
+        end else begin
+          snoop_b_q.rsp <= RSP_I_FWD_M;
+        end
+      end
+    end
+  end
+
+  assign snp_rsp_valid_o = snoop_b_valid_q;
+  assign snp_rsp_o = snoop_b_q;
+  assign snp_data_valid_o = snoop_b_valid_q && snoop_b_q.data;
+  assign snp_data_o.slot = snoop_b_q.slot;
+  assign snp_data_o.poison = snoop_read_poison;
+  assign snp_data_o.data = snoop_read_data;
+
   // READ PORT AND OUTPUT QUEUES
   logic   [             DIRTY-1:0] host_read_want;
   logic   [             DIRTY-1:0] hbm_read_want;
@@ -208,7 +285,14 @@ module hdc_victim_buf
       .host_want_i           (host_read_want),
       .hbm_want_i            (hbm_read_want),
       .addr_i                (addr_q),
+      .read_hold_i           (!err_room),
       .read_issue_o          (read_issue),
+      .snoop_want_i          (snoop_read_want),
+      .snoop_entry_i         (snoop_entry),
+      .snoop_go_o            (snoop_read_go),
+      .snoop_valid_o         (snoop_read_valid),
+      .snoop_poison_o        (snoop_read_poison),
+      .snoop_data_o          (snoop_read_data),
       .read_entry_o          (read_entry),
       .write_i               (stage_write),
       .write_entry_i         (stage_entry),
@@ -331,6 +415,9 @@ module hdc_victim_buf
         if (rsp_pull && (rsp_entry == entry_t'(entry))) begin
           state_q[entry].pull <= 1'b1;
         end
+        if (snoop_marks && (snoop_entry == entry_t'(entry))) begin
+          state_q[entry].forwarded <= 1'b1;
+        end
         if (read_issue && (read_entry == entry_t'(entry))) begin
           state_q[entry].pull <= 1'b0;
           state_q[entry].write_back <= 1'b0;
@@ -352,48 +439,40 @@ module hdc_victim_buf
   end
 
   logic unused_csr;
-  assign unused_csr = ^{csr_i.devmem_limit, csr_i.bias_table_base, csr_i.scrub_interval};
+  assign unused_csr = ^{csr_i.devmem_limit, csr_i.bias_table_base, csr_i.scrub_interval,
+                       csr_i.scrub_en};
 
   // ERRORS
-  err_event_t err_q;
-  logic       hbm_error_pending_q;
-  line_addr_t hbm_error_addr_q;
-  logic       read_error;
+  // A read error and an HBM write error can report in one cycle, so both are queued. Reads
+  // start only while the queue has room for their report.
+  localparam int unsigned ERR_READ = 0;
+  localparam int unsigned ERR_HBM_WRITE = 1;
 
-  assign read_error = decode_valid && ((|read_corrected) || (|read_uncorrectable));
+  err_event_t [1:0] err_event;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-      hbm_error_pending_q <= 1'b0;
-      hbm_error_addr_q <= '0;
-    end else begin
-      err_q.valid <= 1'b0;
-      if (read_error) begin
-        err_q.valid <= 1'b1;
-        err_q.cls <= (|read_uncorrectable) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
-        err_q.src <= ESRC_VICTIM;
-        err_q.unit <= '0;
-        err_q.syndrome <= read_first_syndrome;
-        err_q.addr <= addr_q[decode_entry];
-      end else if (hbm_error_pending_q) begin
-        err_q.valid <= 1'b1;
-        err_q.cls <= ERR_UNCORRECTABLE;
-        err_q.src <= ESRC_HBM;
-        err_q.unit <= '0;
-        err_q.syndrome <= '0;
-        err_q.addr <= hbm_error_addr_q;
-      end
-      if (hbm_done && hbm_wr_rsp_i.error) begin
-        hbm_error_pending_q <= 1'b1;
-        hbm_error_addr_q <= addr_q[hbm_done_entry];
-      end else if (!read_error) begin
-        hbm_error_pending_q <= 1'b0;
-      end
-    end
+  always_comb begin
+    err_event = '0;
+    err_event[ERR_READ].valid = decode_valid && ((|read_corrected) || (|read_uncorrectable));
+    err_event[ERR_READ].cls = (|read_uncorrectable) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+    err_event[ERR_READ].src = ESRC_VICTIM;
+    err_event[ERR_READ].syndrome = read_first_syndrome;
+    err_event[ERR_READ].addr = addr_q[decode_entry];
+    err_event[ERR_HBM_WRITE].valid = hbm_done && hbm_wr_rsp_i.error;
+    err_event[ERR_HBM_WRITE].cls = ERR_UNCORRECTABLE;
+    err_event[ERR_HBM_WRITE].src = ESRC_HBM;
+    err_event[ERR_HBM_WRITE].addr = addr_q[hbm_done_entry];
   end
 
-  assign err_o = err_q;
+  hdc_err_queue #(
+      .SOURCES(2),
+      .DEPTH  (4)
+  ) u_err_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(err_event),
+      .room_o (err_room),
+      .err_o  (err_o)
+  );
 
   // CHECKS
 `ifndef SYNTHESIS
@@ -416,6 +495,17 @@ module hdc_victim_buf
       answer_not_sent_a,
       h2d_rsp_valid_i && (!state_q[rsp_entry].valid || !state_q[rsp_entry].req_sent || state_q[rsp_entry].answered))
   `HDC_ASSERT_NEVER(pull_of_notice_a, rsp_pull && (state_q[rsp_entry].kind != VB_DIRTY_HOST))
+  `HDC_ASSERT_NEVER(host_pull_after_forward_a, rsp_pull && state_q[rsp_entry].forwarded)
+
+  // Snoops
+  `HDC_ASSERT_NEVER(host_snoop_during_pull_a, snoop_forward && state_q[snoop_entry].pull)
+  `HDC_ASSERT_NEVER(snoop_idx_range_a, snp_valid_i && (32'(snp_i.idx) >= ENTRIES))
+  `HDC_ASSERT_NEVER(snoop_data_lost_a, snoop_b_valid_q && snoop_b_q.data && !snoop_read_valid)
+  `HDC_ASSERT_NEVER(snoop_read_unclaimed_a,
+                    snoop_read_valid && !(snoop_b_valid_q && snoop_b_q.data))
+  `HDC_ASSERT_STABLE(snoop_in_stable_a, snp_valid_i, snp_ready_o, snp_i)
+  `HDC_COVER(snoop_forward_c, snoop_marks)
+  `HDC_COVER(snoop_waits_for_data_c, snoop_forward && !state_q[snoop_entry].data_here)
 
   // Device memory write responses
   `HDC_ASSERT_NEVER(

@@ -19,8 +19,17 @@ module hdc_victim_read
     input  logic       [  DIRTY-1:0] host_want_i,   // data owed to the host and in the RAM
     input  logic       [  DIRTY-1:0] hbm_want_i,    // write-back owed and data in the RAM
     input  line_addr_t [ENTRIES-1:0] addr_i,
+    input  logic                     read_hold_i,   // no read may start
     output logic                     read_issue_o,
     output logic       [ENTRY_W-1:0] read_entry_o,
+
+    // Snoop reads, ahead of the other readers
+    input  logic                     snoop_want_i,
+    input  logic       [ENTRY_W-1:0] snoop_entry_i,
+    output logic                     snoop_go_o,
+    output logic                     snoop_valid_o,   // decoded snoop read
+    output logic                     snoop_poison_o,
+    output line_data_t               snoop_data_o,
 
     // Write port
     input logic                       write_i,
@@ -58,8 +67,8 @@ module hdc_victim_read
   endfunction
 
   // READ PORT
-  // Host data and HBM write-back take turns at the read port. A snoop served from the buffer
-  // joins here as a third reader with its own output queue.
+  // Host data and HBM write-back take turns at the read port. A snoop read goes first, and its
+  // line leaves straight from the decode, because the snoop engine keeps room for it.
   entry_t     host_read_entry;
   entry_t     hbm_read_entry;
   logic       host_read_found;
@@ -87,10 +96,14 @@ module hdc_victim_read
     end
   end
 
+  assign snoop_go_o = snoop_want_i && !read_hold_i;
+
   always_comb begin
     host_read_go = 1'b0;
     hbm_read_go  = 1'b0;
-    if (host_read_found && (host_reserved_q < out_count_t'(OUT_DEPTH)) &&
+    if (read_hold_i || snoop_want_i) begin
+      host_read_go = 1'b0;
+    end else if (host_read_found && (host_reserved_q < out_count_t'(OUT_DEPTH)) &&
         (read_turn_q || !hbm_read_found || (hbm_reserved_q >= out_count_t'(OUT_DEPTH)))) begin
       host_read_go = 1'b1;
     end else if (hbm_read_found && (hbm_reserved_q < out_count_t'(OUT_DEPTH))) begin
@@ -98,13 +111,22 @@ module hdc_victim_read
     end
   end
 
-  assign read_issue_o = host_read_go || hbm_read_go;
-  assign read_entry_o = host_read_go ? host_read_entry : hbm_read_entry;
+  assign read_issue_o = snoop_go_o || host_read_go || hbm_read_go;
+
+  always_comb begin
+    if (snoop_go_o) begin
+      read_entry_o = snoop_entry_i;
+    end else if (host_read_go) begin
+      read_entry_o = host_read_entry;
+    end else begin
+      read_entry_o = hbm_read_entry;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_turn_q <= 1'b1;
-    end else if (read_issue_o) begin
+    end else if (host_read_go || hbm_read_go) begin
       read_turn_q <= hbm_read_go;
     end
   end
@@ -127,6 +149,7 @@ module hdc_victim_read
   // READ DECODE
   logic                                              read_valid_q;
   logic                                              read_to_host_q;
+  logic                                              read_to_snoop_q;
   entry_t                                            read_entry_q;
   line_data_t                                        read_data;
   logic       [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] read_syndrome;
@@ -135,14 +158,16 @@ module hdc_victim_read
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q   <= 1'b0;
-      read_to_host_q <= 1'b0;
-      read_entry_q   <= '0;
+      read_valid_q    <= 1'b0;
+      read_to_host_q  <= 1'b0;
+      read_to_snoop_q <= 1'b0;
+      read_entry_q    <= '0;
     end else begin
       read_valid_q <= read_issue_o;
       if (read_issue_o) begin
-        read_to_host_q <= host_read_go;
-        read_entry_q   <= read_entry_o;
+        read_to_host_q  <= host_read_go;
+        read_to_snoop_q <= snoop_go_o;
+        read_entry_q    <= read_entry_o;
       end
     end
   end
@@ -172,6 +197,10 @@ module hdc_victim_read
   assign decode_valid_o = read_valid_q;
   assign decode_entry_o = read_entry_q;
 
+  assign snoop_valid_o  = read_valid_q && read_to_snoop_q;
+  assign snoop_poison_o = read_poison;
+  assign snoop_data_o   = read_data;
+
   // OUTPUT QUEUES
   d2h_data_t   host_out;
   hbm_wr_req_t hbm_out;
@@ -185,7 +214,7 @@ module hdc_victim_read
   out_count_t  hbm_count;
 
   assign host_push = read_valid_q && read_to_host_q;
-  assign hbm_push = read_valid_q && !read_to_host_q;
+  assign hbm_push = read_valid_q && !read_to_host_q && !read_to_snoop_q;
 
   assign host_out.kind = D2H_DATA_EVICT;
   assign host_out.tag = {TAG_SRC_VICTIM, 3'b000, idx_of(read_entry_q)};
@@ -248,6 +277,8 @@ module hdc_victim_read
   `HDC_ASSERT(host_reserved_a, 32'(host_reserved_q) <= OUT_DEPTH && host_reserved_q >= host_count)
   `HDC_ASSERT(hbm_reserved_a, 32'(hbm_reserved_q) <= OUT_DEPTH && hbm_reserved_q >= hbm_count)
   `HDC_ASSERT_NEVER(read_two_a, host_read_go && hbm_read_go)
+  `HDC_ASSERT_NEVER(read_held_a, read_hold_i && read_issue_o)
+  `HDC_ASSERT_NEVER(snoop_read_range_a, snoop_go_o && (32'(snoop_entry_i) >= DIRTY))
   `HDC_ASSERT_NEVER(write_range_a, write_i && (32'(write_entry_i) >= DIRTY))
 `endif
 

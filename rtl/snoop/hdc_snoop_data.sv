@@ -1,0 +1,345 @@
+// Snoop data buffer: staging of forwarded lines, the protected RAM and the data queue.
+
+`include "hdc_assert.svh"
+
+module hdc_snoop_data
+  import hdc_pkg::*;
+  import hdc_snoop_pkg::*;
+#(
+    parameter int unsigned BANKS = 8,
+    parameter int unsigned SLOTS = 32,
+    parameter  int unsigned STAGE_DEPTH = 2,  // snoops in flight per source, each with a staging place
+    localparam int unsigned SOURCES = BANKS + 1  // banks, then the victim buffer
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic contain_i,
+
+    // Forwarded lines
+    input logic      [BANKS-1:0] bank_data_valid_i,
+    input snp_data_t [BANKS-1:0] bank_data_i,
+    input logic                  vb_data_valid_i,
+    input snp_data_t             vb_data_i,
+
+    // Room for answers, reserved at issue
+    input  logic [BANKS-1:0] bank_issue_i,    // snoop loaded for the bank
+    input  logic [BANKS-1:0] bank_no_data_i,  // bank answer that brings no data
+    output logic [BANKS-1:0] bank_room_o,
+    input  logic             vb_issue_i,
+    input  logic             vb_no_data_i,
+    output logic             vb_room_o,
+
+    // Snoop table
+    output logic                   write_valid_o,  // line written into the buffer
+    output snp_slot_t              write_slot_o,
+    input  logic       [SLOTS-1:0] read_want_i,
+    output logic                   read_issue_o,
+    output snp_slot_t              read_slot_o,
+    input  snp_tag_t   [SLOTS-1:0] tag_i,
+    input  line_addr_t [SLOTS-1:0] addr_i,
+
+    // Host link
+    output logic      data_valid_o,
+    input  logic      data_ready_i,
+    output d2h_data_t data_o,
+    output snp_slot_t data_slot_o,
+
+    output err_event_t err_o
+);
+
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned RAM_WIDTH = LINE_BITS + LINE_CHECK_BITS + 1;  // data, check, poison
+  localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam int unsigned OUT_DEPTH = 1;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned VB_SOURCE = BANKS;
+
+  typedef logic [SLOT_W-1:0] slot_addr_t;
+  typedef logic [STAGE_COUNT_W-1:0] stage_count_t;
+  typedef logic [OUT_COUNT_W-1:0] out_count_t;
+
+  typedef struct packed {
+    logic        poison;
+    line_check_t check;
+    line_data_t  data;
+  } buffer_word_t;
+
+  // STAGING
+  // Banks have no ready on their data, so each source is given a snoop only while a staging
+  // place is free for its answer. The buffer takes one line a cycle.
+  logic         [SOURCES-1:0] stage_push;
+  snp_data_t    [SOURCES-1:0] stage_in;
+  logic         [SOURCES-1:0] stage_push_ready;
+  logic         [SOURCES-1:0] stage_valid;
+  snp_data_t    [SOURCES-1:0] stage_head;
+  logic         [SOURCES-1:0] stage_grant;
+  stage_count_t [SOURCES-1:0] stage_count;
+  stage_count_t [SOURCES-1:0] reserved_q;
+  logic         [SOURCES-1:0] reserve;
+  logic         [SOURCES-1:0] unreserve;
+
+  assign stage_push = {vb_data_valid_i, bank_data_valid_i};
+  assign stage_in   = {vb_data_i, bank_data_i};
+  assign reserve    = {vb_issue_i, bank_issue_i};
+  assign unreserve  = {vb_no_data_i, bank_no_data_i};
+
+  for (genvar source = 0; source < SOURCES; source++) begin : gen_stage
+    hdc_fifo #(
+        .T    (snp_data_t),
+        .DEPTH(STAGE_DEPTH)
+    ) u_stage (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (stage_push[source]),
+        .in_ready_o (stage_push_ready[source]),
+        .in_data_i  (stage_in[source]),
+        .out_valid_o(stage_valid[source]),
+        .out_ready_i(stage_grant[source]),
+        .out_data_o (stage_head[source]),
+        .count_o    (stage_count[source])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reserved_q[source] <= '0;
+      end else begin
+        reserved_q[source] <= reserved_q[source] + stage_count_t'(reserve[source])
+                              - stage_count_t'(unreserve[source])
+                              - stage_count_t'(stage_grant[source]);
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_room
+    assign bank_room_o[bank] = (reserved_q[bank] < stage_count_t'(STAGE_DEPTH));
+  end
+
+  assign vb_room_o = (reserved_q[VB_SOURCE] < stage_count_t'(STAGE_DEPTH));
+
+  // BUFFER WRITE
+  logic         write_any;
+  snp_data_t    write_line;
+  line_check_t  write_check;
+  buffer_word_t write_word;
+
+  hdc_rr_arb #(
+      .N(SOURCES)
+  ) u_write_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (stage_valid),
+      .gnt_o    (stage_grant),
+      .advance_i(write_any)
+  );
+
+  assign write_any = |stage_valid;
+
+  always_comb begin
+    write_line = '0;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      if (stage_grant[source]) write_line = write_line | stage_head[source];
+    end
+  end
+
+  hdc_line_pecc_enc u_encode (
+      .data_i  (write_line.data),
+      .poison_i(write_line.poison),
+      .check_o (write_check)
+  );
+
+  assign write_word.poison = write_line.poison;
+  assign write_word.check  = write_check;
+  assign write_word.data   = write_line.data;
+
+  // The table marks the line present one cycle after the write, so a read never meets it.
+  logic      written_q;
+  snp_slot_t written_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q      <= 1'b0;
+      written_slot_q <= '0;
+    end else begin
+      written_q <= write_any;
+      if (write_any) begin
+        written_slot_q <= write_line.slot;
+      end
+    end
+  end
+
+  assign write_valid_o = written_q;
+  assign write_slot_o  = written_slot_q;
+
+  // BUFFER READ
+  logic         [SLOTS-1:0] read_grant;
+  logic                     read_go;
+  snp_slot_t                read_slot;
+  out_count_t               out_reserved_q;
+  buffer_word_t             ram_rdata;
+
+  hdc_rr_arb #(
+      .N(SLOTS)
+  ) u_read_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (read_want_i),
+      .gnt_o    (read_grant),
+      .advance_i(read_go)
+  );
+
+  // A line is read only while the link can take one and no other line is on its way, so a line
+  // waits for its data credit in the protected RAM. The link's ready does not look at our valid.
+  assign read_go = (|read_want_i) && data_ready_i && (out_reserved_q == '0);
+
+  always_comb begin
+    read_slot = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (read_grant[slot]) read_slot = read_slot | snp_slot_t'(slot);
+    end
+  end
+
+  assign read_issue_o = read_go;
+  assign read_slot_o  = read_slot;
+
+  hdc_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(RAM_WIDTH)
+  ) u_buffer_ram (
+      .clk_i  (clk_i),
+      .re_i   (read_go),
+      .raddr_i(slot_addr_t'(read_slot)),
+      .rdata_o(ram_rdata),
+      .we_i   (write_any),
+      .waddr_i(slot_addr_t'(write_line.slot)),
+      .wdata_i(write_word)
+  );
+
+  // READ DECODE
+  logic                                                        decode_valid_q;
+  snp_slot_t                                                   decode_slot_q;
+  snp_tag_t                                                    decode_tag_q;
+  line_addr_t                                                  decode_addr_q;
+  line_data_t                                                  decode_data;
+  logic                                                        decode_poison_bit;
+  logic       [          GRANULES-1:0][GRANULE_CHECK_BITS-1:0] decode_syndrome;
+  logic       [          GRANULES-1:0]                         decode_corrected;
+  logic       [          GRANULES-1:0]                         decode_uncorrectable;
+  logic       [GRANULE_CHECK_BITS-1:0]                         decode_first_syndrome;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_valid_q <= 1'b0;
+      decode_slot_q  <= '0;
+      decode_tag_q   <= '0;
+      decode_addr_q  <= '0;
+    end else begin
+      decode_valid_q <= read_go;
+      if (read_go) begin
+        decode_slot_q <= read_slot;
+        decode_tag_q  <= tag_i[slot_addr_t'(read_slot)];
+        decode_addr_q <= addr_i[slot_addr_t'(read_slot)];
+      end
+    end
+  end
+
+  hdc_line_pecc_dec u_decode (
+      .data_i         (ram_rdata.data),
+      .poison_i       (ram_rdata.poison),
+      .check_i        (ram_rdata.check),
+      .data_o         (decode_data),
+      .poison_o       (decode_poison_bit),
+      .syndrome_o     (decode_syndrome),
+      .corrected_o    (decode_corrected),
+      .uncorrectable_o(decode_uncorrectable)
+  );
+
+  always_comb begin
+    decode_first_syndrome = '0;
+    for (int granule = GRANULES - 1; granule >= 0; granule--) begin
+      if (decode_corrected[granule] || decode_uncorrectable[granule]) begin
+        decode_first_syndrome = decode_syndrome[granule];
+      end
+    end
+  end
+
+  // DATA QUEUE
+  snoop_out_t out_in;
+  snoop_out_t out_head;
+  logic       out_push_ready;
+  out_count_t out_count;
+  logic       out_fire;
+
+  assign out_in.slot = decode_slot_q;
+  assign out_in.data.kind = D2H_DATA_SNOOP;
+  assign out_in.data.tag = req_tag_t'(decode_tag_q);
+  assign out_in.data.poison = decode_poison_bit || (|decode_uncorrectable) || contain_i;
+  assign out_in.data.data = decode_data;
+
+  hdc_fifo #(
+      .T    (snoop_out_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (decode_valid_q),
+      .in_ready_o (out_push_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(data_valid_o),
+      .out_ready_i(data_ready_i),
+      .out_data_o (out_head),
+      .count_o    (out_count)
+  );
+
+  assign data_o = out_head.data;
+  assign data_slot_o = out_head.slot;
+  assign out_fire = data_valid_o && data_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_reserved_q <= '0;
+    end else begin
+      out_reserved_q <= out_reserved_q + out_count_t'(read_go) - out_count_t'(out_fire);
+    end
+  end
+
+  // ERRORS
+  err_event_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q.valid <= decode_valid_q && ((|decode_corrected) || (|decode_uncorrectable));
+      err_q.cls <= (|decode_uncorrectable) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+      err_q.src <= ESRC_SNOOP;
+      err_q.unit <= '0;
+      err_q.syndrome <= decode_first_syndrome;
+      err_q.addr <= decode_addr_q;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // CHECKS
+`ifndef SYNTHESIS
+  for (genvar source = 0; source < SOURCES; source++) begin : gen_stage_checks
+    `HDC_ASSERT_NEVER(stage_overflow_a, stage_push[source] && !stage_push_ready[source])
+    `HDC_ASSERT(reserved_range_a, 32'(reserved_q[source]) <= STAGE_DEPTH)
+    `HDC_ASSERT(reserved_covers_stage_a, reserved_q[source] >= stage_count[source])
+    `HDC_ASSERT_NEVER(issue_without_room_a,
+                      reserve[source] && (32'(reserved_q[source]) >= STAGE_DEPTH))
+    `HDC_ASSERT_NEVER(release_unreserved_a, unreserve[source] && (reserved_q[source] == '0))
+    `HDC_ASSERT_NEVER(data_unreserved_a, stage_push[source] && (reserved_q[source] == '0))
+    `HDC_ASSERT_NEVER(stage_slot_range_a,
+                      stage_push[source] && (32'(stage_in[source].slot) >= SLOTS))
+  end
+  `HDC_ASSERT_NEVER(out_overflow_a, decode_valid_q && !out_push_ready)
+  `HDC_ASSERT(out_reserved_a, out_reserved_q >= out_count)
+  `HDC_ASSERT_NEVER(read_while_written_a, read_go && write_any && (read_slot == write_line.slot))
+  `HDC_ASSERT_STABLE(data_stable_a, data_valid_o, data_ready_i, data_o)
+  `HDC_ASSERT(write_one_grant_a, $onehot0(stage_grant))
+`endif
+
+  `HDC_ASSERT_INIT(shape_a, SLOTS >= 2 && SLOTS <= (1 << SNP_SLOT_W) && STAGE_DEPTH >= 1)
+
+endmodule
