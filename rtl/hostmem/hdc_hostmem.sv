@@ -1,0 +1,646 @@
+// Host memory engine: host reads and writes of device memory, with self-snoops.
+
+`include "hdc_assert.svh"
+
+module hdc_hostmem
+  import hdc_pkg::*;
+  import hdc_hostmem_pkg::*;
+#(
+    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
+    localparam int unsigned BANKS = CFG.banks
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input csr_cfg_t csr_i,
+    input logic     enable_i,  // tag initialization done; no ready before
+    input logic     contain_i,
+
+    // Host memory port
+    input  logic       rd_req_valid_i,
+    output logic       rd_req_ready_o,
+    input  hm_rd_req_t rd_req_i,
+    input  logic       wr_req_valid_i,
+    output logic       wr_req_ready_o,
+    input  hm_wr_req_t wr_req_i,
+    output logic       rd_cpl_valid_o,
+    input  logic       rd_cpl_ready_i,
+    output hm_rd_cpl_t rd_cpl_o,
+    output logic       wr_cpl_valid_o,
+    input  logic       wr_cpl_ready_i,
+    output hm_wr_cpl_t wr_cpl_o,
+
+    // Bias lookups
+    output logic      bias_req_valid_o,
+    input  logic      bias_req_ready_i,
+    output bias_req_t bias_req_o,        // tag is the host-memory tracker
+    input  logic      bias_rsp_valid_i,
+    input  bias_rsp_t bias_rsp_i,
+
+    // Self-snoops through the banks
+    output logic         [BANKS-1:0] ss_valid_o,
+    input  logic         [BANKS-1:0] ss_ready_i,
+    output bank_ss_req_t [BANKS-1:0] ss_o,
+    input  logic         [BANKS-1:0] ss_rsp_valid_i,
+    input  bank_ss_rsp_t [BANKS-1:0] ss_rsp_i,
+    input  logic         [BANKS-1:0] ss_data_valid_i,
+    input  ss_data_t     [BANKS-1:0] ss_data_i,
+    output logic         [BANKS-1:0] ss_unlock_valid_o,
+    output trk_idx_t     [BANKS-1:0] ss_unlock_o,
+
+    // Device memory, local ID is the host-memory tracker
+    output logic        hbm_rd_valid_o,
+    input  logic        hbm_rd_ready_i,
+    output hbm_rd_req_t hbm_rd_o,
+    input  logic        hbm_rd_rsp_valid_i,
+    output logic        hbm_rd_rsp_ready_o,
+    input  hbm_rd_rsp_t hbm_rd_rsp_i,
+    output logic        hbm_wr_valid_o,
+    input  logic        hbm_wr_ready_i,
+    output hbm_wr_req_t hbm_wr_o,
+    input  logic        hbm_wr_rsp_valid_i,
+    input  hbm_wr_rsp_t hbm_wr_rsp_i,
+
+    // Flip sequencer
+    input logic flip_active_i,  // reads of the page complete with keep clear
+    input page_addr_t flip_page_i,
+    output logic [MAX_HM_TRACKERS-1:0] rd_busy_o,  // accepted, completion not yet presented
+    output logic [MAX_HM_TRACKERS-1:0] wr_busy_o,
+
+    output err_event_t err_o
+);
+
+  localparam int unsigned TRACKERS = CFG.hm_trackers;
+  localparam int unsigned KEPT_FOR_WRITES = TRACKERS / 4;
+  localparam int unsigned READ_LIMIT = TRACKERS - KEPT_FOR_WRITES;
+  localparam int unsigned BANK_BITS = CFG.bank_bits;
+  localparam int unsigned COUNT_W = $clog2(TRACKERS + 1);
+  localparam int unsigned SLOT_W = $clog2(TRACKERS);
+
+  typedef logic [TRACKERS-1:0] trk_vec_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic slot_t slot_of(trk_vec_t onehot);
+    return slot_t'(trk_of(MAX_HM_TRACKERS'(onehot)));
+  endfunction
+
+  // TRACKER STATE
+  hm_step_e                  step_q                                                      [TRACKERS];
+  line_addr_t                addr_q                                                      [TRACKERS];
+  hm_tag_t                   tag_q                                                       [TRACKERS];
+  slot_t                     wait_on_q                                                   [TRACKERS];
+  trk_idx_t                  lock_q                                                      [TRACKERS];
+  trk_vec_t                  busy_q;
+  trk_vec_t                  write_q;
+  trk_vec_t                  devmem_q;  // inside the window
+  trk_vec_t                  bias_pend_q;  // lookup not yet sent
+  trk_vec_t                  bias_done_q;
+  trk_vec_t                  device_q;
+  trk_vec_t                  tail_q;  // youngest access of its line
+  trk_vec_t                  wait_q;  // an older access of the line is not yet performed
+  trk_vec_t                  done_q;  // performed
+  trk_vec_t                  shown_q;  // completion presented
+  trk_vec_t                  locked_q;
+  trk_vec_t                  error_q;
+  trk_vec_t                  log_q;  // HBM write error not yet logged
+  count_t                    free_count_q;
+  count_t                    read_count_q;
+  line_addr_t [TRACKERS-1:0] addr_view;
+
+  for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_addr_view
+    assign addr_view[trk] = addr_q[trk];
+  end
+
+  // EVENTS, ONE BIT PER TRACKER
+  trk_vec_t rd_alloc;
+  trk_vec_t wr_alloc;
+  trk_vec_t bias_sent;
+  trk_vec_t bias_answer;
+  trk_vec_t start;
+  trk_vec_t ss_sent;
+  trk_vec_t ss_answer;
+  trk_vec_t rd_sent;
+  trk_vec_t filled;
+  trk_vec_t wr_sent;
+  trk_vec_t wr_answer;
+  trk_vec_t unlock_sent;
+  trk_vec_t rd_cpl_sent;
+  trk_vec_t wr_cpl_sent;
+  trk_vec_t presented;
+  trk_vec_t retired;
+  trk_vec_t logged;
+  trk_vec_t performing;
+  trk_vec_t rd_retry;
+  logic     rd_retry_valid;
+  slot_t    rd_retry_trk;
+  logic     wr_cpl_done;
+  slot_t    wr_cpl_done_trk;
+
+  // ACCEPT
+  // Reads take the lowest free tracker and writes the highest, so both can be accepted in
+  // one cycle. A read leaves the last free tracker to a write presented with it.
+  logic     rd_accept;
+  logic     wr_accept;
+  slot_t    rd_slot;
+  slot_t    wr_slot;
+  logic     lb_host_block;
+  logic     poison_room;
+  logic     wr_open;
+  trk_vec_t live_tail;
+  trk_vec_t rd_tail_hit;
+  trk_vec_t wr_tail_hit;
+  logic     same_line;
+
+  always_comb begin
+    rd_slot = '0;
+    wr_slot = '0;
+    for (int trk = int'(TRACKERS) - 1; trk >= 0; trk--) begin
+      if (!busy_q[trk]) rd_slot = slot_t'(trk);
+    end
+    for (int trk = 0; trk < int'(TRACKERS); trk++) begin
+      if (!busy_q[trk]) wr_slot = slot_t'(trk);
+    end
+  end
+
+  assign wr_open = enable_i && (free_count_q != '0) && !lb_host_block && poison_room;
+  assign wr_req_ready_o = wr_open;
+  assign wr_accept = wr_req_valid_i && wr_open;
+  assign rd_req_ready_o = enable_i && (read_count_q < count_t'(READ_LIMIT)) &&
+      ((free_count_q > count_t'(1)) || ((free_count_q == count_t'(1)) && !wr_accept));
+  assign rd_accept = rd_req_valid_i && rd_req_ready_o;
+
+  assign rd_alloc = rd_accept ? (trk_vec_t'(1) << rd_slot) : '0;
+  assign wr_alloc = wr_accept ? (trk_vec_t'(1) << wr_slot) : '0;
+
+  // LINE ORDER
+  // Each line keeps a chain of its accesses in handshake order, and an access starts only
+  // when the one ahead of it is performed. A tail that is performed in this cycle is not
+  // linked to, because its wake-up would be missed.
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      live_tail[trk]   = busy_q[trk] && tail_q[trk] && !done_q[trk] && !performing[trk];
+      rd_tail_hit[trk] = live_tail[trk] && (addr_q[trk] == rd_req_i.addr);
+      wr_tail_hit[trk] = live_tail[trk] && (addr_q[trk] == wr_req_i.addr);
+    end
+  end
+
+  assign same_line   = (rd_req_i.addr == wr_req_i.addr);
+
+  assign bias_answer = bias_rsp_valid_i ? (trk_vec_t'(1) << bias_rsp_i.tag[SLOT_W-1:0]) : '0;
+
+  // START
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      start[trk] = (step_q[trk] == STEP_HOLD) && !wait_q[trk] &&
+          (!devmem_q[trk] || bias_done_q[trk]);
+    end
+  end
+
+  // HBM WRITES
+  line_addr_t window_base;
+
+  assign window_base = {csr_i.devmem_base, (PAGE_OFFSET_W - LINE_OFFSET_W)'(0)};
+
+  trk_vec_t     wr_want;
+  trk_vec_t     wr_grant;
+  slot_t        wr_trk;
+  logic         wr_pick_ready;
+  hbm_wr_pick_t wr_pick;
+
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      wr_want[trk] = (step_q[trk] == STEP_WR_SEND);
+    end
+  end
+
+  hdc_rr_arb #(
+      .N(TRACKERS)
+  ) u_wr_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (wr_want),
+      .gnt_o    (wr_grant),
+      .advance_i(wr_pick_ready)
+  );
+
+  assign wr_trk = slot_of(wr_grant);
+  assign wr_pick.trk = hm_trk_t'(wr_trk);
+  assign wr_pick.hbm_addr = addr_q[wr_trk] - window_base;
+  assign wr_sent = wr_pick_ready ? wr_grant : '0;
+  assign wr_answer = hbm_wr_rsp_valid_i ? (trk_vec_t'(1) << hbm_wr_rsp_i.id[SLOT_W-1:0]) : '0;
+
+  // READ COMPLETIONS
+  trk_vec_t rd_cpl_want;
+  trk_vec_t rd_cpl_grant;
+  slot_t    rd_cpl_trk;
+  logic     cpl_req_ready;
+  cpl_req_t cpl_req;
+  logic     presented_valid;
+  slot_t    presented_trk;
+  logic     rd_done_valid;
+  slot_t    rd_done_trk;
+
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      rd_cpl_want[trk] = (step_q[trk] == STEP_CPL) && !write_q[trk];
+    end
+  end
+
+  hdc_rr_arb #(
+      .N(TRACKERS)
+  ) u_rd_cpl_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_cpl_want),
+      .gnt_o    (rd_cpl_grant),
+      .advance_i(cpl_req_ready)
+  );
+
+  assign rd_cpl_trk   = slot_of(rd_cpl_grant);
+  assign cpl_req.trk  = hm_trk_t'(rd_cpl_trk);
+  assign cpl_req.tag  = tag_q[rd_cpl_trk];
+  assign cpl_req.keep = devmem_q[rd_cpl_trk] && !device_q[rd_cpl_trk];
+  assign cpl_req.zero = !devmem_q[rd_cpl_trk];
+  assign cpl_req.addr = addr_q[rd_cpl_trk];
+  assign rd_cpl_sent  = cpl_req_ready ? rd_cpl_grant : '0;
+
+  always_comb begin
+    presented = wr_cpl_sent;
+    if (presented_valid) presented[presented_trk] = 1'b1;
+    retired = '0;
+    if (wr_cpl_done) retired[wr_cpl_done_trk] = 1'b1;
+    if (rd_done_valid) retired[rd_done_trk] = 1'b1;
+  end
+
+  // ISSUE
+  trk_vec_t                  ss_ask;
+  trk_vec_t                  rd_ask;
+  trk_vec_t                  unlock_ask;
+  trk_vec_t                  wr_cpl_ask;
+  logic       [   BANKS-1:0] stage_pop;
+  logic                      buf_err_valid;
+  logic                      buf_err_ready;
+  err_event_t                buf_err;
+  hm_tag_t    [TRACKERS-1:0] tag_view;
+  trk_idx_t   [TRACKERS-1:0] lock_view;
+
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      ss_ask[trk] = (step_q[trk] == STEP_SS_SEND);
+      rd_ask[trk] = (step_q[trk] == STEP_RD_SEND);
+      unlock_ask[trk] = (step_q[trk] == STEP_UNLOCK);
+      // A write whose HBM error is still to be logged waits, so its tracker is never
+      // reused before the event has left.
+      wr_cpl_ask[trk] = (step_q[trk] == STEP_CPL) && write_q[trk] && !log_q[trk];
+      tag_view[trk] = tag_q[trk];
+      lock_view[trk] = lock_q[trk];
+    end
+  end
+
+  hdc_hostmem_issue #(
+      .CFG(CFG)
+  ) u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .window_base_i    (window_base),
+      .trk_addr_i       (addr_view),
+      .trk_tag_i        (tag_view),
+      .trk_lock_i       (lock_view),
+      .trk_write_i      (write_q),
+      .trk_error_i      (error_q),
+      .bias_ask_i       (bias_pend_q),
+      .ss_ask_i         (ss_ask),
+      .rd_ask_i         (rd_ask),
+      .unlock_ask_i     (unlock_ask),
+      .wr_cpl_ask_i     (wr_cpl_ask),
+      .log_ask_i        (log_q),
+      .bias_sent_o      (bias_sent),
+      .ss_sent_o        (ss_sent),
+      .rd_sent_o        (rd_sent),
+      .unlock_sent_o    (unlock_sent),
+      .wr_cpl_sent_o    (wr_cpl_sent),
+      .logged_o         (logged),
+      .ss_answer_o      (ss_answer),
+      .wr_cpl_done_o    (wr_cpl_done),
+      .wr_cpl_done_trk_o(wr_cpl_done_trk),
+      .bias_req_valid_o (bias_req_valid_o),
+      .bias_req_ready_i (bias_req_ready_i),
+      .bias_req_o       (bias_req_o),
+      .ss_valid_o       (ss_valid_o),
+      .ss_ready_i       (ss_ready_i),
+      .ss_o             (ss_o),
+      .ss_rsp_valid_i   (ss_rsp_valid_i),
+      .ss_rsp_i         (ss_rsp_i),
+      .stage_pop_i      (stage_pop),
+      .ss_unlock_valid_o(ss_unlock_valid_o),
+      .ss_unlock_o      (ss_unlock_o),
+      .hbm_rd_valid_o   (hbm_rd_valid_o),
+      .hbm_rd_ready_i   (hbm_rd_ready_i),
+      .hbm_rd_o         (hbm_rd_o),
+      .wr_cpl_valid_o   (wr_cpl_valid_o),
+      .wr_cpl_ready_i   (wr_cpl_ready_i),
+      .wr_cpl_o         (wr_cpl_o),
+      .poison_valid_i   (wr_accept && wr_req_i.poison),
+      .poison_addr_i    (wr_req_i.addr),
+      .poison_room_o    (poison_room),
+      .buf_err_valid_i  (buf_err_valid),
+      .buf_err_ready_o  (buf_err_ready),
+      .buf_err_i        (buf_err),
+      .err_o            (err_o)
+  );
+
+  // LINE BUFFER
+  logic  fill_valid;
+  slot_t fill_trk;
+
+  assign filled = fill_valid ? (trk_vec_t'(1) << fill_trk) : '0;
+
+  hdc_hostmem_buf #(
+      .CFG(CFG)
+  ) u_buf (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .contain_i        (contain_i),
+      .flip_active_i    (flip_active_i),
+      .flip_page_i      (flip_page_i),
+      .trk_write_i      (write_q),
+      .trk_addr_i       (addr_view),
+      .host_we_i        (wr_accept),
+      .host_trk_i       (wr_slot),
+      .host_data_i      (wr_req_i.data),
+      .host_mask_i      (wr_req_i.mask),
+      .host_poison_i    (wr_req_i.poison),
+      .host_wait_i      (wr_req_valid_i),
+      .host_block_o     (lb_host_block),
+      .hbm_rsp_valid_i  (hbm_rd_rsp_valid_i),
+      .hbm_rsp_ready_o  (hbm_rd_rsp_ready_o),
+      .hbm_rsp_i        (hbm_rd_rsp_i),
+      .ss_data_valid_i  (ss_data_valid_i),
+      .ss_data_i        (ss_data_i),
+      .stage_pop_o      (stage_pop),
+      .fill_valid_o     (fill_valid),
+      .fill_trk_o       (fill_trk),
+      .cpl_req_valid_i  (|rd_cpl_want),
+      .cpl_req_ready_o  (cpl_req_ready),
+      .cpl_req_i        (cpl_req),
+      .rd_cpl_valid_o   (rd_cpl_valid_o),
+      .rd_cpl_ready_i   (rd_cpl_ready_i),
+      .rd_cpl_o         (rd_cpl_o),
+      .presented_valid_o(presented_valid),
+      .presented_trk_o  (presented_trk),
+      .retry_valid_o    (rd_retry_valid),
+      .retry_trk_o      (rd_retry_trk),
+      .done_valid_o     (rd_done_valid),
+      .done_trk_o       (rd_done_trk),
+      .wr_pick_valid_i  (|wr_want),
+      .wr_pick_ready_o  (wr_pick_ready),
+      .wr_pick_i        (wr_pick),
+      .hbm_wr_valid_o   (hbm_wr_valid_o),
+      .hbm_wr_ready_i   (hbm_wr_ready_i),
+      .hbm_wr_o         (hbm_wr_o),
+      .err_valid_o      (buf_err_valid),
+      .err_ready_i      (buf_err_ready),
+      .err_o            (buf_err)
+  );
+
+  assign rd_retry = rd_retry_valid ? (trk_vec_t'(1) << rd_retry_trk) : '0;
+
+  // PERFORM
+  // A read is performed when its line is in the buffer, and a write at its HBM answer.
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      performing[trk] = (start[trk] && !devmem_q[trk]) || (filled[trk] && !write_q[trk]) ||
+          (wr_answer[trk] && (step_q[trk] == STEP_WR_WAIT));
+    end
+  end
+
+  // TRACKER UPDATE
+  for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_trk
+    logic     rd_new;
+    logic     wr_new;
+    logic     wake;
+    logic     answer_m_data;
+    logic     answer_locked;
+    trk_idx_t answer_lock;
+
+    assign rd_new = rd_alloc[trk];
+    assign wr_new = wr_alloc[trk];
+    assign wake = performing[wait_on_q[trk]];
+    assign answer_m_data = ss_rsp_i[addr_q[trk][BANK_BITS-1:0]].m_data;
+    assign answer_locked = ss_rsp_i[addr_q[trk][BANK_BITS-1:0]].locked;
+    assign answer_lock = ss_rsp_i[addr_q[trk][BANK_BITS-1:0]].lock;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        step_q[trk] <= STEP_FREE;
+        busy_q[trk] <= 1'b0;
+        write_q[trk] <= 1'b0;
+        devmem_q[trk] <= 1'b0;
+        bias_pend_q[trk] <= 1'b0;
+        bias_done_q[trk] <= 1'b0;
+        device_q[trk] <= 1'b0;
+        tail_q[trk] <= 1'b0;
+        wait_q[trk] <= 1'b0;
+        wait_on_q[trk] <= '0;
+        done_q[trk] <= 1'b0;
+        shown_q[trk] <= 1'b0;
+        locked_q[trk] <= 1'b0;
+        lock_q[trk] <= '0;
+        error_q[trk] <= 1'b0;
+        log_q[trk] <= 1'b0;
+        addr_q[trk] <= '0;
+        tag_q[trk] <= '0;
+      end else if (rd_new || wr_new) begin
+        step_q[trk] <= STEP_HOLD;
+        busy_q[trk] <= 1'b1;
+        write_q[trk] <= wr_new;
+        devmem_q[trk] <= is_devmem(csr_i, wr_new ? wr_req_i.addr : rd_req_i.addr);
+        bias_pend_q[trk] <= is_devmem(csr_i, wr_new ? wr_req_i.addr : rd_req_i.addr);
+        bias_done_q[trk] <= 1'b0;
+        device_q[trk] <= 1'b0;
+        done_q[trk] <= 1'b0;
+        shown_q[trk] <= 1'b0;
+        locked_q[trk] <= 1'b0;
+        error_q[trk] <= 1'b0;
+        log_q[trk] <= 1'b0;
+        addr_q[trk] <= wr_new ? wr_req_i.addr : rd_req_i.addr;
+        tag_q[trk] <= wr_new ? wr_req_i.tag : rd_req_i.tag;
+        // A read accepted with a write of its line is ordered behind the write
+        if (wr_new) begin
+          tail_q[trk] <= !(rd_accept && same_line);
+          wait_q[trk] <= |wr_tail_hit;
+          wait_on_q[trk] <= slot_of(wr_tail_hit);
+        end else if (wr_accept && same_line) begin
+          tail_q[trk] <= 1'b1;
+          wait_q[trk] <= 1'b1;
+          wait_on_q[trk] <= wr_slot;
+        end else begin
+          tail_q[trk] <= 1'b1;
+          wait_q[trk] <= |rd_tail_hit;
+          wait_on_q[trk] <= slot_of(rd_tail_hit);
+        end
+      end else if (busy_q[trk]) begin
+        if ((rd_accept && rd_tail_hit[trk]) || (wr_accept && wr_tail_hit[trk])) begin
+          tail_q[trk] <= 1'b0;
+        end
+        if (wake) wait_q[trk] <= 1'b0;
+        if (bias_sent[trk]) bias_pend_q[trk] <= 1'b0;
+        if (bias_answer[trk]) begin
+          bias_done_q[trk] <= 1'b1;
+          device_q[trk] <= (bias_rsp_i.bias == BIAS_DEVICE);
+        end
+        if (performing[trk]) done_q[trk] <= 1'b1;
+        if (presented[trk]) shown_q[trk] <= 1'b1;
+        if (logged[trk]) log_q[trk] <= 1'b0;
+
+        unique case (step_q[trk])
+          STEP_HOLD: begin
+            if (start[trk]) begin
+              if (!devmem_q[trk]) step_q[trk] <= STEP_CPL;
+              else if (device_q[trk]) step_q[trk] <= STEP_SS_SEND;
+              else if (write_q[trk]) step_q[trk] <= STEP_WR_SEND;
+              else step_q[trk] <= STEP_RD_SEND;
+            end
+          end
+          STEP_SS_SEND: begin
+            if (ss_sent[trk]) step_q[trk] <= STEP_SS_WAIT;
+          end
+          STEP_SS_WAIT: begin
+            if (ss_answer[trk]) begin
+              locked_q[trk] <= write_q[trk] && answer_locked;
+              lock_q[trk]   <= answer_lock;
+              if (answer_m_data) step_q[trk] <= STEP_FILL;
+              else if (write_q[trk]) step_q[trk] <= STEP_WR_SEND;
+              else step_q[trk] <= STEP_RD_SEND;
+            end
+          end
+          STEP_RD_SEND: begin
+            if (rd_sent[trk]) step_q[trk] <= STEP_FILL;
+          end
+          STEP_FILL: begin
+            if (filled[trk]) step_q[trk] <= write_q[trk] ? STEP_WR_SEND : STEP_CPL;
+          end
+          STEP_WR_SEND: begin
+            if (wr_sent[trk]) step_q[trk] <= STEP_WR_WAIT;
+          end
+          STEP_WR_WAIT: begin
+            if (wr_answer[trk]) begin
+              error_q[trk] <= hbm_wr_rsp_i.error;
+              log_q[trk]   <= hbm_wr_rsp_i.error;
+              step_q[trk]  <= locked_q[trk] ? STEP_UNLOCK : STEP_CPL;
+            end
+          end
+          STEP_UNLOCK: begin
+            if (unlock_sent[trk]) begin
+              locked_q[trk] <= 1'b0;
+              step_q[trk]   <= STEP_CPL;
+            end
+          end
+          STEP_CPL: begin
+            if (rd_cpl_sent[trk] || wr_cpl_sent[trk]) step_q[trk] <= STEP_CPL_OUT;
+          end
+          STEP_CPL_OUT: begin
+            if (rd_retry[trk]) step_q[trk] <= STEP_CPL;
+            if (retired[trk]) begin
+              step_q[trk] <= STEP_FREE;
+              busy_q[trk] <= 1'b0;
+              tail_q[trk] <= 1'b0;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // COUNTS
+  count_t rd_retired;
+  count_t wr_retired;
+
+  always_comb begin
+    rd_retired = '0;
+    wr_retired = '0;
+    if (wr_cpl_done) wr_retired = count_t'(1);
+    if (rd_done_valid) rd_retired = count_t'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= count_t'(TRACKERS);
+      read_count_q <= '0;
+    end else begin
+      free_count_q <= free_count_q - count_t'(rd_accept) - count_t'(wr_accept) + rd_retired
+          + wr_retired;
+      read_count_q <= read_count_q + count_t'(rd_accept) - rd_retired;
+    end
+  end
+
+  // FLIP VIEW
+  trk_vec_t rd_busy;
+  trk_vec_t wr_busy;
+
+  assign rd_busy   = busy_q & ~write_q & ~shown_q;
+  assign wr_busy   = busy_q & write_q & ~shown_q;
+  assign rd_busy_o = MAX_HM_TRACKERS'(rd_busy);
+  assign wr_busy_o = MAX_HM_TRACKERS'(wr_busy);
+
+  logic unused_count;
+  assign unused_count = ^(done_q & ~busy_q);
+
+  // CHECKS
+`ifndef SYNTHESIS
+  count_t busy_count;
+  count_t read_busy_count;
+
+  always_comb begin
+    busy_count = '0;
+    read_busy_count = '0;
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      busy_count = busy_count + count_t'(busy_q[trk]);
+      read_busy_count = read_busy_count + count_t'(busy_q[trk] && !write_q[trk]);
+    end
+  end
+
+  // Tracker allocation and the trackers kept for writes
+  `HDC_ASSERT_NEVER(alloc_busy_a, (rd_accept && busy_q[rd_slot]) || (wr_accept && busy_q[wr_slot]))
+  `HDC_ASSERT_NEVER(alloc_same_a, rd_accept && wr_accept && (rd_slot == wr_slot))
+  `HDC_ASSERT(free_count_a, 32'(free_count_q) == TRACKERS - 32'(busy_count))
+  `HDC_ASSERT(read_count_a, read_count_q == read_busy_count)
+  `HDC_ASSERT(read_limit_a, 32'(read_count_q) <= READ_LIMIT)
+  `HDC_ASSERT_NEVER(ready_before_enable_a, (rd_req_ready_o || wr_req_ready_o) && !enable_i)
+
+  // One answer, one completion and one retirement per access
+  `HDC_ASSERT_NEVER(bias_answer_unasked_a,
+                    |(bias_answer & ~(busy_q & devmem_q & ~bias_pend_q & ~bias_done_q)))
+  `HDC_ASSERT_NEVER(ss_answer_unasked_a, |(ss_answer & ~busy_q))
+  `HDC_ASSERT_NEVER(fill_unasked_a, fill_valid && (step_q[fill_trk] != STEP_FILL))
+  `HDC_ASSERT_NEVER(write_answer_unasked_a,
+                    hbm_wr_rsp_valid_i && (step_q[hbm_wr_rsp_i.id[SLOT_W-1:0]] != STEP_WR_WAIT))
+  `HDC_ASSERT_NEVER(retire_unsent_a, |(retired & ~presented & ~shown_q))
+  `HDC_ASSERT_NEVER(retire_twice_a,
+                    wr_cpl_done && rd_done_valid && (wr_cpl_done_trk == rd_done_trk))
+  `HDC_ASSERT_NEVER(present_twice_a, |(presented & shown_q))
+  `HDC_ASSERT_NEVER(retry_shown_a, |(rd_retry & (shown_q | presented)))
+
+  // Every lock is given back before its tracker retires
+  `HDC_ASSERT_NEVER(retire_locked_a, |(retired & locked_q))
+  `HDC_ASSERT_NEVER(unlock_unlocked_a, |(unlock_sent & ~locked_q))
+
+  // Per-line order: one access of a line at work at a time
+  for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_order_checks
+    `HDC_ASSERT_NEVER(start_out_of_order_a, start[trk] && wait_q[trk] && busy_q[wait_on_q[trk]])
+  end
+
+  // Handshakes
+  `HDC_ASSERT_KNOWN(ready_known_a, {rd_req_ready_o, wr_req_ready_o})
+  `HDC_ASSERT_KNOWN(valid_known_a, {rd_cpl_valid_o, wr_cpl_valid_o, hbm_rd_valid_o, hbm_wr_valid_o})
+
+  `HDC_COVER(reads_full_c, read_count_q == count_t'(READ_LIMIT))
+  `HDC_COVER(all_busy_c, free_count_q == '0)
+  `HDC_COVER(same_cycle_line_c, rd_accept && wr_accept && same_line)
+`endif
+
+  `HDC_ASSERT_INIT(trackers_a, TRACKERS >= 4 && TRACKERS <= MAX_HM_TRACKERS && TRACKERS % 4 == 0)
+  `HDC_ASSERT_INIT(banks_a, BANKS == (1 << BANK_BITS) && BANKS <= MAX_BANKS)
+
+endmodule

@@ -1,0 +1,445 @@
+// Issue side of the host memory engine: picks among the trackers for every outgoing channel.
+
+`include "hdc_assert.svh"
+
+module hdc_hostmem_issue
+  import hdc_pkg::*;
+  import hdc_hostmem_pkg::*;
+#(
+    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
+    localparam int unsigned BANKS = CFG.banks,
+    localparam int unsigned TRACKERS = CFG.hm_trackers,
+    localparam int unsigned SLOT_W = $clog2(TRACKERS)
+) (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input line_addr_t window_base_i, // first line of device memory
+
+    // Tracker view
+    input line_addr_t [TRACKERS-1:0] trk_addr_i,
+    input hm_tag_t    [TRACKERS-1:0] trk_tag_i,
+    input trk_idx_t   [TRACKERS-1:0] trk_lock_i,
+    input logic       [TRACKERS-1:0] trk_write_i,
+    input logic       [TRACKERS-1:0] trk_error_i,
+
+    // Trackers asking for each channel, and those served in this cycle
+    input  logic [TRACKERS-1:0] bias_ask_i,
+    input  logic [TRACKERS-1:0] ss_ask_i,
+    input  logic [TRACKERS-1:0] rd_ask_i,
+    input  logic [TRACKERS-1:0] unlock_ask_i,
+    input  logic [TRACKERS-1:0] wr_cpl_ask_i,
+    input  logic [TRACKERS-1:0] log_ask_i,
+    output logic [TRACKERS-1:0] bias_sent_o,
+    output logic [TRACKERS-1:0] ss_sent_o,
+    output logic [TRACKERS-1:0] rd_sent_o,
+    output logic [TRACKERS-1:0] unlock_sent_o,
+    output logic [TRACKERS-1:0] wr_cpl_sent_o,
+    output logic [TRACKERS-1:0] logged_o,
+    output logic [TRACKERS-1:0] ss_answer_o,
+    output logic                wr_cpl_done_o,
+    output logic [  SLOT_W-1:0] wr_cpl_done_trk_o,
+
+    // Bias lookups
+    output logic      bias_req_valid_o,
+    input  logic      bias_req_ready_i,
+    output bias_req_t bias_req_o,
+
+    // Self-snoops
+    output logic         [BANKS-1:0] ss_valid_o,
+    input  logic         [BANKS-1:0] ss_ready_i,
+    output bank_ss_req_t [BANKS-1:0] ss_o,
+    input  logic         [BANKS-1:0] ss_rsp_valid_i,
+    input  bank_ss_rsp_t [BANKS-1:0] ss_rsp_i,
+    input  logic         [BANKS-1:0] stage_pop_i,
+    output logic         [BANKS-1:0] ss_unlock_valid_o,
+    output trk_idx_t     [BANKS-1:0] ss_unlock_o,
+
+    // HBM reads
+    output logic        hbm_rd_valid_o,
+    input  logic        hbm_rd_ready_i,
+    output hbm_rd_req_t hbm_rd_o,
+
+    // Write completions
+    output logic       wr_cpl_valid_o,
+    input  logic       wr_cpl_ready_i,
+    output hm_wr_cpl_t wr_cpl_o,
+
+    // Error events
+    input  logic       poison_valid_i,   // poisoned host write accepted
+    input  line_addr_t poison_addr_i,
+    output logic       poison_room_o,
+    input  logic       buf_err_valid_i,
+    output logic       buf_err_ready_o,
+    input  err_event_t buf_err_i,
+    output err_event_t err_o
+);
+
+  localparam int unsigned BANK_BITS = CFG.bank_bits;
+  localparam int unsigned STAGE_DEPTH = CFG.self_snoop_trackers;
+  localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam int unsigned EVENT_SOURCES = 3;  // line buffer, poisoned host writes, HBM write errors
+  localparam int unsigned POISON_DEPTH = 2;
+
+  typedef logic [TRACKERS-1:0] trk_vec_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [BANK_BITS-1:0] bank_sel_t;
+  typedef logic [STAGE_COUNT_W-1:0] stage_count_t;
+
+  function automatic slot_t slot_of(trk_vec_t onehot);
+    return slot_t'(trk_of(MAX_HM_TRACKERS'(onehot)));
+  endfunction
+
+  // BIAS LOOKUP
+  logic      bias_valid_q;
+  bias_req_t bias_q;
+  logic      bias_load;
+  trk_vec_t  bias_grant;
+  slot_t     bias_trk;
+
+  hdc_rr_arb #(
+      .N(TRACKERS)
+  ) u_bias_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (bias_ask_i),
+      .gnt_o    (bias_grant),
+      .advance_i(bias_load)
+  );
+
+  assign bias_load = (|bias_ask_i) && (!bias_valid_q || bias_req_ready_i);
+  assign bias_trk = slot_of(bias_grant);
+  assign bias_sent_o = bias_load ? bias_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bias_valid_q <= 1'b0;
+      bias_q <= '0;
+    end else if (bias_load) begin
+      bias_valid_q <= 1'b1;
+      bias_q.tag   <= trk_id_t'(bias_trk);
+      bias_q.page  <= trk_addr_i[bias_trk][LINE_ADDR_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
+    end else if (bias_req_ready_i) begin
+      bias_valid_q <= 1'b0;
+    end
+  end
+
+  assign bias_req_valid_o = bias_valid_q;
+  assign bias_req_o = bias_q;
+
+  // SELF-SNOOPS
+  // At most STAGE_DEPTH self-snoops per bank are outstanding, the room of the bank's data
+  // staging queue, counted from the send until the answer without data or the data leaves
+  // the queue.
+  logic         [BANKS-1:0] ss_valid_q;
+  bank_ss_req_t [BANKS-1:0] ss_q;
+  stage_count_t [BANKS-1:0] ss_out_q;
+  logic         [BANKS-1:0] ss_credit;
+  trk_vec_t                 ss_want;
+  trk_vec_t                 ss_grant;
+  slot_t                    ss_trk;
+  logic                     ss_load;
+  logic         [BANKS-1:0] ss_load_bank;
+  logic         [BANKS-1:0] ss_bare;  // answered without data
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_ss_credit
+    assign ss_credit[bank] = !ss_valid_q[bank] && (ss_out_q[bank] < stage_count_t'(STAGE_DEPTH));
+    assign ss_bare[bank]   = ss_rsp_valid_i[bank] && !ss_rsp_i[bank].m_data;
+  end
+
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      ss_want[trk] = ss_ask_i[trk] && ss_credit[trk_addr_i[trk][BANK_BITS-1:0]];
+    end
+  end
+
+  hdc_rr_arb #(
+      .N(TRACKERS)
+  ) u_ss_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ss_want),
+      .gnt_o    (ss_grant),
+      .advance_i(ss_load)
+  );
+
+  assign ss_load = |ss_want;
+  assign ss_trk = slot_of(ss_grant);
+  assign ss_sent_o = ss_grant;
+
+  always_comb begin
+    ss_load_bank = '0;
+    if (ss_load) ss_load_bank[trk_addr_i[ss_trk][BANK_BITS-1:0]] = 1'b1;
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_ss
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ss_valid_q[bank] <= 1'b0;
+        ss_q[bank] <= '0;
+        ss_out_q[bank] <= '0;
+      end else begin
+        if (ss_load_bank[bank]) begin
+          ss_valid_q[bank] <= 1'b1;
+          ss_q[bank].trk   <= hm_trk_t'(ss_trk);
+          ss_q[bank].write <= trk_write_i[ss_trk];
+          ss_q[bank].addr  <= trk_addr_i[ss_trk];
+        end else if (ss_ready_i[bank]) begin
+          ss_valid_q[bank] <= 1'b0;
+        end
+        ss_out_q[bank] <= ss_out_q[bank] + stage_count_t'(ss_load_bank[bank])
+            - stage_count_t'(ss_bare[bank]) - stage_count_t'(stage_pop_i[bank]);
+      end
+    end
+  end
+
+  assign ss_valid_o = ss_valid_q;
+  assign ss_o = ss_q;
+
+  always_comb begin
+    ss_answer_o = '0;
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (ss_rsp_valid_i[bank] && (ss_rsp_i[bank].trk == hm_trk_t'(trk)) &&
+            (trk_addr_i[trk][BANK_BITS-1:0] == bank_sel_t'(bank))) begin
+          ss_answer_o[trk] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // HBM READS
+  logic        hbm_rd_valid_q;
+  hbm_rd_req_t hbm_rd_q;
+  trk_vec_t    rd_want;
+  trk_vec_t    rd_grant;
+  slot_t       rd_trk;
+  logic        rd_load;
+
+  assign rd_want = rd_ask_i;
+
+  hdc_rr_arb #(
+      .N(TRACKERS)
+  ) u_rd_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_want),
+      .gnt_o    (rd_grant),
+      .advance_i(rd_load)
+  );
+
+  assign rd_load = (|rd_want) && (!hbm_rd_valid_q || hbm_rd_ready_i);
+  assign rd_trk = slot_of(rd_grant);
+  assign rd_sent_o = rd_load ? rd_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hbm_rd_valid_q <= 1'b0;
+      hbm_rd_q <= '0;
+    end else if (rd_load) begin
+      hbm_rd_valid_q <= 1'b1;
+      hbm_rd_q.id <= hbm_local_id_t'(rd_trk);
+      hbm_rd_q.addr <= trk_addr_i[rd_trk] - window_base_i;
+    end else if (hbm_rd_ready_i) begin
+      hbm_rd_valid_q <= 1'b0;
+    end
+  end
+
+  assign hbm_rd_valid_o = hbm_rd_valid_q;
+  assign hbm_rd_o = hbm_rd_q;
+
+  // UNLOCKS
+  // One unlock a cycle, sent after the write's HBM answer.
+  logic     [BANKS-1:0] unlock_valid_q;
+  trk_idx_t [BANKS-1:0] unlock_q;
+  trk_vec_t             unlock_want;
+  trk_vec_t             unlock_grant;
+  slot_t                unlock_trk;
+  logic                 unlock_load;
+
+  assign unlock_want = unlock_ask_i;
+
+  hdc_rr_arb #(
+      .N(TRACKERS)
+  ) u_unlock_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (unlock_want),
+      .gnt_o    (unlock_grant),
+      .advance_i(unlock_load)
+  );
+
+  assign unlock_load = |unlock_want;
+  assign unlock_trk = slot_of(unlock_grant);
+  assign unlock_sent_o = unlock_grant;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_unlock
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        unlock_valid_q[bank] <= 1'b0;
+        unlock_q[bank] <= '0;
+      end else begin
+        unlock_valid_q[bank] <= unlock_load && (trk_addr_i[unlock_trk][BANK_BITS-1:0] == bank_sel_t'(bank));
+        if (unlock_load) unlock_q[bank] <= trk_lock_i[unlock_trk];
+      end
+    end
+  end
+
+  assign ss_unlock_valid_o = unlock_valid_q;
+  assign ss_unlock_o = unlock_q;
+
+  // WRITE COMPLETIONS
+  logic       wr_cpl_valid_q;
+  hm_wr_cpl_t wr_cpl_q;
+  slot_t      wr_cpl_trk_q;
+  trk_vec_t   wr_cpl_want;
+  trk_vec_t   wr_cpl_grant;
+  slot_t      wr_cpl_trk;
+  logic       wr_cpl_load;
+  logic       wr_cpl_take;
+
+  assign wr_cpl_want = wr_cpl_ask_i;
+
+  hdc_rr_arb #(
+      .N(TRACKERS)
+  ) u_wr_cpl_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (wr_cpl_want),
+      .gnt_o    (wr_cpl_grant),
+      .advance_i(wr_cpl_load)
+  );
+
+  assign wr_cpl_take = wr_cpl_valid_q && wr_cpl_ready_i;
+  assign wr_cpl_load = (|wr_cpl_want) && (!wr_cpl_valid_q || wr_cpl_take);
+  assign wr_cpl_trk = slot_of(wr_cpl_grant);
+  assign wr_cpl_sent_o = wr_cpl_load ? wr_cpl_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_cpl_valid_q <= 1'b0;
+      wr_cpl_q <= '0;
+      wr_cpl_trk_q <= '0;
+    end else if (wr_cpl_load) begin
+      wr_cpl_valid_q <= 1'b1;
+      wr_cpl_q.tag   <= trk_tag_i[wr_cpl_trk];
+      wr_cpl_q.error <= trk_error_i[wr_cpl_trk];
+      wr_cpl_trk_q   <= wr_cpl_trk;
+    end else if (wr_cpl_take) begin
+      wr_cpl_valid_q <= 1'b0;
+    end
+  end
+
+  assign wr_cpl_valid_o = wr_cpl_valid_q;
+  assign wr_cpl_o = wr_cpl_q;
+
+  // ERROR EVENTS
+  // Poisoned host writes queue here, and the engine accepts a write only with room. HBM
+  // write errors wait in their trackers.
+  err_event_t                              poison_in;
+  err_event_t                              poison_head;
+  logic                                    poison_valid;
+  logic                                    poison_ready;
+  logic       [$clog2(POISON_DEPTH+1)-1:0] poison_count;
+  trk_vec_t                                log_grant;
+  slot_t                                   log_trk;
+  err_event_t                              log_event;
+  logic       [         EVENT_SOURCES-1:0] event_want;
+  logic       [         EVENT_SOURCES-1:0] event_grant;
+  err_event_t                              err_q;
+
+  always_comb begin
+    poison_in = '0;
+    poison_in.valid = 1'b1;
+    poison_in.cls = ERR_POISON_IN;
+    poison_in.src = ESRC_HOST;
+    poison_in.addr = poison_addr_i;
+  end
+
+  hdc_fifo #(
+      .T    (err_event_t),
+      .DEPTH(POISON_DEPTH)
+  ) u_poison_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (poison_valid_i),
+      .in_ready_o (poison_room_o),
+      .in_data_i  (poison_in),
+      .out_valid_o(poison_valid),
+      .out_ready_i(poison_ready),
+      .out_data_o (poison_head),
+      .count_o    (poison_count)
+  );
+
+  hdc_rr_arb #(
+      .N(TRACKERS)
+  ) u_log_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (log_ask_i),
+      .gnt_o    (log_grant),
+      .advance_i(event_grant[2])
+  );
+
+  assign log_trk = slot_of(log_grant);
+
+  always_comb begin
+    log_event = '0;
+    log_event.valid = 1'b1;
+    log_event.cls = ERR_UNCORRECTABLE;
+    log_event.src = ESRC_HOSTMEM;
+    log_event.addr = trk_addr_i[log_trk];
+  end
+
+  assign event_want = {|log_ask_i, poison_valid, buf_err_valid_i};
+
+  hdc_rr_arb #(
+      .N(EVENT_SOURCES)
+  ) u_event_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (event_want),
+      .gnt_o    (event_grant),
+      .advance_i(|event_want)
+  );
+
+  assign buf_err_ready_o = event_grant[0];
+  assign poison_ready = event_grant[1];
+  assign logged_o = event_grant[2] ? log_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      unique case (1'b1)
+        event_grant[0]: err_q <= buf_err_i;
+        event_grant[1]: err_q <= poison_head;
+        event_grant[2]: err_q <= log_event;
+        default: err_q <= '0;
+      endcase
+    end
+  end
+
+  assign err_o = err_q;
+
+  assign wr_cpl_done_o = wr_cpl_take;
+  assign wr_cpl_done_trk_o = wr_cpl_trk_q;
+
+  logic unused_count;
+  assign unused_count = ^poison_count;
+
+  // CHECKS
+`ifndef SYNTHESIS
+  `HDC_ASSERT_STABLE(bias_stable_a, bias_req_valid_o, bias_req_ready_i, bias_req_o)
+  `HDC_ASSERT_STABLE(hbm_rd_stable_a, hbm_rd_valid_o, hbm_rd_ready_i, hbm_rd_o)
+  `HDC_ASSERT_STABLE(wr_cpl_stable_a, wr_cpl_valid_o, wr_cpl_ready_i, wr_cpl_o)
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_checks
+    `HDC_ASSERT_STABLE(ss_stable_a, ss_valid_o[bank], ss_ready_i[bank], ss_o[bank])
+    `HDC_ASSERT(ss_out_limit_a, 32'(ss_out_q[bank]) <= STAGE_DEPTH)
+    `HDC_ASSERT_NEVER(stage_pop_unasked_a, stage_pop_i[bank] && (ss_out_q[bank] == '0))
+  end
+  `HDC_ASSERT_NEVER(unlock_two_a, !$onehot0(ss_unlock_valid_o))
+  `HDC_ASSERT_NEVER(poison_overflow_a, poison_valid_i && !poison_room_o)
+  `HDC_ASSERT_KNOWN(valid_known_a, {hbm_rd_valid_o, wr_cpl_valid_o, bias_req_valid_o, ss_valid_o})
+`endif
+
+endmodule

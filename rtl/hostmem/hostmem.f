@@ -1,0 +1,4 @@
+rtl/hostmem/hdc_hostmem_pkg.sv
+rtl/hostmem/hdc_hostmem_buf.sv
+rtl/hostmem/hdc_hostmem_issue.sv
+rtl/hostmem/hdc_hostmem.sv
