@@ -397,3 +397,143 @@ bool test_ecc_order(Env& env) {
   }
   return finish(env);
 }
+
+// SNOOP OF AN M LINE WITH AN UNCORRECTABLE GRANULE
+bool test_snoop_ecc(Env& env) {
+  start(env);
+  Rams rams = find_rams(env);
+  if (rams.data.empty()) return false;
+  unsigned set = 20;
+  uint64_t index = 0;
+  for (unsigned op : {unsigned(kSnpCur), unsigned(kSnpData), unsigned(kSnpInv)}) {
+    uint64_t line = install(env, kHostM, set++, index++);
+    unsigned uncorrectable = env.errs.data_other;
+    flip_data(env, rams, locate(env, rams, line), {granule_bit(5, 3), granule_bit(5, 17)});
+    env.model->mark_poisoned(line);
+    Snoop& snp = env.snoop(line, op);
+    env.drain(kDrain);
+    env.chk.check(snp.state == Snoop::kDone && snp.forwards && snp.poison_seen,
+                  "%s of an M line with an uncorrectable granule: %s, poison %d", snp_name(op), rsp_name(snp.rsp),
+                  snp.poison_seen);
+    env.chk.check(env.errs.data_other > uncorrectable, "%s of an M line: uncorrectable granule not logged",
+                  snp_name(op));
+    unsigned fills = fills_of(env, line);
+    serial_read(env, line, 1);
+    // SnpCur leaves the line M and poisoned, the others leave it I.
+    bool held = op == kSnpCur;
+    env.chk.check(held ? fills_of(env, line) == fills : fills_of(env, line) > fills,
+                  "%s of an M line with an uncorrectable granule: line %s afterwards", snp_name(op),
+                  fills_of(env, line) == fills ? "held" : "fetched again");
+  }
+  return finish(env);
+}
+
+// PATROL SCRUB OF PLANTED ERRORS
+namespace {
+
+void scrub_set(Env& env, unsigned set) {
+  for (unsigned way = 0; way < env.geo_.ways; way++) env.maint_way(kMopScrub, set, way);
+  env.drain(kDrain);
+}
+
+unsigned events_of(const std::vector<uint64_t>& addrs, size_t from, uint64_t line) {
+  unsigned count = 0;
+  for (size_t i = from; i < addrs.size(); i++) count += addrs[i] == line ? 1 : 0;
+  return count;
+}
+
+}  // namespace
+
+bool test_scrub(Env& env) {
+  start(env);
+  Rams rams = find_rams(env);
+  if (rams.data.empty() || rams.tag.empty()) return false;
+  unsigned set = 33 % env.geo_.sets();
+  uint64_t index = 700;
+  uint64_t clean = install(env, kHostE, set, index++);
+  uint64_t dirty_line = install(env, kHostM, set, index++);
+  int clean_row = locate(env, rams, clean);
+  int dirty_row = locate(env, rams, dirty_line);
+
+  // Single-bit errors in the tag row and in both lines
+  size_t tag_mark = env.errs.tag_addrs.size(), data_mark = env.errs.data_addrs.size();
+  unsigned uncorrectable = env.errs.data_other;
+  env.flip(rams.tag.c_str(), int(set), int(rams.codeword + 2));
+  flip_data(env, rams, clean_row, {granule_bit(2, 11)});
+  flip_data(env, rams, dirty_row, {granule_bit(6, 40)});
+  scrub_set(env, set);
+  env.chk.check(env.errs.tag_addrs.size() > tag_mark, "scrub of set %u logged no tag error", set);
+  for (size_t i = tag_mark; i < env.errs.tag_addrs.size(); i++)
+    env.chk.check(env.errs.tag_classes[i] == kErrCorrectable && env.errs.tag_srcs[i] == 0,
+                  "scrub tag event class %u source %u, expected correctable from TAG", env.errs.tag_classes[i],
+                  env.errs.tag_srcs[i]);
+  for (uint64_t line : {clean, dirty_line})
+    env.chk.check(events_of(env.errs.data_addrs, data_mark, line) == 1, "scrub logged %u data events for line %llx",
+                  events_of(env.errs.data_addrs, data_mark, line), (unsigned long long)line);
+  for (size_t i = data_mark; i < env.errs.data_addrs.size(); i++)
+    env.chk.check(env.errs.data_classes[i] == kErrCorrectable && env.errs.data_srcs[i] == 1,
+                  "scrub data event class %u source %u, expected correctable from DATA", env.errs.data_classes[i],
+                  env.errs.data_srcs[i]);
+  env.chk.check(env.errs.data_other == uncorrectable, "single-bit errors logged as uncorrectable");
+
+  // The scrub rewrote what it corrected, so a second patrol and reads find nothing.
+  tag_mark = env.errs.tag_addrs.size();
+  data_mark = env.errs.data_addrs.size();
+  scrub_set(env, set);
+  serial_read(env, clean, 1);
+  serial_read(env, dirty_line, 2);
+  env.chk.check(env.errs.tag_addrs.size() == tag_mark, "tag row of set %u not rewritten by the scrub", set);
+  env.chk.check(env.errs.data_addrs.size() == data_mark, "%zu data errors left after the scrub corrected them",
+                env.errs.data_addrs.size() - data_mark);
+  env.chk.check(fills_of(env, clean) == 1 && fills_of(env, dirty_line) == 1, "a corrected line was fetched again");
+
+  // Uncorrectable: the clean line is invalidated with CleanEvict, the dirty one poisoned.
+  data_mark = env.errs.data_addrs.size();
+  flip_data(env, rams, clean_row, {granule_bit(1, 4), granule_bit(1, 30)});
+  flip_data(env, rams, dirty_row, {granule_bit(4, 4), granule_bit(4, 30)});
+  env.model->mark_poisoned(dirty_line);
+  scrub_set(env, set);
+  env.chk.check(env.errs.data_other >= uncorrectable + 2, "scrub logged %u uncorrectable data errors, expected 2",
+                env.errs.data_other - uncorrectable);
+  env.chk.check(notices_of(env, clean) == 1, "clean line with an uncorrectable granule: %u clean-evict notices",
+                notices_of(env, clean));
+  env.wait_vb_empty(kDrain);
+  serial_read(env, clean, 0);
+  serial_read(env, dirty_line, 0);
+  env.chk.check(fills_of(env, clean) == 2, "clean line not fetched again after the scrub invalidated it");
+  env.chk.check(fills_of(env, dirty_line) == 1, "dirty line with an uncorrectable granule was dropped");
+  return finish(env);
+}
+
+// SNOOP PARKED ON THE LOCK OF A WRITE THAT FINDS AN UNCORRECTABLE GRANULE
+bool test_snoop_dropped_lock(Env& env) {
+  start(env);
+  Rams rams = find_rams(env);
+  if (rams.data.empty()) return false;
+  unsigned set = 24;
+  uint64_t index = 800;
+  unsigned parked = 0;
+  for (unsigned offset = 0; offset < 6; offset++) {
+    for (unsigned op = kSnpData; op <= kSnpCur; op++) {
+      uint64_t line = install(env, kHostE, set + offset, index++);
+      flip_data(env, rams, locate(env, rams, line), {granule_bit(5, 2), granule_bit(5, 9)});
+      Op& write = env.write(line, 1, env.rng.line(), hdc::LineMask(0xff));
+      Snoop* snp = nullptr;
+      env.on_cycle = [&] {
+        if (!snp && write.accepted) snp = &env.snoop(line, op, write.accept_cycle + 1 + offset);
+      };
+      env.run_until([&] { return snp && snp->state == Snoop::kDone; }, 3000, "the snoop behind the dropped lock");
+      env.on_cycle = nullptr;
+      env.drain(kDrain);
+      if (!snp) continue;
+      bool waited = false;
+      for (unsigned result : snp->results) waited = waited || result == kSnrWait;
+      parked += waited ? 1 : 0;
+      env.chk.check(snp->state == Snoop::kDone, "%s at offset %u behind a dropped write lock was not answered",
+                    snp_name(op), offset);
+      serial_read(env, line, 0);
+    }
+  }
+  env.chk.info("%u snoops parked on a write lock before it was dropped", parked);
+  return finish(env);
+}

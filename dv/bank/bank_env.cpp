@@ -56,6 +56,7 @@ Env::Env(int argc, char** argv, uint64_t seed) : rng(seed) {
   trk_.resize(geo_.trackers);
   pool_.resize(geo_.rx_pool);
   vb_.resize(32);
+  vb_retired_.resize(32);
   chk.info("bank %u: %u ways, %u sets, %u trackers, %u ports, victim entries %u + %u, seed %llu", geo_.bank,
            geo_.ways, geo_.sets(), geo_.trackers, geo_.ports, geo_.dirty_victims, geo_.clean_notices,
            (unsigned long long)seed);
@@ -130,10 +131,16 @@ void Env::clear_agents() {
   hbm_q_.clear();
   hbm_presented_ = -1;
   for (auto& entry : vb_) entry = VbEntry();
+  for (auto& entry : vb_retired_) entry = {0, 0};
   dirty_grant_ = notice_grant_ = -1;
   next_dirty_grant_ = next_notice_grant_ = 0;
   contain_ = false;
   errs = ErrorLog();
+  snoops_.clear();
+  ss_.clear();
+  maint_.clear();
+  snp_presented_ = ss_presented_ = maint_presented_ = ss_unlock_driven_ = 0;
+  release_due_.clear();
   model->reset_all();
 }
 
@@ -212,7 +219,7 @@ bool Env::run_until(const std::function<bool()>& done, uint64_t limit, const cha
 }
 
 bool Env::drain(uint64_t limit) {
-  return run_until([&] { return queue_.empty() && outstanding_ == 0 && !presenting_; }, limit,
+  return run_until([&] { return queue_.empty() && outstanding_ == 0 && !presenting_ && passes_idle(); }, limit,
                    "every operation to complete");
 }
 
@@ -292,7 +299,7 @@ void Env::drive() {
   if (!go_hold && !in_reset_) {
     auto due = go_q_.end();
     for (auto it = go_q_.begin(); it != go_q_.end(); ++it)
-      if (it->at <= cycle_ && (due == go_q_.end() || it->at < due->at)) due = it;
+      if (it->at <= cycle_ && (due == go_q_.end() || it->at < due->at) && !snooped(trk_[it->a].host_addr)) due = it;
     if (due != go_q_.end()) {
       go_now_ = *due;
       go_q_.erase(due);
@@ -427,6 +434,8 @@ void Env::drive() {
   t.vb_view_valid_i = view_valid;
   t.vb_retire_valid_i = retire_driven_ >= 0;
   t.vb_retire_addr_i = retire_driven_ >= 0 ? vb_[retire_driven_].addr : 0;
+
+  drive_passes();
 }
 
 // SAMPLE
@@ -452,14 +461,30 @@ void Env::sample() {
     TrackerView& trk = trk_[go_now_.a];
     trk.go_sent = true;
     trk.go = go_now_.b;
-    if (trk.host_op == kRdOwnNoData) {
+    trk.go_cycle = cycle_;
+    if (trk.host_op == kRdOwnNoData && !trk.maint_own) {
       trk.own_granted = true;
       trk.own_addr = trk.host_addr;
+    }
+    // Line state after the install that the GO allows
+    trk.installing = trk.go != kGoI && !trk.maint_own;
+    trk.awaiting_data = trk.installing && (trk.data_needed || !model->pending_only_full_writes(trk.host_addr));
+    if (trk.installing) {
+      unsigned state = kStateE;
+      if (trk.host_op == kRdShared) state = trk.go == kGoS ? kStateS : kStateE;
+      if (trk.host_op == kRdOwn) state = kStateM;
+      // A RdOwnNoData serves the oldest operation of its line, and installs M for a write.
+      const auto* queue = model->pending(trk.host_addr);
+      if (trk.host_op == kRdOwnNoData && queue && !queue->empty() && ops_.at(queue->front()).write) state = kStateM;
+      model->set_state(trk.host_addr, state);
     }
     if (!trk.data_needed || trk.data_read) trk.host_open = false;
   }
   if (note_driven_) trk_[note_now_.a].data_noted = true;
-  if (pool_driven_) pool_q_.pop_front();
+  if (pool_driven_) {
+    if (pool_q_.front().b < trk_.size()) trk_[pool_q_.front().b].awaiting_data = false;
+    pool_q_.pop_front();
+  }
   if (wdata_driven_) wdata_q_.pop_front();
   if (bias_driven_) {
     TrackerView& trk = trk_[bias_q_.front().a];
@@ -474,6 +499,7 @@ void Env::sample() {
       sabotage_writeback--;
     else if (entry.kind != kVbCleanNotice)
       model->write_back(entry.addr, entry.value.data, entry.value.poison);
+    vb_retired_[retire_driven_] = {entry.addr, cycle_};
     entry = VbEntry();
   }
 
@@ -505,13 +531,17 @@ void Env::sample() {
   if (t.hbm_rd_valid_o && t.hbm_rd_ready_i) on_hbm_rd(t.hbm_rd_id_o, t.hbm_rd_addr_o);
   if (hbm_presented_ >= 0 && t.hbm_rsp_ready_o) {
     unsigned id = hbm_current_.a;
-    if (id < trk_.size()) trk_[id].hbm_busy = false;
+    if (id < trk_.size()) {
+      trk_[id].hbm_busy = false;
+      trk_[id].awaiting_data = false;
+    }
     hbm_presented_ = -1;
     last_progress_ = cycle_;
   }
   if (t.bias_req_valid_o && t.bias_req_ready_i) on_bias_req(t.bias_req_tag_o, t.bias_req_page_o);
   if (t.vb_alloc_valid_o) on_vb_alloc(t.vb_alloc_idx_o, t.vb_alloc_kind_o, t.vb_alloc_addr_o);
   if (t.vb_data_valid_o) on_vb_data(t.vb_data_idx_o, t.vb_data_poison_o, get_line(t.vb_data_data_o));
+  sample_passes();
 
   // Error outputs
   if (t.err_tag_valid_o) {
@@ -520,6 +550,8 @@ void Env::sample() {
     else
       errs.tag_other++;
     errs.tag_addrs.push_back(t.err_tag_addr_o);
+    errs.tag_srcs.push_back(t.err_tag_src_o);
+    errs.tag_classes.push_back(t.err_tag_cls_o);
     chk.info("tag error event, class %u, line %llx", t.err_tag_cls_o, (unsigned long long)t.err_tag_addr_o);
   }
   if (t.err_data_valid_o) {
@@ -528,6 +560,8 @@ void Env::sample() {
     else
       errs.data_other++;
     errs.data_addrs.push_back(t.err_data_addr_o);
+    errs.data_srcs.push_back(t.err_data_src_o);
+    errs.data_classes.push_back(t.err_data_cls_o);
     chk.info("data error event, class %u, line %llx", t.err_data_cls_o, (unsigned long long)t.err_data_addr_o);
   }
   if (t.fatal_o && !errs.fatal) {
@@ -542,9 +576,15 @@ void Env::sample() {
   }
 }
 
+void Env::force_contain() {
+  contain_ = true;
+  contain_cycle_ = cycle_ + 1;
+  model->set_contained(true);
+}
+
 void Env::check_progress() {
   if (in_reset_) return;
-  bool busy = outstanding_ > 0 || presenting_;
+  bool busy = outstanding_ > 0 || presenting_ || !passes_idle();
   if (!busy) {
     last_progress_ = cycle_;
     return;
@@ -591,6 +631,7 @@ void Env::on_rsp() {
   }
   slots.erase(found);
   outstanding_--;
+  if (write && !pass_since(op.addr, op.accept_cycle)) model->set_state(op.addr, kStateM);
   bool must_poison = contain_ && op.first_valid_cycle >= contain_cycle_ + knobs.contain_settle;
   chk.debug("response op %llu %s line %llx poison %d", (unsigned long long)op.seq, write ? "write" : "read",
             (unsigned long long)op.addr, int(t.rsp_poison_o));
@@ -689,6 +730,10 @@ void Env::on_d2h(unsigned op, unsigned tag, uint64_t addr) {
   if (line_in_vb(addr))
     chk.error("d2h %s line %llx while the line waits in the victim buffer", d2h_name(op), (unsigned long long)addr);
 
+  bool own_pass = false;
+  for (const auto& entry : maint_)
+    if (entry.second.state == MaintPass::kBank && entry.second.op == kMopOwn && entry.second.addr == addr)
+      own_pass = true;
   if (!model->is_devmem(addr)) {
     bool justified = false;
     if (op == kRdShared) justified = model->pending_kind(addr, false, true);
@@ -702,12 +747,14 @@ void Env::on_d2h(unsigned op, unsigned tag, uint64_t addr) {
   } else {
     if (op != kRdOwnNoData)
       chk.error("d2h %s for host-bias device line %llx, expected RdOwnNoData", d2h_name(op), (unsigned long long)addr);
-    if (!trk.bias_known || trk.bias_page != (addr >> 6) || trk.bias_device)
+    if (!own_pass && (!trk.bias_known || trk.bias_page != (addr >> 6) || trk.bias_device))
       chk.error("d2h %s line %llx by tracker %u without a host-bias answer for its page", d2h_name(op),
                 (unsigned long long)addr, idx);
-    if (!model->pending_any(addr))
+    if (!model->pending_any(addr) && !own_pass)
       chk.error("d2h %s line %llx with no pending operation", d2h_name(op), (unsigned long long)addr);
   }
+  if (line_locked(addr))
+    chk.error("d2h %s line %llx while a self-snoop holds its lock", d2h_name(op), (unsigned long long)addr);
 
   trk.host_open = true;
   trk.host_op = op;
@@ -717,6 +764,9 @@ void Env::on_d2h(unsigned op, unsigned tag, uint64_t addr) {
   trk.data_noted = false;
   trk.data_read = false;
   trk.own_granted = false;
+  trk.installing = false;
+  trk.awaiting_data = false;
+  trk.maint_own = own_pass && op == kRdOwnNoData;
 
   Timed go;
   go.at = cycle_ + rng.range(knobs.go_min, knobs.go_max);
@@ -760,6 +810,7 @@ void Env::on_pool_rd(unsigned entry, unsigned lb) {
   if (!pool_q_.empty()) at = std::max(at, pool_q_.back().at + 1);
   item.at = at;
   item.a = lb;
+  item.b = slot.trk;
   item.value = slot.value;
   pool_q_.push_back(item);
   slot = PoolEntry();
@@ -786,6 +837,9 @@ void Env::on_hbm_rd(unsigned id, uint64_t hbm_addr) {
   if (!model->pending_any(line)) chk.error("HBM read line %llx with no pending operation", (unsigned long long)line);
   if (model->pending_only_full_writes(line))
     chk.error("HBM read line %llx for a full-line write", (unsigned long long)line);
+  if (line_locked(line))
+    chk.error("HBM read line %llx while a self-snoop holds its lock", (unsigned long long)line);
+  if (model->device_bias(line)) model->set_state(line, kStateE);
   if (model->device_bias(line)) {
     if (!trk.bias_known || trk.bias_page != (line >> 6) || !trk.bias_device)
       chk.error("HBM read line %llx by tracker %u without a device-bias answer for its page",
@@ -862,8 +916,11 @@ void Env::on_vb_alloc(unsigned idx, unsigned kind, uint64_t addr) {
   else
     vb_notice_allocs++;
 
+  model->set_state(addr, kStateI);
   VbEntry& entry = vb_[idx];
+  entry = VbEntry();
   entry.state = VbEntry::kBusy;
+  entry.alloc_cycle = cycle_;
   entry.kind = kind;
   entry.addr = addr;
   entry.has_data = false;

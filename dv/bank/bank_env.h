@@ -65,6 +65,74 @@ struct TrackerView {
   uint64_t hbm_addr = 0;
   bool own_granted = false;
   uint64_t own_addr = 0;
+  // snoop conflicts
+  uint64_t go_cycle = 0;
+  bool installing = false;      // GO-S, GO-E or GO-M held, line to be installed
+  bool awaiting_data = false;   // installing, and its data not yet given to the bank
+  bool maint_own = false;       // RdOwnNoData of a maintenance pass, installs nothing
+};
+
+// Snoop engine table entry
+struct Snoop {
+  enum State { kIssue, kBank, kParked, kData, kDone } state = kIssue;
+  uint64_t id = 0;
+  unsigned slot = 0;
+  unsigned op = 0;
+  uint64_t addr = 0;
+  uint64_t not_before = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t done_cycle = 0;
+  int must_wait = -1;     // tracker with GO before the accept and no data yet
+  unsigned park_trk = 0;
+  unsigned issues = 0, waits = 0, retries = 0;
+  std::vector<unsigned> results;
+  bool victim = false;    // answered by the victim buffer
+  unsigned rsp = 0;
+  bool forwards = false;
+  bool strict = false;    // the line had nothing in flight when answered
+  LineValue expect;
+  bool poison_seen = false;
+  Line data_seen;
+};
+
+// Host memory engine self-snoop
+struct SelfSnoop {
+  enum State { kQueued, kBank, kData, kLocked, kDone } state = kQueued;
+  uint64_t id = 0;
+  unsigned trk = 0;
+  bool write = false;
+  uint64_t addr = 0;
+  Line data;
+  LineMask mask = hdc::kFullMask;
+  bool poison = false;
+  uint64_t not_before = 0;
+  uint64_t accept_cycle = 0, rsp_cycle = 0, done_cycle = 0;
+  bool strict = false;
+  bool vb_at_accept = false;
+  unsigned state_before = 0;
+  LineValue before, after;
+  bool m_data = false;
+  unsigned lock = 0;
+  uint64_t unlock_at = 0;
+  LineValue result;       // line returned to the host or written to HBM
+};
+
+// Maintenance engine pass
+struct MaintPass {
+  enum State { kQueued, kBank, kDone } state = kQueued;
+  uint64_t id = 0;
+  unsigned op = 0;
+  bool by_way = false;
+  bool flip = false;
+  unsigned set = 0, way = 0;
+  uint64_t addr = 0;
+  uint64_t not_before = 0;
+  uint64_t accept_cycle = 0, done_cycle = 0;
+  size_t vb_mark = 0, d2h_mark = 0;
+  unsigned hbm_before = 0;
+  bool strict = false;
+  unsigned state_before = 0;
+  bool checked = true;    // false when the outcome could not be predicted
 };
 
 struct PoolEntry {
@@ -80,6 +148,8 @@ struct VbEntry {
   bool has_data = false;
   LineValue value;
   uint64_t retire_at = 0;
+  bool forwarded = false;  // a snoop took the line
+  uint64_t alloc_cycle = 0;
 };
 
 struct Timed {
@@ -95,6 +165,7 @@ struct ErrorLog {
   unsigned tag_correctable = 0, tag_other = 0;
   unsigned data_correctable = 0, data_other = 0;
   std::vector<uint64_t> tag_addrs, data_addrs;
+  std::vector<unsigned> tag_srcs, data_srcs, tag_classes, data_classes;
   uint64_t fatal_cycle = 0;
   bool fatal = false;
 };
@@ -123,6 +194,23 @@ class Env {
   bool drain(uint64_t limit);  // until every op is done and the testbench is quiet
   bool wait_vb_empty(uint64_t limit);
   bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+
+  // PASSES FROM THE ENGINES
+  Snoop& snoop(uint64_t addr, unsigned op, uint64_t not_before = 0);
+  SelfSnoop& self_snoop(uint64_t addr, bool write, const Line& data, LineMask mask, bool poison = false,
+                        uint64_t not_before = 0);
+  MaintPass& maint(unsigned op, uint64_t addr, bool flip = false, uint64_t not_before = 0);
+  MaintPass& maint_way(unsigned op, unsigned set, unsigned way, uint64_t not_before = 0);
+  bool passes_idle() const;
+  bool line_quiet(uint64_t line) const;  // nothing in flight on the line anywhere in the testbench
+  void rebase(uint64_t line);            // pending operations replayed over the memory image
+  void force_contain();                  // contain_i raised as the block would after a fatal error
+  size_t snoops_open() const;
+  std::map<uint64_t, Snoop>& snoops() { return snoops_; }
+  std::map<uint64_t, SelfSnoop>& self_snoops() { return ss_; }
+  std::map<uint64_t, MaintPass>& maint_passes() { return maint_; }
+  std::vector<std::pair<uint64_t, unsigned>> release_log;  // cycle, tracker
+  unsigned ss_unlock_min = 1, ss_unlock_max = 40;
 
   // FINAL CHECKS
   // Evicts every touched set with fresh host lines and compares memory with the model.
@@ -165,6 +253,7 @@ class Env {
   unsigned sabotage_fill = 0;
   unsigned sabotage_wdata = 0;
   unsigned sabotage_writeback = 0;
+  unsigned sabotage_snoop = 0;
 
  private:
   void drive();
@@ -184,7 +273,18 @@ class Env {
   bool line_in_vb(uint64_t line) const;
   bool line_has_chain(uint64_t line, int except_trk) const;
   LineValue fill_value(uint64_t line);
-  void rebase(uint64_t line);
+  void drive_passes();
+  void sample_passes();
+  bool wait_allowed(const Snoop& snp, unsigned trk) const;
+  void snoop_answer(Snoop& snp);
+  void snoop_data(Snoop& snp, bool poison, const Line& data);
+  void victim_answer(Snoop& snp, unsigned idx);
+  void ss_answer(SelfSnoop& ss);
+  void ss_finish(SelfSnoop& ss);
+  void maint_finish(MaintPass& pass);
+  bool line_locked(uint64_t line) const;
+  bool snooped(uint64_t line) const;  // a snoop of the line is sent and not answered
+  bool pass_since(uint64_t line, uint64_t cycle) const;  // a snoop, self-snoop or pass changed the line
 
   VerilatedContext* ctx_;
   Vhdc_bank_tb* top_;
@@ -210,8 +310,18 @@ class Env {
   std::set<uint64_t> poison_next_fill_;
 
   std::vector<VbEntry> vb_;
+  std::vector<std::pair<uint64_t, uint64_t>> vb_retired_;  // per entry: last line, cycle it retired
   int dirty_grant_ = -1, notice_grant_ = -1;
   uint64_t next_dirty_grant_ = 0, next_notice_grant_ = 0;
+
+  // Engines
+  std::map<uint64_t, Snoop> snoops_;
+  std::map<uint64_t, SelfSnoop> ss_;
+  std::map<uint64_t, MaintPass> maint_;
+  uint64_t next_pass_id_ = 1;
+  uint64_t snp_presented_ = 0, ss_presented_ = 0, maint_presented_ = 0;
+  uint64_t ss_unlock_driven_ = 0;
+  std::map<unsigned, uint64_t> release_due_;  // tracker -> unlock cycle, until its release
 
   // What drive() put on the pulse inputs this cycle
   bool go_driven_ = false, note_driven_ = false, pool_driven_ = false, wdata_driven_ = false;

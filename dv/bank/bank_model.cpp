@@ -115,6 +115,59 @@ bool BankModel::complete(Op& op, const Line& data, bool poison, uint64_t cycle, 
   return ok;
 }
 
+unsigned BankModel::state(uint64_t line) const {
+  auto found = state_.find(line);
+  return found == state_.end() ? unsigned(kStateI) : found->second;
+}
+
+void BankModel::set_state(uint64_t line, unsigned state) {
+  if (state == kStateI)
+    state_.erase(line);
+  else
+    state_[line] = state;
+}
+
+void BankModel::drop(uint64_t line) {
+  set_state(line, kStateI);
+  if (!pending_any(line)) arch(line) = memory(line);
+}
+
+SnoopOutcome snoop_table(unsigned state, unsigned op) {
+  SnoopOutcome out;
+  switch (state) {
+    case kStateS:
+    case kStateE:
+      if (op == kSnpData) out = {kRspSHitSE, false, kStateS};
+      if (op == kSnpInv) out = {kRspIHitSE, false, kStateI};
+      if (op == kSnpCur) out = {kRspVHitV, false, state};
+      break;
+    case kStateM:
+      if (op == kSnpCur)
+        out = {kRspVFwdV, true, kStateM};
+      else
+        out = {kRspIFwdM, true, kStateI};
+      break;
+    default: break;
+  }
+  return out;
+}
+
+const char* snp_name(unsigned op) {
+  static const char* names[] = {"SnpData", "SnpInv", "SnpCur", "snoop 3"};
+  return names[op & 3];
+}
+
+const char* rsp_name(unsigned rsp) {
+  static const char* names[] = {"RspIHitI", "RspIHitSE", "RspSHitSE", "RspIFwdM",
+                                "RspSFwdM", "RspVHitV",  "RspVFwdV",  "response 7"};
+  return names[rsp & 7];
+}
+
+const char* state_name(unsigned state) {
+  static const char* names[] = {"I", "S", "E", "M"};
+  return names[state & 3];
+}
+
 bool BankModel::pending_any(uint64_t line) const { return pending_.count(line) != 0; }
 
 const std::deque<uint64_t>* BankModel::pending(uint64_t line) const {
@@ -150,6 +203,7 @@ void BankModel::reset_all() {
   }
   pending_.clear();
   pending_ops_.clear();
+  state_.clear();
   lost_.clear();
   contained_ = false;
 }

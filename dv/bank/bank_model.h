@@ -19,8 +19,32 @@ enum D2hOp : unsigned { kRdShared = 0, kRdOwn = 1, kRdCurr = 2, kRdOwnNoData = 3
 enum GoOp : unsigned { kGoI = 0, kGoS = 1, kGoE = 2, kGoM = 3 };
 enum VbKind : unsigned { kVbDirtyHost = 0, kVbDirtyDevice = 1, kVbCleanNotice = 2 };
 enum ErrClass : unsigned { kErrCorrectable = 0, kErrUncorrectable = 1, kErrFatal = 2, kErrPoisonIn = 3 };
+enum SnpOp : unsigned { kSnpData = 0, kSnpInv = 1, kSnpCur = 2 };
+enum SnpRsp : unsigned {
+  kRspIHitI = 0,
+  kRspIHitSE = 1,
+  kRspSHitSE = 2,
+  kRspIFwdM = 3,
+  kRspSFwdM = 4,
+  kRspVHitV = 5,
+  kRspVFwdV = 6
+};
+enum SnpResult : unsigned { kSnrAnswer = 0, kSnrVictim = 1, kSnrWait = 2, kSnrRetry = 3 };
+enum MaintOp : unsigned { kMopFlush = 0, kMopInval = 1, kMopScrub = 2, kMopOwn = 3 };
+enum Mesi : unsigned { kStateI = 0, kStateS = 1, kStateE = 2, kStateM = 3 };
 
 const char* d2h_name(unsigned op);
+const char* snp_name(unsigned op);
+const char* rsp_name(unsigned rsp);
+const char* state_name(unsigned state);
+
+// One row of the snoop table: the response, whether it forwards data, and the next state
+struct SnoopOutcome {
+  unsigned rsp = kRspIHitI;
+  bool data = false;
+  unsigned next = kStateI;
+};
+SnoopOutcome snoop_table(unsigned state, unsigned op);
 
 struct Geometry {
   unsigned bank = 0;
@@ -125,6 +149,14 @@ class BankModel {
   // Dirty data leaving the bank updates memory at retirement.
   void write_back(uint64_t line, const Line& data, bool poison);
 
+  // LINE STATES
+  // The state the host port sees for a host-owned line, and the held state of a
+  // device-bias line. An S line can have been dropped silently.
+  unsigned state(uint64_t line) const;
+  void set_state(uint64_t line, unsigned state);
+  // Dirty data dropped by an invalidation: the line reads as memory again
+  void drop(uint64_t line);
+
   // Counts of operations that changed a line (for eviction plausibility)
   bool ever_written(uint64_t line) const { return written_.count(line) != 0; }
 
@@ -138,6 +170,7 @@ class BankModel {
   std::map<uint64_t, std::deque<uint64_t>> pending_;
   std::map<uint64_t, const Op*> pending_ops_;
   std::set<uint64_t> written_;
+  std::unordered_map<uint64_t, unsigned> state_;
   std::set<uint64_t> lost_;
   bool contained_ = false;
 };

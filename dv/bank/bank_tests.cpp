@@ -633,6 +633,14 @@ bool test_selftest(Env& env) {
          env.wait_vb_empty(kDrain);
          serial(env, [&]() -> Op& { return env.read(line, 1); });
        }},
+      {"corrupted snoop data",
+       [&] {
+         uint64_t line = env.host_line(set + 2, index++);
+         serial(env, [&]() -> Op& { return env.write_random(line, 0, true); });
+         env.sabotage_snoop = 1;
+         env.snoop(line, kSnpCur);
+         env.drain(kDrain);
+       }},
       {"response withheld",
        [&] {
          env.knobs.watchdog = 2000;
@@ -665,6 +673,32 @@ bool test_selftest(Env& env) {
 
 }  // namespace
 
+void randomize_bank_knobs(Env& env) { randomize_knobs(env); }
+std::vector<uint64_t> random_bank_lines(Env& env) { return random_lines(env); }
+void random_bank_ops(Env& env, const std::vector<uint64_t>& lines, unsigned count) {
+  random_ops(env, lines, count, Mix());
+}
+
+// SNOOP, SELF-SNOOP AND MAINTENANCE TESTS
+bool test_snoop_states(Env& env);
+bool test_write_snoop_same_line(Env& env);
+bool test_snoop_after_go(Env& env);
+bool test_snoop_no_go(Env& env);
+bool test_snoop_victim(Env& env);
+bool test_snoop_contain(Env& env);
+bool test_snoop_poison(Env& env);
+bool test_snoop_ecc(Env& env);
+bool test_snoop_dropped_lock(Env& env);
+bool test_self_snoop(Env& env);
+bool test_self_snoop_wait(Env& env);
+bool test_self_snoop_busy(Env& env);
+bool test_self_snoop_stream(Env& env);
+bool test_maint_line(Env& env);
+bool test_maint_way(Env& env);
+bool test_maint_own(Env& env);
+bool test_scrub(Env& env);
+bool test_random_mix(Env& env);
+
 // ERROR INJECTION TESTS
 bool test_ecc_granule(Env& env);
 bool test_tag_ecc(Env& env);
@@ -688,6 +722,24 @@ int main(int argc, char** argv) {
       {"random", test_random},           {"reset", test_reset},         {"ecc-granule", test_ecc_granule},
       {"selftest", test_selftest}, {"tag-ecc", test_tag_ecc},         {"data-ecc", test_data_ecc},   {"ecc-full-wait", test_ecc_full_wait},
       {"ecc-order", test_ecc_order},
+      {"snoop-states", test_snoop_states},
+      {"write-snoop-same-line", test_write_snoop_same_line},
+      {"snoop-after-go", test_snoop_after_go},
+      {"snoop-no-go", test_snoop_no_go},
+      {"snoop-victim", test_snoop_victim},
+      {"snoop-contain", test_snoop_contain},
+      {"snoop-poison", test_snoop_poison},
+      {"snoop-ecc", test_snoop_ecc},
+      {"snoop-dropped-lock", test_snoop_dropped_lock},
+      {"self-snoop", test_self_snoop},
+      {"self-snoop-wait", test_self_snoop_wait},
+      {"self-snoop-busy", test_self_snoop_busy},
+      {"self-snoop-stream", test_self_snoop_stream},
+      {"maint-line", test_maint_line},
+      {"maint-way", test_maint_way},
+      {"maint-own", test_maint_own},
+      {"scrub", test_scrub},
+      {"random-mix", test_random_mix},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

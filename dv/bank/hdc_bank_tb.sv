@@ -128,12 +128,63 @@ module hdc_bank_tb
     input  logic                        vb_retire_valid_i,
     input  logic [LINE_ADDR_W-1:0]      vb_retire_addr_i,
 
+    // SNOOPS
+    input  logic                   snp_valid_i,
+    output logic                   snp_ready_o,
+    input  logic [SNP_SLOT_W-1:0]  snp_slot_i,
+    input  logic [1:0]             snp_op_i,
+    input  logic [LINE_ADDR_W-1:0] snp_addr_i,
+    output logic                   snp_rsp_valid_o,
+    output logic [SNP_SLOT_W-1:0]  snp_rsp_slot_o,
+    output logic [1:0]             snp_rsp_result_o,
+    output logic [2:0]             snp_rsp_op_o,
+    output logic                   snp_rsp_data_o,
+    output logic [VB_IDX_W-1:0]    snp_rsp_vb_o,
+    output logic [TRK_IDX_W-1:0]   snp_rsp_trk_o,
+    output logic                   snp_data_valid_o,
+    output logic [SNP_SLOT_W-1:0]  snp_data_slot_o,
+    output logic                   snp_data_poison_o,
+    output logic [LINE_BITS-1:0]   snp_data_data_o,
+    output logic                   release_valid_o,
+    output logic [TRK_IDX_W-1:0]   release_trk_o,
+
+    // SELF-SNOOPS
+    input  logic                   ss_valid_i,
+    output logic                   ss_ready_o,
+    input  logic [HM_TRK_W-1:0]    ss_trk_i,
+    input  logic                   ss_write_i,
+    input  logic [LINE_ADDR_W-1:0] ss_addr_i,
+    output logic                   ss_rsp_valid_o,
+    output logic [HM_TRK_W-1:0]    ss_rsp_trk_o,
+    output logic                   ss_rsp_m_data_o,
+    output logic                   ss_rsp_locked_o,
+    output logic [TRK_IDX_W-1:0]   ss_rsp_lock_o,
+    output logic                   ss_data_valid_o,
+    output logic [HM_TRK_W-1:0]    ss_data_trk_o,
+    output logic                   ss_data_poison_o,
+    output logic [LINE_BITS-1:0]   ss_data_data_o,
+    input  logic                   ss_unlock_valid_i,
+    input  logic [TRK_IDX_W-1:0]   ss_unlock_trk_i,
+
+    // MAINTENANCE
+    input  logic                   maint_valid_i,
+    output logic                   maint_ready_o,
+    input  logic [1:0]             maint_op_i,
+    input  logic                   maint_flip_i,
+    input  logic                   maint_by_way_i,
+    input  logic [SET_IDX_W-1:0]   maint_set_i,
+    input  logic [WAY_IDX_W-1:0]   maint_way_i,
+    input  logic [LINE_ADDR_W-1:0] maint_addr_i,
+    output logic                   maint_done_o,
+
     // ERRORS
     output logic                   err_tag_valid_o,
     output logic [1:0]             err_tag_cls_o,
+    output logic [3:0]             err_tag_src_o,
     output logic [LINE_ADDR_W-1:0] err_tag_addr_o,
     output logic                   err_data_valid_o,
     output logic [1:0]             err_data_cls_o,
+    output logic [3:0]             err_data_src_o,
     output logic [LINE_ADDR_W-1:0] err_data_addr_o,
     output logic                   fatal_o
 );
@@ -174,6 +225,14 @@ module hdc_bank_tb
   vb_alloc_t                 vb_alloc;
   vb_data_t                  vb_data;
   vb_view_t [VB_ENTRIES-1:0] vb_view;
+  bank_snp_req_t             snp;
+  bank_snp_rsp_t             snp_rsp;
+  snp_data_t                 snp_data;
+  trk_idx_t                  release_trk;
+  bank_ss_req_t              ss;
+  bank_ss_rsp_t              ss_rsp;
+  ss_data_t                  ss_data;
+  bank_maint_req_t           maint;
   err_event_t                err_tag;
   err_event_t                err_data;
 
@@ -181,7 +240,8 @@ module hdc_bank_tb
           devmem_base: devmem_base_i,
           devmem_limit: devmem_limit_i,
           bias_table_base: bias_table_base_i,
-          scrub_interval: scrub_interval_i
+          scrub_interval: scrub_interval_i,
+          scrub_en: 1'b0
       };
 
   assign req = '{
@@ -246,11 +306,43 @@ module hdc_bank_tb
     assign vb_view[entry] = '{valid: vb_view_valid_i[entry], addr: vb_view_addr_i[entry]};
   end
 
+  assign snp = '{slot: snp_slot_i, op: h2d_snp_op_e'(snp_op_i), addr: snp_addr_i};
+  assign snp_rsp_slot_o    = snp_rsp.slot;
+  assign snp_rsp_result_o  = snp_rsp.result;
+  assign snp_rsp_op_o      = snp_rsp.rsp;
+  assign snp_rsp_data_o    = snp_rsp.data;
+  assign snp_rsp_vb_o      = snp_rsp.vb;
+  assign snp_rsp_trk_o     = snp_rsp.trk;
+  assign snp_data_slot_o   = snp_data.slot;
+  assign snp_data_poison_o = snp_data.poison;
+  assign snp_data_data_o   = snp_data.data;
+  assign release_trk_o     = release_trk;
+
+  assign ss = '{trk: ss_trk_i, write: ss_write_i, addr: ss_addr_i};
+  assign ss_rsp_trk_o     = ss_rsp.trk;
+  assign ss_rsp_m_data_o  = ss_rsp.m_data;
+  assign ss_rsp_locked_o  = ss_rsp.locked;
+  assign ss_rsp_lock_o    = ss_rsp.lock;
+  assign ss_data_trk_o    = ss_data.trk;
+  assign ss_data_poison_o = ss_data.poison;
+  assign ss_data_data_o   = ss_data.data;
+
+  assign maint = '{
+          op: maint_op_e'(maint_op_i),
+          flip: maint_flip_i,
+          by_way: maint_by_way_i,
+          set: maint_set_i,
+          way: maint_way_i,
+          addr: maint_addr_i
+      };
+
   assign err_tag_valid_o  = err_tag.valid;
   assign err_tag_cls_o    = err_tag.cls;
+  assign err_tag_src_o    = err_tag.src;
   assign err_tag_addr_o   = err_tag.addr;
   assign err_data_valid_o = err_data.valid;
   assign err_data_cls_o   = err_data.cls;
+  assign err_data_src_o   = err_data.src;
   assign err_data_addr_o  = err_data.addr;
 
   // BANK
@@ -306,6 +398,28 @@ module hdc_bank_tb
       .vb_view_i        (vb_view),
       .vb_retire_valid_i,
       .vb_retire_addr_i,
+      .snp_valid_i,
+      .snp_ready_o,
+      .snp_i            (snp),
+      .snp_rsp_valid_o,
+      .snp_rsp_o        (snp_rsp),
+      .snp_data_valid_o,
+      .snp_data_o       (snp_data),
+      .release_valid_o,
+      .release_o        (release_trk),
+      .ss_valid_i,
+      .ss_ready_o,
+      .ss_i             (ss),
+      .ss_rsp_valid_o,
+      .ss_rsp_o         (ss_rsp),
+      .ss_data_valid_o,
+      .ss_data_o        (ss_data),
+      .ss_unlock_valid_i,
+      .ss_unlock_i      (ss_unlock_trk_i),
+      .maint_valid_i,
+      .maint_ready_o,
+      .maint_i          (maint),
+      .maint_done_o,
       .err_tag_o        (err_tag),
       .err_data_o       (err_data),
       .fatal_o
@@ -325,5 +439,14 @@ module hdc_bank_tb
   `HDC_ASSERT_KNOWN(req_ready_known_a, req_ready_o)
   `HDC_ASSERT_KNOWN(d2h_valid_known_a, d2h_req_valid_o)
   `HDC_ASSERT_KNOWN(vb_alloc_valid_known_a, vb_alloc_valid_o)
+  `HDC_ASSERT_KNOWN(snp_ready_known_a, snp_ready_o)
+  `HDC_ASSERT_KNOWN(snp_rsp_valid_known_a, snp_rsp_valid_o)
+  `HDC_ASSERT_KNOWN(snp_data_valid_known_a, snp_data_valid_o)
+  `HDC_ASSERT_KNOWN(release_valid_known_a, release_valid_o)
+  `HDC_ASSERT_KNOWN(ss_ready_known_a, ss_ready_o)
+  `HDC_ASSERT_KNOWN(ss_rsp_valid_known_a, ss_rsp_valid_o)
+  `HDC_ASSERT_KNOWN(ss_data_valid_known_a, ss_data_valid_o)
+  `HDC_ASSERT_KNOWN(maint_ready_known_a, maint_ready_o)
+  `HDC_ASSERT_KNOWN(maint_done_known_a, maint_done_o)
 
 endmodule

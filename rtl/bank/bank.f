@@ -6,8 +6,11 @@ rtl/bank/hdc_wait_buf.sv
 rtl/bank/hdc_tracker.sv
 rtl/bank/hdc_tracker_slice.sv
 rtl/bank/hdc_tag_pipe.sv
+rtl/bank/hdc_bank_stage5_pass.sv
 rtl/bank/hdc_bank_stage5.sv
 rtl/bank/hdc_bank_rsp.sv
 rtl/bank/hdc_bank_arb.sv
+rtl/bank/hdc_bank_pass_io.sv
 rtl/bank/hdc_bank_data_path.sv
+rtl/bank/hdc_bank_err.sv
 rtl/bank/hdc_bank.sv

@@ -72,6 +72,34 @@ module hdc_bank
     input  line_addr_t                  vb_retire_addr_i,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Snoops from the snoop engine
+    input  logic          snp_valid_i,
+    output logic          snp_ready_o,
+    input  bank_snp_req_t snp_i,
+    output logic          snp_rsp_valid_o,
+    output bank_snp_rsp_t snp_rsp_o,
+    output logic          snp_data_valid_o,
+    output snp_data_t     snp_data_o,
+    output logic          release_valid_o,   // a tracker has installed, freed or released its lock
+    output trk_idx_t      release_o,
+
+    // Self-snoops from the host memory engine
+    input  logic         ss_valid_i,
+    output logic         ss_ready_o,
+    input  bank_ss_req_t ss_i,
+    output logic         ss_rsp_valid_o,
+    output bank_ss_rsp_t ss_rsp_o,
+    output logic         ss_data_valid_o,
+    output ss_data_t     ss_data_o,
+    input  logic         ss_unlock_valid_i,
+    input  trk_idx_t     ss_unlock_i,
+
+    // Maintenance, flip and scrub passes, one at a time
+    input  logic            maint_valid_i,
+    output logic            maint_ready_o,
+    input  bank_maint_req_t maint_i,
+    output logic            maint_done_o,
+
     // Errors
     output err_event_t err_tag_o,
     output err_event_t err_data_o,
@@ -121,6 +149,11 @@ module hdc_bank
   bank_op_t                                                           release_op;
   logic                                                               release_take;
   stage5_t                                                            st5;
+  bank_op_t                                                           snp_op;
+  bank_op_t                                                           ss_op;
+  bank_op_t                                                           maint_op;
+  logic                                                               ss_room;
+  logic                                                               maint_room;
 
   always_comb begin
     pass_op = '0;
@@ -130,6 +163,47 @@ module hdc_bank
     pass_op.trk = pass_trk;
     pass_op.rsp_res = 1'b1;
   end
+
+  // PASSES FROM THE ENGINES
+  logic          snp_rsp_valid;
+  bank_snp_rsp_t snp_rsp;
+  logic          ss_rsp_valid;
+  bank_ss_rsp_t  ss_rsp;
+  logic          maint_valid;
+  logic          flip_done;
+  logic          maint_done;
+  logic          scrub_done;
+
+  hdc_bank_pass_io #(
+      .CFG (CFG),
+      .BANK(BANK)
+  ) u_pass_io (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .snp_i           (snp_i),
+      .ss_i            (ss_i),
+      .maint_valid_i   (maint_valid_i),
+      .maint_i         (maint_i),
+      .snp_op_o        (snp_op),
+      .ss_op_o         (ss_op),
+      .maint_valid_o   (maint_valid),
+      .maint_op_o      (maint_op),
+      .snp_take_i      (snp_ready_o),
+      .ss_take_i       (ss_ready_o),
+      .maint_take_i    (maint_ready_o),
+      .snp_rsp_valid_i (snp_rsp_valid),
+      .snp_rsp_i       (snp_rsp),
+      .snp_data_valid_i(snp_data_valid_o),
+      .ss_rsp_valid_i  (ss_rsp_valid),
+      .ss_rsp_i        (ss_rsp),
+      .ss_data_valid_i (ss_data_valid_o),
+      .maint_done_i    (maint_done || scrub_done || flip_done),
+      .snp_rsp_valid_o (snp_rsp_valid_o),
+      .snp_rsp_o       (snp_rsp_o),
+      .ss_rsp_valid_o  (ss_rsp_valid_o),
+      .ss_rsp_o        (ss_rsp_o),
+      .maint_done_o    (maint_done_o)
+  );
 
   hdc_bank_arb u_arb (
       .clk_i            (clk_i),
@@ -150,6 +224,17 @@ module hdc_bank
       .release_valid_i  (release_valid),
       .release_op_i     (release_op),
       .release_take_o   (release_take),
+      .snp_valid_i      (snp_valid_i),
+      .snp_op_i         (snp_op),
+      .snp_take_o       (snp_ready_o),
+      .ss_valid_i       (ss_valid_i),
+      .ss_op_i          (ss_op),
+      .ss_room_i        (ss_room),
+      .ss_take_o        (ss_ready_o),
+      .maint_valid_i    (maint_valid),
+      .maint_op_i       (maint_op),
+      .maint_room_i     (maint_room),
+      .maint_take_o     (maint_ready_o),
       .s1_valid_o       (s1_valid),
       .s1_op_o          (s1_op),
       .s1_wait_reserve_o(s1_wait_reserve),
@@ -178,6 +263,7 @@ module hdc_bank
   trk_idx_t                      set_trk;
   logic                          wait_hit;
   wait_idx_t                     wait_tail;
+  logic                          wait_pass;
   logic                          plru_update;
   way_t                          plru_way;
   wait_idx_t                     park_data_idx;
@@ -227,6 +313,7 @@ module hdc_bank
       .set_trk_i       (set_trk),
       .wait_valid_i    (wait_hit),
       .wait_tail_i     (wait_tail),
+      .wait_pass_i     (wait_pass),
       .vb_view_i       (vb_view_i),
       .plru_update_i   (plru_update),
       .plru_set_i      (st5.set),
@@ -236,6 +323,7 @@ module hdc_bank
 
   // STAGE 5
   logic                         trk_room;
+  logic                         trk_any_free;
   trk_idx_t                     trk_free;
   logic          [TRACKERS-1:0] trk_mergeable;
   logic          [TRACKERS-1:0] trk_busy;
@@ -251,6 +339,8 @@ module hdc_bank
   logic                         lb_read_poison;
   granule_mask_t                lb_read_bad;
   logic                         alloc;
+  logic                         lb_release_fix;
+  lb_idx_t                      lb_release_fix_lb;
   trk_alloc_t                   alloc_rec;
   logic                         merge;
   merge_t                       merge_target;
@@ -272,51 +362,61 @@ module hdc_bank
   logic                         fatal_set;
 
   hdc_bank_stage5 #(
-      .CFG (CFG),
-      .BANK(BANK)
+      .CFG       (CFG),
+      .BANK      (BANK),
+      .VB_ENTRIES(VB_ENTRIES)
   ) u_stage5 (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .st5_i           (st5),
-      .trk_room_i      (trk_room),
-      .trk_free_i      (trk_free),
-      .mergeable_i     (trk_mergeable),
-      .view_i          (trk_view),
-      .lb_free_valid_i (lb_low_valid),
-      .lb_free_i       (lb_low),
-      .lb_read_o       (lb_read),
-      .lb_poison_i     (lb_read_poison),
-      .lb_bad_i        (lb_read_bad),
-      .dirty_grant_i   (dirty_grant),
-      .notice_grant_i  (notice_grant),
-      .tag_we_o        (tag_we),
-      .tag_row_o       (tag_row),
-      .replay_o        (replay),
-      .park_o          (park),
-      .park_rec_o      (park_rec),
-      .unreserve_wait_o(unreserve_wait),
-      .free_wait_o     (free_wait),
-      .unreserve_rsp_o (unreserve_rsp),
-      .alloc_o         (alloc),
-      .alloc_rec_o     (alloc_rec),
-      .lb_take_o       (lb_take_low),
-      .merge_o         (merge),
-      .merge_target_o  (merge_target),
-      .pass_back_o     (pass_back),
-      .pass_done_o     (pass_done),
-      .fix_back_o      (fix_back),
-      .fix_done_o      (fix_done),
-      .vb_alloc_o      (vb_alloc),
-      .vb_alloc_rec_o  (vb_alloc_rec),
-      .plru_update_o   (plru_update),
-      .plru_way_o      (plru_way),
-      .data_req_o      (data_req),
-      .data_we_o       (data_we),
-      .data_way_o      (data_way),
-      .data_wbad_o     (data_wbad),
-      .data_op_o       (data_op),
-      .err_tag_o       (err_tag),
-      .fatal_o         (fatal_set)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .st5_i              (st5),
+      .trk_room_i         (trk_room),
+      .trk_any_free_i     (trk_any_free),
+      .trk_free_i         (trk_free),
+      .vb_view_i          (vb_view_i),
+      .mergeable_i        (trk_mergeable),
+      .view_i             (trk_view),
+      .lb_free_valid_i    (lb_low_valid),
+      .lb_free_i          (lb_low),
+      .lb_read_o          (lb_read),
+      .lb_poison_i        (lb_read_poison),
+      .lb_bad_i           (lb_read_bad),
+      .dirty_grant_i      (dirty_grant),
+      .notice_grant_i     (notice_grant),
+      .tag_we_o           (tag_we),
+      .tag_row_o          (tag_row),
+      .replay_o           (replay),
+      .park_o             (park),
+      .park_rec_o         (park_rec),
+      .unreserve_wait_o   (unreserve_wait),
+      .free_wait_o        (free_wait),
+      .unreserve_rsp_o    (unreserve_rsp),
+      .alloc_o            (alloc),
+      .alloc_rec_o        (alloc_rec),
+      .lb_take_o          (lb_take_low),
+      .lb_release_fix_o   (lb_release_fix),
+      .lb_release_fix_lb_o(lb_release_fix_lb),
+      .merge_o            (merge),
+      .merge_target_o     (merge_target),
+      .pass_back_o        (pass_back),
+      .pass_done_o        (pass_done),
+      .fix_back_o         (fix_back),
+      .fix_done_o         (fix_done),
+      .vb_alloc_o         (vb_alloc),
+      .vb_alloc_rec_o     (vb_alloc_rec),
+      .plru_update_o      (plru_update),
+      .plru_way_o         (plru_way),
+      .data_req_o         (data_req),
+      .data_we_o          (data_we),
+      .data_way_o         (data_way),
+      .data_wbad_o        (data_wbad),
+      .data_op_o          (data_op),
+      .snp_rsp_valid_o    (snp_rsp_valid),
+      .snp_rsp_o          (snp_rsp),
+      .ss_rsp_valid_o     (ss_rsp_valid),
+      .ss_rsp_o           (ss_rsp),
+      .maint_done_o       (maint_done),
+      .err_tag_o          (err_tag),
+      .fatal_o            (fatal_set)
   );
 
   // VICTIM BUFFER GRANTS
@@ -359,17 +459,21 @@ module hdc_bank
   // WAIT BUFFER
   hdc_wait_buf #(
       .KEPT      (WAIT_KEPT),
+      .KEPT_MAINT(CFG.wait_maint),
       .VB_ENTRIES(VB_ENTRIES)
   ) u_wait_buf (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .port_room_o      (port_room),
+      .ss_room_o        (ss_room),
+      .maint_room_o     (maint_room),
       .reserve_i        (s1_wait_reserve),
       .unreserve_late_i (unreserve_wait),
       .unreserve_data_i (unreserve_wait_data),
       .lookup_line_i    (lookup_line),
       .lookup_valid_o   (wait_hit),
       .lookup_tail_o    (wait_tail),
+      .lookup_pass_o    (wait_pass),
       .park_i           (park),
       .park_i_rec       (park_rec),
       .park_pred_valid_i(st5.pred_valid && !st5.op.wait_held),
@@ -389,6 +493,7 @@ module hdc_bank
       .release_take_i   (release_take),
       .trk_busy_i       (trk_busy),
       .trk_room_i       (trk_room),
+      .trk_any_free_i   (trk_any_free),
       .dirty_grant_i    (dirty_grant.valid),
       .notice_grant_i   (notice_grant.valid),
       .lb_room_i        (lb_low_valid),
@@ -397,10 +502,16 @@ module hdc_bank
   );
 
   // TRACKERS
-  logic          old_done;
-  logic          cancel;
-  lb_idx_t       hbm_fill_lb;
-  logic    [5:0] trk_count;
+  logic             old_done;
+  logic             cancel;
+  lb_idx_t          hbm_fill_lb;
+  logic       [5:0] trk_count;
+  trk_idx_t         view_idx;
+  err_event_t       hbm_poison;
+
+  // Passes look at the tracker that their lookup found
+  assign view_idx = (st5.op.kind inside {BOP_SNOOP, BOP_SELF_SNOOP, BOP_MAINT}) ?
+      st5.trk_idx : st5.op.trk;
 
   hdc_tracker_slice #(
       .CFG (CFG),
@@ -423,7 +534,7 @@ module hdc_bank
       .merge_i          (merge),
       .merge_idx_i      (st5.trk_idx),
       .merge_target_i   (merge_target),
-      .view_idx_i       (st5.op.trk),
+      .view_idx_i       (view_idx),
       .view_o           (trk_view),
       .busy_o           (trk_busy),
       .mergeable_o      (trk_mergeable),
@@ -440,6 +551,12 @@ module hdc_bank
       .old_done_idx_i   (dt2.trk),
       .cancel_i         (cancel),
       .cancel_idx_i     (dt2.trk),
+      .unlock_valid_i   (ss_unlock_valid_i),
+      .unlock_i         (ss_unlock_i),
+      .any_free_o       (trk_any_free),
+      .flip_done_o      (flip_done),
+      .release_valid_o  (release_valid_o),
+      .release_o        (release_o),
       .lb_free_valid_i  (lb_high_valid),
       .lb_free_i        (lb_high),
       .lb_take_o        (lb_take_high),
@@ -471,7 +588,8 @@ module hdc_bank
       .pull_o           (pull_o),
       .wdata_valid_i    (wdata_valid_i),
       .wdata_i          (wdata_i),
-      .busy_count_o     (trk_count)
+      .busy_count_o     (trk_count),
+      .hbm_poison_o     (hbm_poison)
   );
 
   // The buffer of a fill is known before the read goes out, so fills are never refused
@@ -496,6 +614,8 @@ module hdc_bank
       .take_high_i      (lb_take_high),
       .release_i        (lb_release),
       .release_lb_i     (dt2.lb),
+      .release_fix_i    (lb_release_fix),
+      .release_fix_lb_i (lb_release_fix_lb),
       .free_count_o     (lb_free_count),
       .pool_valid_i     (pool_data_valid_i),
       .pool_i           (pool_data_i),
@@ -541,6 +661,7 @@ module hdc_bank
   logic       rsp_push;
   logic       rsp_poison;
   line_data_t rsp_data;
+  err_event_t err_data;
 
   hdc_bank_data_path #(
       .BANK(BANK)
@@ -578,9 +699,26 @@ module hdc_bank
       .fix_idx_i            (st5.op.fix),
       .mark_valid_o         (mark_valid),
       .mark_line_o          (mark_line),
+      .snp_data_valid_o     (snp_data_valid_o),
+      .snp_data_o           (snp_data_o),
+      .ss_data_valid_o      (ss_data_valid_o),
+      .ss_data_o            (ss_data_o),
+      .scrub_done_o         (scrub_done),
       .vb_data_valid_o      (vb_data_valid_o),
       .vb_data_o            (vb_data_o),
-      .err_data_o           (err_data_o)
+      .err_data_o           (err_data)
+  );
+
+  // DATA ERRORS AND POISONED FILLS
+  // An HBM read answered SLVERR or DECERR reaches the bank only as poison, so
+  // it is logged as poisoned input.
+  hdc_bank_err #(
+      .SOURCES(2)
+  ) u_err (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i({hbm_poison, err_data}),
+      .err_o  (err_data_o)
   );
 
   // RESPONSES
@@ -649,8 +787,9 @@ module hdc_bank
   `HDC_ASSERT_KNOWN(rsp_known_a, rsp_valid_o ? rsp_o : '0)
   `HDC_ASSERT_KNOWN(d2h_known_a, d2h_req_valid_o ? d2h_req_o : '0)
   `HDC_ASSERT_NEVER(fatal_cleared_a, $past(fatal_o) && !fatal_o)
-  `HDC_ASSERT_NEVER(data_and_tag_write_a,
-                    data_we && !tag_we && trk_view.install && st5.valid && !st5.replay)
+  `HDC_ASSERT_NEVER(
+      data_and_tag_write_a,
+      data_we && !tag_we && trk_view.install && st5.valid && !st5.replay && (st5.op.kind inside {BOP_INSTALL, BOP_WRITE_PASS}))
   `HDC_ASSERT_INIT(vb_entries_a, VB_ENTRIES <= (1 << VB_IDX_W))
   `HDC_ASSERT_INIT(bank_a, BANK < CFG.banks)
 

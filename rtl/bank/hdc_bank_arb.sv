@@ -31,6 +31,19 @@ module hdc_bank_arb
     input  bank_op_t release_op_i,
     output logic     release_take_o,
 
+    // Passes from the engines around the bank
+    input  logic     snp_valid_i,
+    input  bank_op_t snp_op_i,
+    output logic     snp_take_o,
+    input  logic     ss_valid_i,
+    input  bank_op_t ss_op_i,
+    input  logic     ss_room_i,
+    output logic     ss_take_o,
+    input  logic     maint_valid_i,
+    input  bank_op_t maint_op_i,
+    input  logic     maint_room_i,
+    output logic     maint_take_o,
+
     // Stage 1
     output logic     s1_valid_o,
     output bank_op_t s1_op_o,
@@ -41,10 +54,15 @@ module hdc_bank_arb
   localparam int unsigned QUEUE = 2;
   localparam int unsigned AGE_LIMIT = 15;
 
-  typedef enum logic [1:0] {
-    CLASS_TRACKER = 2'd0,
-    CLASS_WAIT    = 2'd1,
-    CLASS_PORT    = 2'd2
+  localparam int unsigned CLASSES = 6;
+
+  typedef enum logic [2:0] {
+    CLASS_SNOOP      = 3'd0,
+    CLASS_TRACKER    = 3'd1,
+    CLASS_WAIT       = 3'd2,
+    CLASS_SELF_SNOOP = 3'd3,
+    CLASS_PORT       = 3'd4,
+    CLASS_MAINT      = 3'd5
   } class_e;
 
   // INPUT QUEUE, bypassed when empty
@@ -88,11 +106,10 @@ module hdc_bank_arb
 
   // CANDIDATES
   bank_op_t port_op;
-  logic [2:0] ready;
-  logic aged_wait;
-  logic aged_port;
-  logic [2:0] grant;
-  logic [$clog2(AGE_LIMIT+1)-1:0] age_q[3];
+  logic [CLASSES-1:0] ready;
+  logic [CLASSES-1:0] aged;
+  logic [CLASSES-1:0] grant;
+  logic [$clog2(AGE_LIMIT+1)-1:0] age_q[CLASSES];
 
   always_comb begin
     port_op = '0;
@@ -103,32 +120,42 @@ module hdc_bank_arb
     port_op.rsp_res = (head.op == LOP_READ);
   end
 
+  assign ready[CLASS_SNOOP] = snp_valid_i;
   assign ready[CLASS_TRACKER] = fix_valid_i || (pass_valid_i && rsp_room_i);
+  assign ready[CLASS_SELF_SNOOP] = ss_valid_i && ss_room_i;
+  assign ready[CLASS_MAINT] = maint_valid_i && maint_room_i;
   assign ready[CLASS_WAIT] = release_valid_i && (release_op_i.kind != BOP_READ || rsp_room_i);
   assign ready[CLASS_PORT] = head_valid && port_room_i && (head.op != LOP_READ || rsp_room_i);
 
-  assign aged_wait = ready[CLASS_WAIT] && (int'(age_q[CLASS_WAIT]) >= AGE_LIMIT);
-  assign aged_port = ready[CLASS_PORT] && (int'(age_q[CLASS_PORT]) >= AGE_LIMIT);
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      aged[cls] = ready[cls] && (int'(age_q[cls]) >= AGE_LIMIT);
+    end
+  end
 
   // Classes in priority order, except that one kept waiting too long goes first
   always_comb begin
     grant = '0;
     if (enable_i && !block_i) begin
-      if (aged_wait) grant[CLASS_WAIT] = 1'b1;
-      else if (aged_port) grant[CLASS_PORT] = 1'b1;
-      else if (ready[CLASS_TRACKER]) grant[CLASS_TRACKER] = 1'b1;
-      else if (ready[CLASS_WAIT]) grant[CLASS_WAIT] = 1'b1;
-      else if (ready[CLASS_PORT]) grant[CLASS_PORT] = 1'b1;
+      if (|aged) begin
+        for (int cls = CLASSES - 1; cls >= 0; cls--) begin
+          if (aged[cls]) grant = CLASSES'(1) << cls;
+        end
+      end else begin
+        for (int cls = CLASSES - 1; cls >= 0; cls--) begin
+          if (ready[cls]) grant = CLASSES'(1) << cls;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int cls = 0; cls < 3; cls++) begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
         age_q[cls] <= '0;
       end
     end else begin
-      for (int cls = 0; cls < 3; cls++) begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
         if (!ready[cls] || grant[cls]) begin
           age_q[cls] <= '0;
         end else if (!block_i && int'(age_q[cls]) < AGE_LIMIT) begin
@@ -143,14 +170,20 @@ module hdc_bank_arb
   assign pass_take_o = grant[CLASS_TRACKER] && !fix_valid_i;
   assign release_take_o = grant[CLASS_WAIT];
   assign pop = grant[CLASS_PORT];
+  assign snp_take_o = grant[CLASS_SNOOP];
+  assign ss_take_o = grant[CLASS_SELF_SNOOP];
+  assign maint_take_o = grant[CLASS_MAINT];
 
   always_comb begin
     s1_valid_o = |grant;
     s1_op_o = port_op;
-    if (fix_take_o) s1_op_o = fix_op_i;
+    if (snp_take_o) s1_op_o = snp_op_i;
+    else if (fix_take_o) s1_op_o = fix_op_i;
     else if (pass_take_o) s1_op_o = pass_op_i;
     else if (release_take_o) s1_op_o = release_op_i;
-    s1_wait_reserve_o = pop;
+    else if (ss_take_o) s1_op_o = ss_op_i;
+    else if (maint_take_o) s1_op_o = maint_op_i;
+    s1_wait_reserve_o = pop || ss_take_o || maint_take_o;
     s1_rsp_reserve_o = (pop && head.op == LOP_READ) || pass_take_o ||
                        (release_take_o && release_op_i.kind == BOP_READ);
     if (release_take_o) begin
@@ -160,6 +193,8 @@ module hdc_bank_arb
 
   // CHECKS
   `HDC_ASSERT(one_grant_a, $onehot0(grant))
+  `HDC_ASSERT_NEVER(port_takes_kept_entry_a, pop && !port_room_i)
+  `HDC_ASSERT_NEVER(ss_takes_maint_entry_a, ss_take_o && !ss_room_i)
   `HDC_ASSERT_NEVER(grant_blocked_a, (|grant) && block_i)
   `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !enable_i)
   `HDC_ASSERT(queue_bound_a, int'(count_q) <= QUEUE)

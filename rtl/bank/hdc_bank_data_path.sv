@@ -52,6 +52,13 @@ module hdc_bank_data_path
     output logic       [FIXUPS-1:0] mark_valid_o,
     output line_addr_t [FIXUPS-1:0] mark_line_o,
 
+    // Forwarded lines and the scrub outcome
+    output logic      snp_data_valid_o,
+    output snp_data_t snp_data_o,
+    output logic      ss_data_valid_o,
+    output ss_data_t  ss_data_o,
+    output logic      scrub_done_o,
+
     // Victim data and errors
     output logic       vb_data_valid_o,
     output vb_data_t   vb_data_o,
@@ -75,9 +82,9 @@ module hdc_bank_data_path
   assign dt2_o = dt2_q;
 
   // Lines read by the data stages, for the order check of stage 4
-  assign data_read_o[0] = dt1_q.valid && (dt1_q.kind inside {DT_READ, DT_OLD});
+  assign data_read_o[0] = dt1_q.valid && (dt1_q.kind inside {DT_READ, DT_OLD, DT_SNOOP, DT_SS, DT_SCRUB});
   assign data_line_o[0] = dt1_q.op.req.addr;
-  assign data_read_o[1] = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD});
+  assign data_read_o[1] = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD, DT_SNOOP, DT_SS, DT_SCRUB});
   assign data_line_o[1] = dt2_q.op.req.addr;
 
   // READ OUTCOME
@@ -87,15 +94,18 @@ module hdc_bank_data_path
   logic replay_data;
   logic fix_push;
   logic fix_push_poison;
+  logic fix_push_rewrite;
+  logic rewrite_room;
   logic mark_room;
 
-  assign read_kind = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD, DT_VICTIM});
+  assign read_kind = dt2_q.valid && (dt2_q.kind != DT_NONE) && (dt2_q.kind != DT_PASS);
   assign bad_data = read_kind && (|array_uncorrectable_i);
   assign fixed_data = read_kind && (|array_corrected_i);
 
   // A clean line that cannot be read is dropped and fetched again; a dirty one
   // is marked poisoned and its data goes on.
-  assign replay_data = bad_data && (dt2_q.kind != DT_VICTIM) && dt2_q.clean && !dt2_q.tag_poison;
+  assign replay_data = bad_data && (dt2_q.kind inside {DT_READ, DT_OLD}) && dt2_q.clean &&
+                       !dt2_q.tag_poison;
 
   always_comb begin
     rsp_push_o = 1'b0;
@@ -111,6 +121,7 @@ module hdc_bank_data_path
     lb_release_o = 1'b0;
     fix_push = 1'b0;
     fix_push_poison = 1'b0;
+    fix_push_rewrite = 1'b0;
     if (dt2_q.valid) begin
       unique case (dt2_q.kind)
         DT_READ: begin
@@ -138,6 +149,31 @@ module hdc_bank_data_path
             old_done_o = 1'b1;
           end
         end
+        // A forwarded line cannot wait, so a poison mark that finds the
+        // queue full is dropped. The line keeps its bad granule and the next
+        // read marks it again.
+        DT_SNOOP: begin
+          fix_push = bad_data && !dt2_q.tag_poison && dt2_q.op.pass.snp_op == SNP_CUR;
+          fix_push_poison = 1'b1;
+        end
+        DT_SS: begin
+          fix_push = bad_data && !dt2_q.tag_poison && !dt2_q.op.pass.ss_write;
+          fix_push_poison = 1'b1;
+        end
+        // A corrected line goes back through its line buffer and a rewrite
+        // fix-up, which holds writers of the line until it is done. Without
+        // room it is dropped, and the next patrol finds the error again.
+        DT_SCRUB: begin
+          fix_push = bad_data && !dt2_q.tag_poison;
+          fix_push_poison = !dt2_q.clean;
+          if (fixed_data && !bad_data && rewrite_room) begin
+            fix_push = 1'b1;
+            fix_push_rewrite = 1'b1;
+            old_fill_o = 1'b1;
+          end else begin
+            lb_release_o = 1'b1;
+          end
+        end
         DT_PASS: begin
           rsp_push_o   = 1'b1;
           rsp_data_o   = (dt2_q.rsp.kind == PRSP_READ) ? lb_rsp_data_i : '0;
@@ -162,6 +198,10 @@ module hdc_bank_data_path
   logic       [FIXUPS-1:0] fix_issued_q;
   line_addr_t [FIXUPS-1:0] fix_line_q;
   logic       [FIXUPS-1:0] fix_poison_q;
+  logic       [FIXUPS-1:0] fix_rewrite_q;
+  lb_idx_t    [FIXUPS-1:0] fix_lb_q;
+  way_t       [FIXUPS-1:0] fix_way_q;
+  logic                    line_known;
   fix_idx_t                fix_head;
   fix_idx_t                fix_free;
   logic                    fix_room;
@@ -176,6 +216,7 @@ module hdc_bank_data_path
     fix_free    = '0;
     mark_known  = 1'b0;
     clear_known = 1'b0;
+    line_known  = 1'b0;
     for (int entry = FIXUPS - 1; entry >= 0; entry--) begin
       if (fix_valid_q[entry] && !fix_issued_q[entry]) begin
         fix_valid_o = 1'b1;
@@ -186,9 +227,10 @@ module hdc_bank_data_path
         fix_free = fix_idx_t'(entry);
       end
       if (fix_valid_q[entry] && fix_line_q[entry] == dt2_q.op.req.addr) begin
+        line_known = 1'b1;
         if (fix_poison_q[entry]) begin
           mark_known = 1'b1;
-        end else begin
+        end else if (!fix_rewrite_q[entry]) begin
           clear_known = 1'b1;
         end
       end
@@ -199,21 +241,28 @@ module hdc_bank_data_path
     fix_op_o.req.addr = fix_line_q[fix_head];
     fix_op_o.fix = fix_head;
     fix_op_o.fix_poison = fix_poison_q[fix_head];
+    fix_op_o.fix_rewrite = fix_rewrite_q[fix_head];
+    fix_op_o.fix_lb = fix_lb_q[fix_head];
+    fix_op_o.pass.way = fix_way_q[fix_head];
   end
 
-  assign fix_known = fix_push_poison ? mark_known : clear_known;
+  assign fix_known = fix_push_rewrite ? line_known : (fix_push_poison ? mark_known : clear_known);
+  assign rewrite_room = fix_room && !line_known;
   assign mark_room = fix_room || mark_known;
 
   // Pending poison marks hold back younger writers of their lines
-  assign mark_valid_o = fix_valid_q & fix_poison_q;
+  assign mark_valid_o = fix_valid_q & (fix_poison_q | fix_rewrite_q);
   assign mark_line_o = fix_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fix_valid_q  <= '0;
+      fix_valid_q <= '0;
       fix_issued_q <= '0;
-      fix_line_q   <= '0;
+      fix_line_q <= '0;
       fix_poison_q <= '0;
+      fix_rewrite_q <= '0;
+      fix_lb_q <= '0;
+      fix_way_q <= '0;
     end else begin
       if (fix_take_i) begin
         fix_issued_q[fix_head] <= 1'b1;
@@ -225,11 +274,39 @@ module hdc_bank_data_path
         fix_valid_q[fix_idx_i] <= 1'b0;
       end
       if (fix_push && fix_room && !fix_known) begin
-        fix_valid_q[fix_free]  <= 1'b1;
+        fix_valid_q[fix_free] <= 1'b1;
         fix_issued_q[fix_free] <= 1'b0;
-        fix_line_q[fix_free]   <= dt2_q.op.req.addr;
+        fix_line_q[fix_free] <= dt2_q.op.req.addr;
         fix_poison_q[fix_free] <= fix_push_poison;
+        fix_rewrite_q[fix_free] <= fix_push_rewrite;
+        fix_lb_q[fix_free] <= dt2_q.lb;
+        fix_way_q[fix_free] <= dt2_q.op.pass.way;
       end
+    end
+  end
+
+  // FORWARDED DATA
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_data_valid_o <= 1'b0;
+      snp_data_o <= '0;
+      ss_data_valid_o <= 1'b0;
+      ss_data_o <= '0;
+      scrub_done_o <= 1'b0;
+    end else begin
+      snp_data_valid_o <= dt2_q.valid && dt2_q.kind == DT_SNOOP;
+      if (dt2_q.valid && dt2_q.kind == DT_SNOOP) begin
+        snp_data_o.slot   <= dt2_q.op.pass.slot;
+        snp_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
+        snp_data_o.data   <= array_data_i;
+      end
+      ss_data_valid_o <= dt2_q.valid && dt2_q.kind == DT_SS;
+      if (dt2_q.valid && dt2_q.kind == DT_SS) begin
+        ss_data_o.trk <= dt2_q.op.pass.hm_trk;
+        ss_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
+        ss_data_o.data <= array_data_i;
+      end
+      scrub_done_o <= dt2_q.valid && dt2_q.kind == DT_SCRUB;
     end
   end
 
@@ -269,13 +346,7 @@ module hdc_bank_data_path
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_data_o <= '0;
-    end else begin
-      err_data_o <= err_data;
-    end
-  end
+  assign err_data_o = err_data;  // registered by the event queue
 
   // CHECKS
   `HDC_COVER(mark_replays_read_c,

@@ -31,20 +31,37 @@ package hdc_bank_pkg;
     BOP_WRITE      = 3'd1,
     BOP_INSTALL    = 3'd2,
     BOP_WRITE_PASS = 3'd3,
-    BOP_FIXUP      = 3'd4
+    BOP_FIXUP      = 3'd4,
+    BOP_SNOOP      = 3'd5,
+    BOP_SELF_SNOOP = 3'd6,
+    BOP_MAINT      = 3'd7
   } bank_op_e;
 
+  // Fields of the passes from the engines around the bank
   typedef struct packed {
-    op_class_e cls;
-    bank_op_e  kind;
-    line_req_t req;         // req.addr is the line for every kind
-    trk_idx_t  trk;         // tracker of a pass
-    fix_idx_t  fix;         // fix-up queue entry
-    logic      fix_poison;  // fix-up marks a dirty line poisoned
-    logic      wait_held;   // released from the wait buffer, entry kept
-    wait_idx_t wait_idx;
-    logic      wait_res;    // holds a wait-buffer reservation
-    logic      rsp_res;     // holds a response slot
+    snp_slot_t   slot;      // snoop engine entry
+    h2d_snp_op_e snp_op;
+    hm_trk_t     hm_trk;    // host-memory tracker of a self-snoop
+    logic        ss_write;
+    maint_op_e   maint_op;
+    logic        by_way;
+    way_t        way;
+  } pass_info_t;
+
+  typedef struct packed {
+    op_class_e  cls;
+    bank_op_e   kind;
+    line_req_t  req;          // req.addr is the line for every kind
+    trk_idx_t   trk;          // tracker of a pass
+    fix_idx_t   fix;          // fix-up queue entry
+    logic       fix_poison;   // fix-up marks a dirty line poisoned
+    logic       fix_rewrite;  // fix-up writes a scrubbed line back corrected
+    lb_idx_t    fix_lb;
+    logic       wait_held;    // released from the wait buffer, entry kept
+    wait_idx_t  wait_idx;
+    logic       wait_res;     // holds a wait-buffer reservation
+    logic       rsp_res;      // holds a response slot
+    pass_info_t pass;
   } bank_op_t;
 
   // WAIT BUFFER
@@ -55,7 +72,8 @@ package hdc_bank_pkg;
     WAIT_VICTIM       = 3'd3,  // until the victim-buffer entry retires
     WAIT_DIRTY_GRANT  = 3'd4,
     WAIT_NOTICE_GRANT = 3'd5,
-    WAIT_LINE_BUFFER  = 3'd6
+    WAIT_LINE_BUFFER  = 3'd6,
+    WAIT_FREE_TRACKER = 3'd7   // kept trackers included
   } wait_reason_e;
 
   typedef struct packed {
@@ -84,10 +102,12 @@ package hdc_bank_pkg;
 
   // Tracker state seen by stage 5 and the install pass
   typedef struct packed {
+    logic                busy;
+    logic                holds_snoop;  // GO held for an install, or a lock
     trk_kind_e           kind;
     logic                is_write;
-    logic                install;   // the pass writes the tag row
-    mesi_e               state;     // state the pass installs
+    logic                install;      // the pass writes the tag row
+    mesi_e               state;        // state the pass installs
     bias_e               bias;
     way_t                way;
     lb_idx_t             lb;
@@ -123,6 +143,10 @@ package hdc_bank_pkg;
     logic                     vb_hit;
     vb_idx_t                  vb_idx;
     logic                     devmem;
+    logic [MAX_WAYS-1:0]      reserved;       // ways that trackers reserve
+    logic                     wait_pass;      // parked entries of the line all want a tracker
+    line_addr_t               way_line;       // line of the way a set-and-way pass names
+    logic                     way_devmem;
   } stage5_t;
 
   // RESPONSES
@@ -143,7 +167,10 @@ package hdc_bank_pkg;
     DT_READ   = 3'd1,  // read hit, answer the port
     DT_OLD    = 3'd2,  // old line of a partial write hit, into its line buffer
     DT_VICTIM = 3'd3,  // dirty victim, to the victim buffer
-    DT_PASS   = 3'd4   // install or write pass, answer from the line buffer
+    DT_PASS   = 3'd4,  // install or write pass, answer from the line buffer
+    DT_SNOOP  = 3'd5,  // forwarded M line to the snoop engine
+    DT_SS     = 3'd6,  // M line to the host memory engine
+    DT_SCRUB  = 3'd7   // patrol check of one way
   } data_kind_e;
 
   typedef struct packed {

@@ -7,7 +7,8 @@ module hdc_bank_stage5
   import hdc_bank_pkg::*;
 #(
     parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
-    parameter int unsigned BANK = 0
+    parameter int unsigned BANK = 0,
+    parameter int unsigned VB_ENTRIES = 32
 ) (
     input logic    clk_i,  // checks only
     input logic    rst_ni,
@@ -17,12 +18,14 @@ module hdc_bank_stage5
     // verilator lint_on UNUSEDSIGNAL
 
     // Trackers
-    input logic                     trk_room_i,
-    input trk_idx_t                 trk_free_i,
-    input logic      [TRACKERS-1:0] mergeable_i,
+    input logic                       trk_room_i,
+    input logic                       trk_any_free_i,
+    input trk_idx_t                   trk_free_i,
+    input vb_view_t  [VB_ENTRIES-1:0] vb_view_i,
+    input logic      [  TRACKERS-1:0] mergeable_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the fields a pass needs are read
-    input trk_view_t                view_i,       // tracker of a pass
+    input trk_view_t                  view_i,          // tracker of a pass
     // verilator lint_on UNUSEDSIGNAL
 
     // Line buffers
@@ -35,6 +38,9 @@ module hdc_bank_stage5
     // Victim buffer grants
     input vb_grant_t dirty_grant_i,
     input vb_grant_t notice_grant_i,
+
+    output logic    lb_release_fix_o,
+    output lb_idx_t lb_release_fix_lb_o,
 
     // Tag row
     output logic                     tag_we_o,
@@ -72,6 +78,13 @@ module hdc_bank_stage5
     output granule_mask_t data_wbad_o,
     output data_op_t      data_op_o,
 
+    // Answers to the engines around the bank
+    output logic          snp_rsp_valid_o,
+    output bank_snp_rsp_t snp_rsp_o,
+    output logic          ss_rsp_valid_o,
+    output bank_ss_rsp_t  ss_rsp_o,
+    output logic          maint_done_o,
+
     // Errors
     output err_event_t err_tag_o,
     output logic       fatal_o
@@ -83,6 +96,8 @@ module hdc_bank_stage5
 
   bank_op_t op;
   logic is_port;
+  logic is_pass;
+  logic parks;  // holds a wait-buffer reservation or entry
   logic tag_error;
   // verilator lint_off UNUSEDSIGNAL
   // Only state, poison and bias of the hit word are read
@@ -96,9 +111,13 @@ module hdc_bank_stage5
   logic victim_notice;
   logic keeps_data_slot;
   line_addr_t victim_line;
+  logic upgrade;
+  logic no_alloc;
 
   assign op = st5_i.op;
   assign is_port = (op.kind == BOP_READ) || (op.kind == BOP_WRITE);
+  assign is_pass = op.kind inside {BOP_SNOOP, BOP_SELF_SNOOP, BOP_MAINT};
+  assign parks = is_port || (op.kind inside {BOP_SELF_SNOOP, BOP_MAINT});
   assign tag_error = st5_i.row_fixed || (|st5_i.row_bad);
   assign hit_word = st5_i.hit_word;
   assign victim_word = st5_i.victim_word;
@@ -108,7 +127,66 @@ module hdc_bank_stage5
   assign victim_dirty = victim_word.state == MESI_M;
   assign victim_notice = victim_word.state == MESI_E && victim_host_owned;
   assign victim_line = {victim_word.tag[TAG_BITS-1:0], st5_i.set[SET_BITS-1:0], BANK_BITS'(BANK)};
-  assign lb_read_o = view_i.lb;
+  assign lb_read_o = (op.kind == BOP_FIXUP) ? op.fix_lb : view_i.lb;
+  assign lb_release_fix_lb_o = op.fix_lb;
+  assign upgrade = st5_i.hit;
+  assign no_alloc = op.kind == BOP_READ && !op.req.alloc && !st5_i.devmem;
+
+  // PASSES FROM THE ENGINES
+  logic          pass_tag_we;
+  way_t          pass_tag_way;
+  mesi_e         pass_tag_state;
+  logic          pass_replay;
+  logic          pass_park;
+  wait_park_t    pass_park_rec;
+  logic          pass_alloc;
+  trk_alloc_t    pass_alloc_rec;
+  logic          pass_vb_alloc;
+  vb_alloc_t     pass_vb_alloc_rec;
+  logic          pass_data_req;
+  way_t          pass_data_way;
+  data_op_t      pass_data_op;
+  logic          pass_snp_valid;
+  logic          pass_lb_take;
+  bank_snp_rsp_t pass_snp_rsp;
+
+  hdc_bank_stage5_pass #(
+      .CFG       (CFG),
+      .VB_ENTRIES(VB_ENTRIES)
+  ) u_pass (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (st5_i.valid && !st5_i.replay && !tag_error && is_pass),
+      .st5_i          (st5_i),
+      .view_i         (view_i),
+      .trk_room_i     (trk_room_i),
+      .trk_any_free_i (trk_any_free_i),
+      .trk_free_i     (trk_free_i),
+      .vb_view_i      (vb_view_i),
+      .dirty_grant_i  (dirty_grant_i),
+      .notice_grant_i (notice_grant_i),
+      .lb_free_valid_i(lb_free_valid_i),
+      .lb_free_i      (lb_free_i),
+      .lb_take_o      (pass_lb_take),
+      .tag_we_o       (pass_tag_we),
+      .tag_way_o      (pass_tag_way),
+      .tag_state_o    (pass_tag_state),
+      .replay_o       (pass_replay),
+      .park_o         (pass_park),
+      .park_rec_o     (pass_park_rec),
+      .alloc_o        (pass_alloc),
+      .alloc_rec_o    (pass_alloc_rec),
+      .vb_alloc_o     (pass_vb_alloc),
+      .vb_alloc_rec_o (pass_vb_alloc_rec),
+      .data_req_o     (pass_data_req),
+      .data_way_o     (pass_data_way),
+      .data_op_o      (pass_data_op),
+      .snp_rsp_valid_o(pass_snp_valid),
+      .snp_rsp_o      (pass_snp_rsp),
+      .ss_rsp_valid_o (ss_rsp_valid_o),
+      .ss_rsp_o       (ss_rsp_o),
+      .maint_done_o   (maint_done_o)
+  );
 
   always_comb begin
     tag_we_o = 1'b0;
@@ -126,6 +204,7 @@ module hdc_bank_stage5
     pass_done_o = 1'b0;
     fix_back_o = 1'b0;
     fix_done_o = 1'b0;
+    lb_release_fix_o = 1'b0;
     vb_alloc_o = 1'b0;
     vb_alloc_rec_o = '{idx: '0, kind: VB_CLEAN_NOTICE, addr: victim_line};
     plru_update_o = 1'b0;
@@ -142,6 +221,8 @@ module hdc_bank_stage5
     data_op_o.trk = op.trk;
     err_tag_o = '0;
     fatal_o = 1'b0;
+    snp_rsp_valid_o = pass_snp_valid;
+    snp_rsp_o = pass_snp_rsp;
 
     if (st5_i.valid) begin
       if (st5_i.replay || tag_error) begin
@@ -162,9 +243,12 @@ module hdc_bank_stage5
           fatal_o = |st5_i.row_bad;
         end
         replay_o = tag_we_o;
-        if (is_port) begin
+        if (parks) begin
           park_o = 1'b1;
           park_rec_o.op = op;
+        end else if (op.kind == BOP_SNOOP) begin
+          snp_rsp_valid_o  = 1'b1;
+          snp_rsp_o.result = SNR_RETRY;
         end else if (op.kind == BOP_FIXUP) begin
           fix_back_o = 1'b1;
         end else begin
@@ -172,6 +256,28 @@ module hdc_bank_stage5
         end
       end else begin
         unique case (op.kind)
+          BOP_SNOOP, BOP_SELF_SNOOP, BOP_MAINT: begin
+            tag_we_o = pass_tag_we;
+            if (pass_tag_we) begin
+              if (pass_tag_state == MESI_I) begin
+                tag_row_o[pass_tag_way] = '0;
+              end else begin
+                tag_row_o[pass_tag_way].state = pass_tag_state;
+              end
+            end
+            replay_o = pass_replay;
+            park_o = pass_park;
+            park_rec_o = pass_park_rec;
+            alloc_o = pass_alloc;
+            alloc_rec_o = pass_alloc_rec;
+            vb_alloc_o = pass_vb_alloc;
+            vb_alloc_rec_o = pass_vb_alloc_rec;
+            data_req_o = pass_data_req;
+            data_way_o = pass_data_way;
+            data_op_o = pass_data_op;
+            lb_take_o = pass_lb_take;
+          end
+
           BOP_INSTALL, BOP_WRITE_PASS: begin
             // INSTALL AND WRITE PASS
             pass_done_o = 1'b1;
@@ -220,7 +326,16 @@ module hdc_bank_stage5
           BOP_FIXUP: begin
             // FIX-UP AFTER AN UNCORRECTABLE DATA ERROR
             fix_done_o = 1'b1;
-            if (st5_i.hit && op.fix_poison && hit_word.state == MESI_M) begin
+            if (op.fix_rewrite) begin
+              // The line is written back only where the scrub found it
+              lb_release_fix_o = 1'b1;
+              if (st5_i.hit && st5_i.hit_way == op.pass.way) begin
+                data_req_o  = 1'b1;
+                data_we_o   = 1'b1;
+                data_way_o  = op.pass.way;
+                data_wbad_o = lb_bad_i;
+              end
+            end else if (st5_i.hit && op.fix_poison && hit_word.state == MESI_M) begin
               tag_we_o = 1'b1;
               tag_row_o[st5_i.hit_way].poison = 1'b1;
             end else if (st5_i.hit && !op.fix_poison && hit_word.state != MESI_M) begin
@@ -298,10 +413,6 @@ module hdc_bank_stage5
               end
             end else begin
               // Miss, or a write to an S line
-              logic upgrade;
-              logic no_alloc;
-              upgrade  = st5_i.hit;
-              no_alloc = op.kind == BOP_READ && !op.req.alloc && !st5_i.devmem;
               if (!trk_room_i) begin
                 park_o = 1'b1;
                 park_rec_o.reason = WAIT_ANY_TRACKER;
@@ -373,6 +484,10 @@ module hdc_bank_stage5
   `HDC_ASSERT_NEVER(alloc_and_park_a, alloc_o && park_o)
   `HDC_ASSERT_NEVER(victim_without_grant_a,
                     vb_alloc_o && !(dirty_grant_i.valid || notice_grant_i.valid))
-  `HDC_ASSERT_NEVER(park_pass_a, park_o && !is_port)
+  `HDC_ASSERT_NEVER(park_pass_a, park_o && !parks)
+  `HDC_ASSERT_NEVER(port_takes_kept_a, alloc_o && is_port && !trk_room_i)
+  `HDC_ASSERT_NEVER(snoop_without_answer_a, st5_i.valid && op.kind == BOP_SNOOP && !snp_rsp_valid_o)
+  `HDC_ASSERT_NEVER(ss_answer_or_park_a,
+                    st5_i.valid && op.kind == BOP_SELF_SNOOP && (ss_rsp_valid_o == park_o))
 
 endmodule

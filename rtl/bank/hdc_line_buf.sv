@@ -18,6 +18,8 @@ module hdc_line_buf
     input  logic    take_high_i,
     input  logic    release_i,
     input  lb_idx_t release_lb_i,
+    input  logic    release_fix_i,  // rewrite of a scrubbed line
+    input  lb_idx_t release_fix_lb_i,
     output logic [3:0] free_count_o,
 
     // Fills, merged under the bytes not yet written
@@ -128,7 +130,8 @@ module hdc_line_buf
         fill_poison_q[lb] <= 1'b0;
         bad_q[lb] <= '0;
       end else begin
-        if (release_i && release_lb_i == lb_idx_t'(lb)) begin
+        if ((release_i && release_lb_i == lb_idx_t'(lb)) ||
+            (release_fix_i && release_fix_lb_i == lb_idx_t'(lb))) begin
           busy_q[lb] <= 1'b0;
         end
         if (write_valid) begin
@@ -177,6 +180,8 @@ module hdc_line_buf
   `HDC_ASSERT_NEVER(take_busy_a,
                     (take_low_i && !free_low_valid_o) || (take_high_i && !free_high_valid_o))
   `HDC_ASSERT_NEVER(release_free_a, release_i && !busy_q[release_lb_i])
+  `HDC_ASSERT_NEVER(release_fix_free_a, release_fix_i && !busy_q[release_fix_lb_i])
+  `HDC_ASSERT_NEVER(release_twice_a, release_i && release_fix_i && release_lb_i == release_fix_lb_i)
   `HDC_ASSERT_NEVER(write_free_a, wdata_valid_i && !busy_q[wdata_i.lb])
   `HDC_ASSERT_NEVER(pool_free_a, pool_valid_i && !busy_q[pool_i.lb])
   `HDC_ASSERT_NEVER(hbm_free_a, hbm_valid_i && !busy_q[hbm_lb_i])

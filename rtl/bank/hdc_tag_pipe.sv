@@ -54,6 +54,7 @@ module hdc_tag_pipe
     input  trk_idx_t                    set_trk_i,
     input  logic                        wait_valid_i,
     input  wait_idx_t                   wait_tail_i,
+    input  logic                        wait_pass_i,
     input  vb_view_t   [VB_ENTRIES-1:0] vb_view_i,
 
     // Pseudo-LRU update from stage 5
@@ -247,6 +248,7 @@ module hdc_tag_pipe
   logic [NODES-1:0] plru_q;
   logic pred_valid3;
   wait_idx_t pred3;
+  logic wait_pass_q;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
@@ -322,6 +324,7 @@ module hdc_tag_pipe
     vb_idx_q <= vb_idx3;
     devmem_q <= devmem3;
     plru_q <= plru_bits;
+    wait_pass_q <= wait_pass_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,6 +356,13 @@ module hdc_tag_pipe
   logic tag_slot4;
   logic needs_victim4;
   logic [TAG_BITS-1:0] op_tag4;
+  // verilator lint_off UNUSEDSIGNAL
+  // Poison and bias of the named way are read at stage 5
+  tag_word_t way_word4;
+  // verilator lint_on UNUSEDSIGNAL
+  line_addr_t way_line4;
+  logic snoop_write4;
+  logic maint_write4;
 
   assign op_tag4 = st4_q.op.req.addr[LINE_ADDR_W-1-:TAG_BITS];
 
@@ -415,6 +425,19 @@ module hdc_tag_pipe
     row4[victim_way4].tag[TAG_BITS-1:0], st4_q.set[SET_BITS-1:0], BANK_BITS'(BANK)
   };
 
+  // Line of the way that a set-and-way pass names
+  assign way_word4 = row4[st4_q.op.pass.way];
+  assign way_line4 = {way_word4.tag[TAG_BITS-1:0], st4_q.set[SET_BITS-1:0], BANK_BITS'(BANK)};
+
+  // Passes that may rewrite the row
+  always_comb begin
+    snoop_write4 = hit4 && (!devmem_q || row4[hit_way4].bias == BIAS_HOST) &&
+        (st4_q.op.pass.snp_op == SNP_INV ||
+         (st4_q.op.pass.snp_op == SNP_DATA && row4[hit_way4].state != MESI_S));
+    maint_write4 = (st4_q.op.pass.maint_op inside {MOP_FLUSH, MOP_INVAL}) &&
+        (st4_q.op.pass.by_way ? (way_word4.state != MESI_I) : hit4);
+  end
+
   always_comb begin
     pred_valid4 = pred_valid4_q;
     pred4 = pred4_q;
@@ -442,11 +465,13 @@ module hdc_tag_pipe
   logic line_busy4;
   logic order_hold4;
 
-  assign read5 = st5_o.valid && !st5_o.replay && st5_o.hit &&
-      (st5_o.op.kind == BOP_READ || st5_o.op.kind == BOP_WRITE);
+  assign read5 = st5_o.valid && !st5_o.replay &&
+      ((st5_o.hit && (st5_o.op.kind inside {BOP_READ, BOP_WRITE, BOP_SNOOP, BOP_SELF_SNOOP})) ||
+       (st5_o.op.kind == BOP_MAINT && st5_o.op.pass.maint_op == MOP_SCRUB));
 
   always_comb begin
-    line_busy4 = read5 && st5_o.op.req.addr == st4_q.op.req.addr;
+    line_busy4 = read5 && st4_q.op.req.addr ==
+        ((st5_o.op.kind == BOP_MAINT) ? st5_o.way_line : st5_o.op.req.addr);
     for (int stage = 0; stage < DATA_STAGES; stage++) begin
       if (data_read_i[stage] && data_line_i[stage] == st4_q.op.req.addr) begin
         line_busy4 = 1'b1;
@@ -474,6 +499,9 @@ module hdc_tag_pipe
         unique case (st4_q.op.kind)
           BOP_INSTALL, BOP_WRITE_PASS: tag_slot4 = 1'b1;
           BOP_FIXUP: tag_slot4 = hit4;
+          BOP_SNOOP: tag_slot4 = snoop_write4;
+          BOP_SELF_SNOOP: tag_slot4 = st4_q.op.pass.ss_write && hit4;
+          BOP_MAINT: tag_slot4 = maint_write4;
           default: begin
             tag_slot4 = !hit4 && !trk_hit_q && !pred_valid4 && !vb_hit_q && needs_victim4 &&
                 victim_ok4 && !raw_invalid4[victim_way4[$clog2(WAYS)-1:0]];
@@ -513,6 +541,10 @@ module hdc_tag_pipe
       st5_o.vb_hit <= vb_hit_q;
       st5_o.vb_idx <= vb_idx_q;
       st5_o.devmem <= devmem_q;
+      st5_o.reserved <= reserved_q;
+      st5_o.wait_pass <= wait_pass_q;
+      st5_o.way_line <= way_line4;
+      st5_o.way_devmem <= is_devmem(csr_i, way_line4);
     end
   end
 

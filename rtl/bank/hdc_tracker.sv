@@ -1,4 +1,4 @@
-// One host tracker: miss, upgrade or write lock on one line of the bank.
+// One host tracker: miss, upgrade, write lock, self-snoop lock or flip step on one line.
 
 `include "hdc_assert.svh"
 
@@ -31,6 +31,7 @@ module hdc_tracker
     input logic    wdata_done_i,
     input logic    old_done_i,
     input logic    cancel_i,  // partial write hit found a clean line it cannot read
+    input logic    unlock_i,  // host memory engine ends a self-snoop lock
 
     // Requests and their grants
     output logic        d2h_req_o,
@@ -56,6 +57,7 @@ module hdc_tracker
     output logic      has_way_o,
     output logic      has_lb_o,
     output logic      mergeable_o,
+    output logic      flip_done_o,
     output trk_view_t view_o
 );
 
@@ -102,7 +104,7 @@ module hdc_tracker
   assign host_fill = (kind_q == TRK_RD_SHARED) || (kind_q == TRK_RD_CURR) || (kind_q == TRK_RD_OWN);
   assign device_fill = (kind_q == TRK_FILL_HBM) || (kind_q == TRK_OWN_DEVICE);
   assign hbm_fill = device_fill && !full_write;
-  assign needs_go = host_fill || (kind_q == TRK_OWN_DEVICE);
+  assign needs_go = host_fill || (kind_q == TRK_OWN_DEVICE) || (kind_q == TRK_FLIP);
   assign go_ready = !needs_go || go_q;
   assign fill_ready = fill_q || (kind_q == TRK_WRITE_LOCK && !old_wait_q) ||
                       ((kind_q == TRK_FILL_HBM || kind_q == TRK_OWN_DEVICE) && full_write);
@@ -203,7 +205,7 @@ module hdc_tracker
       merges_q <= '0;
       merge_q <= '0;
     end else if (busy_q) begin
-      if (pass_done_i || cancel_i) begin
+      if (pass_done_i || cancel_i || unlock_i || flip_done_o) begin
         busy_q   <= 1'b0;
         kind_q   <= TRK_FREE;
         has_lb_q <= 1'b0;
@@ -266,10 +268,16 @@ module hdc_tracker
   assign busy_o = busy_q;
   assign has_way_o = busy_q && has_way_q;
   assign has_lb_o = has_lb_q;
-  assign mergeable_o = busy_q && !is_write && (kind_q != TRK_WRITE_LOCK) && !pass_issued_q &&
-                       (int'(merges_q) < MERGES);
+  assign mergeable_o = busy_q && !is_write && !pass_issued_q && (int'(merges_q) < MERGES) &&
+                       !(kind_q inside {TRK_WRITE_LOCK, TRK_SELF_SNOOP, TRK_FLIP});
+
+  // A flip's RdOwnNoData installs nothing and frees on its GO
+  assign flip_done_o = busy_q && go_i && (kind_q == TRK_FLIP);
 
   always_comb begin
+    view_o.busy = busy_q;
+    view_o.holds_snoop = busy_q && ((kind_q inside {TRK_WRITE_LOCK, TRK_SELF_SNOOP}) ||
+                                    (needs_go && go_q && install_tag));
     view_o.kind = kind_q;
     view_o.is_write = is_write;
     view_o.install = install_tag;
@@ -291,5 +299,10 @@ module hdc_tracker
   `HDC_ASSERT_NEVER(fill_no_lb_a, fill_done_i && !has_lb_q)
   `HDC_ASSERT_NEVER(wdata_read_a, wdata_done_i && !is_write)
   `HDC_ASSERT_NEVER(pass_twice_a, pass_take_i && pass_issued_q)
+  `HDC_ASSERT_NEVER(unlock_other_a, unlock_i && !(busy_q && kind_q == TRK_SELF_SNOOP))
+  `HDC_ASSERT(lock_held_a, (busy_q && kind_q == TRK_SELF_SNOOP && !unlock_i) |=> busy_q)
+  `HDC_ASSERT_NEVER(
+      lock_pass_a,
+      busy_q && (kind_q inside {TRK_SELF_SNOOP, TRK_FLIP}) && (pass_req_o || lb_req_o || has_lb_q))
 
 endmodule

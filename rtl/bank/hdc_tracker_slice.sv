@@ -55,6 +55,14 @@ module hdc_tracker_slice
     input logic     cancel_i,
     input trk_idx_t cancel_idx_i,
 
+    // Self-snoop locks and flip steps
+    input  logic     unlock_valid_i,
+    input  trk_idx_t unlock_i,
+    output logic     any_free_o,       // kept trackers included
+    output logic     flip_done_o,
+    output logic     release_valid_o,  // one tracker freed, for the snoop engine
+    output trk_idx_t release_o,
+
     // Line buffers
     input  logic    lb_free_valid_i,
     input  lb_idx_t lb_free_i,
@@ -76,7 +84,7 @@ module hdc_tracker_slice
     output pool_rd_t   pool_rd_o,
     input  logic       pool_data_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the buffer index is needed; the data goes to the line buffers
+    // The data goes to the line buffers
     input  pool_data_t pool_data_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -86,7 +94,7 @@ module hdc_tracker_slice
     output hbm_rd_req_t hbm_rd_o,
     input  logic        hbm_rsp_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the id is needed; the data goes to the line buffers
+    // The data goes to the line buffers
     input  hbm_rd_rsp_t hbm_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
     output lb_idx_t     hbm_fill_lb_o,
@@ -108,7 +116,8 @@ module hdc_tracker_slice
     input  wr_data_t wdata_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic [5:0] busy_count_o
+    output logic [5:0] busy_count_o,
+    output err_event_t hbm_poison_o
 );
 
   localparam int unsigned BANK_BITS = CFG.bank_bits;
@@ -141,6 +150,7 @@ module hdc_tracker_slice
   trk_mask_t pool_req;
   trk_mask_t lb_req;
   trk_mask_t pass_req;
+  trk_mask_t flip_done;
   d2h_req_op_e [TRACKERS-1:0] d2h_op;
   pool_idx_t [TRACKERS-1:0] pool_entry;
 
@@ -189,6 +199,7 @@ module hdc_tracker_slice
         .wdata_done_i  (wdata_done),
         .old_done_i    (old_done_i && old_done_idx_i == IDX),
         .cancel_i      (cancel_i && cancel_idx_i == IDX),
+        .unlock_i      (unlock_valid_i && unlock_i == IDX),
         .d2h_req_o     (d2h_req[trk]),
         .d2h_op_o      (d2h_op[trk]),
         .d2h_take_i    (d2h_load && d2h_pick == IDX),
@@ -210,6 +221,7 @@ module hdc_tracker_slice
         .has_way_o     (has_way[trk]),
         .has_lb_o      (has_lb[trk]),
         .mergeable_o   (mergeable[trk]),
+        .flip_done_o   (flip_done[trk]),
         .view_o        (view[trk])
     );
   end
@@ -231,6 +243,55 @@ module hdc_tracker_slice
   end
 
   assign room_o = (TRACKERS - int'(busy_count_o)) > int'(CFG.self_snoop_trackers);
+  assign any_free_o = !(&busy);
+  assign flip_done_o = |flip_done;
+
+  // RELEASES
+  // Several trackers can free in one cycle, so each free is remembered until
+  // its pulse has gone out. A waiting snoop may see a pulse late, never early.
+  trk_mask_t busy_last_q;
+  trk_mask_t release_pending_q;
+  trk_mask_t release_pending;
+  trk_idx_t  release_pick;
+
+  assign release_pending = release_pending_q | (busy_last_q & ~busy);
+
+  always_comb begin
+    release_pick = '0;
+    for (int trk = TRACKERS - 1; trk >= 0; trk--) begin
+      if (release_pending[trk]) begin
+        release_pick = trk_idx_t'(trk);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_last_q <= '0;
+      release_pending_q <= '0;
+      release_valid_o <= 1'b0;
+      release_o <= '0;
+    end else begin
+      busy_last_q <= busy;
+      release_pending_q <= release_pending;
+      release_valid_o <= |release_pending;
+      if (|release_pending) begin
+        release_pending_q[release_pick] <= 1'b0;
+        release_o <= release_pick;
+      end
+    end
+  end
+
+  // POISONED FILLS
+  // The host link logs poisoned H2D data itself, so only HBM fills are logged here
+  always_comb begin
+    hbm_poison_o = '0;
+    hbm_poison_o.valid = hbm_rsp_valid_i && hbm_rsp_i.poison;
+    hbm_poison_o.cls = ERR_POISON_IN;
+    hbm_poison_o.src = ESRC_HBM;
+    hbm_poison_o.unit = 4'(BANK);
+    hbm_poison_o.addr = view[hbm_rsp_i.id[TRK_IDX_W-1:0]].req.addr;
+  end
 
   // LOOKUP
   always_comb begin
@@ -382,5 +443,6 @@ module hdc_tracker_slice
   `HDC_ASSERT_STABLE(pull_stable_a, pull_valid_o, pull_ready_i, pull_o)
   `HDC_ASSERT_STABLE(pool_stable_a, pool_rd_valid_o, pool_rd_ready_i, pool_rd_o)
   `HDC_ASSERT(busy_count_a, int'(busy_count_o) <= TRACKERS)
+  `HDC_ASSERT_NEVER(unlock_idle_a, unlock_valid_i && !busy[unlock_i])
 
 endmodule

@@ -7,6 +7,7 @@ module hdc_wait_buf
   import hdc_bank_pkg::*;
 #(
     parameter int unsigned KEPT = 3,  // entries port traffic may never take
+    parameter int unsigned KEPT_MAINT = 1,  // of those, entries self-snoops may not take
     parameter int unsigned VB_ENTRIES = 32,
     localparam int unsigned COUNT_W = $clog2(WAIT_ENTRIES + 1)
 ) (
@@ -15,6 +16,8 @@ module hdc_wait_buf
 
     // Reservations taken at stage 1
     output logic port_room_o,
+    output logic ss_room_o,     // self-snoops may use their kept entries
+    output logic maint_room_o,  // maintenance may use every entry
     input  logic reserve_i,
     input  logic unreserve_late_i,  // reservation given back at stage 5
     input  logic unreserve_data_i,  // reservation given back after the data stages
@@ -23,6 +26,7 @@ module hdc_wait_buf
     input  line_addr_t lookup_line_i,
     output logic       lookup_valid_o,
     output wait_idx_t  lookup_tail_o,
+    output logic       lookup_pass_o,   // every entry of the line waits for a tracker
 
     // Parking at stage 5, with the predecessor found by the lookup
     input  logic       park_i,
@@ -54,6 +58,7 @@ module hdc_wait_buf
     // Wake conditions
     input logic     [  TRACKERS-1:0] trk_busy_i,
     input logic                      trk_room_i,
+    input logic                      trk_any_free_i,
     input logic                      dirty_grant_i,
     input logic                      notice_grant_i,
     input logic                      lb_room_i,
@@ -160,6 +165,8 @@ module hdc_wait_buf
   assign valid_count = COUNT_W'($countones(valid_q));
   assign used_o = valid_count + reserved_q;
   assign port_room_o = (int'(used_o) + int'(KEPT)) < int'(WAIT_ENTRIES);
+  assign ss_room_o = (int'(used_o) + int'(KEPT_MAINT)) < int'(WAIT_ENTRIES);
+  assign maint_room_o = int'(used_o) < int'(WAIT_ENTRIES);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,7 +184,12 @@ module hdc_wait_buf
   always_comb begin
     lookup_valid_o = 1'b0;
     lookup_tail_o  = '0;
+    lookup_pass_o  = 1'b1;
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      if (valid_q[entry] && park_q[entry].op.req.addr == lookup_line_i &&
+          park_q[entry].reason != WAIT_ANY_TRACKER) begin
+        lookup_pass_o = 1'b0;
+      end
       lookup_tails[entry] = valid_q[entry] && tail_q[entry] &&
           park_q[entry].op.req.addr == lookup_line_i;
       if (lookup_tails[entry]) begin
@@ -206,6 +218,7 @@ module hdc_wait_buf
         WAIT_DIRTY_GRANT: awake[entry] = dirty_grant_i;
         WAIT_NOTICE_GRANT: awake[entry] = notice_grant_i;
         WAIT_LINE_BUFFER: awake[entry] = lb_room_i;
+        WAIT_FREE_TRACKER: awake[entry] = trk_any_free_i;
         default: awake[entry] = 1'b1;
       endcase
       eligible[entry] = valid_q[entry] && !flight_q[entry] && !pred_valid_q[entry] && awake[entry];
