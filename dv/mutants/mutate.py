@@ -146,6 +146,31 @@ def draw(args):
     return 0 if added == args.count else 1
 
 
+def locate(row, lines):
+    """Index of the row's line in lines, or None when it is gone."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    # Edits above the line move it; a line that still stands once in its file is the same line.
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def prune(args):
+    """Drop the rows whose line is gone from the working tree, the one way a row leaves."""
+    rows = read_table()
+    kept = []
+    for row in rows:
+        with open(row["file"]) as handle:
+            lines = handle.readlines()
+        if locate(row, lines) is None:
+            print(f"mutant {row['id']:>3} {row['unit']:10} {row['file']}:{row['line']}: line gone, row leaves")
+        else:
+            kept.append(row)
+    write_table(kept)
+    return 0
+
+
 def _glob(pattern):
     import glob
     return glob.glob(pattern, recursive=True)
@@ -161,13 +186,9 @@ def apply_to_copy(row, root):
     path = os.path.join(root, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Edits above the line move it; a line that still stands once in its file is the same line.
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        index = matches[0]
+    index = locate(row, lines)
+    if index is None:
+        return "line gone"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
@@ -227,12 +248,15 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
+    sub.add_parser("prune")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    if args.command == "draw":
+        return draw(args)
+    return prune(args) if args.command == "prune" else run(args)
 
 
 if __name__ == "__main__":
