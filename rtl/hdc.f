@@ -21,4 +21,8 @@ rtl/regs/hdc_regs.sv
 -f rtl/ingress/hdc_ingress.f
 -f rtl/bank/bank.f
 -f rtl/link/link.f
+-f rtl/snoop/snoop.f
+-f rtl/hostmem/hostmem.f
+-f rtl/maint/maint.f
+-f rtl/errlog/errlog.f
 rtl/top/hdc_top.sv

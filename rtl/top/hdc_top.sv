@@ -110,6 +110,7 @@ module hdc_top
     output logic                   hm_wr_cpl_valid_o,
     input  logic                   hm_wr_cpl_ready_i,
     output logic [   HM_TAG_W-1:0] hm_wr_cpl_tag_o,
+    output logic                   hm_wr_cpl_error_o,
 
     // DEVICE MEMORY, AXI4 MASTER TO THE HBM CONTROLLER
     output logic                  hbm_awvalid_o,
@@ -160,11 +161,13 @@ module hdc_top
     output logic irq_correctable_o,
     output logic irq_uncorrectable_o,
     output logic irq_fatal_o,
+    output logic irq_done_o,
     output logic containment_o
 );
 
   localparam int unsigned BANKS = CFG.banks;
   localparam int unsigned VB_ENTRIES = CFG.dirty_victims + CFG.clean_notices;
+  localparam int unsigned ERR_SOURCES = 2 * BANKS + PORTS + 5;
 
   // RESET
   logic rst_n;
@@ -187,6 +190,22 @@ module hdc_top
   assign init_done = &bank_init_done;
   assign fatal = (|bank_fatal) | bias_fatal;
 
+  logic         maint_start;
+  maint_cmd_t   maint_cmd;
+  logic         maint_busy;
+  logic         maint_done;
+  logic         flip_push;
+  flip_cmd_t    flip_cmd;
+  flip_status_t flip_status;
+  logic         flip_done;
+  logic         elog_sel;
+  logic         elog_write;
+  logic [4:0]   elog_word;
+  logic [APB_DATA_W-1:0] elog_wdata;
+  logic [3:0]   elog_strb;
+  logic [APB_DATA_W-1:0] elog_rdata;
+  logic         elog_error;
+
   hdc_regs #(
       .CFG(CFG)
   ) u_regs (
@@ -203,6 +222,22 @@ module hdc_top
       .apb_pready_o (apb_pready_o),
       .apb_pslverr_o(apb_pslverr_o),
       .csr_o        (csr),
+      .maint_start_o(maint_start),
+      .maint_cmd_o  (maint_cmd),
+      .maint_busy_i (maint_busy),
+      .maint_done_i (maint_done),
+      .flip_push_o  (flip_push),
+      .flip_cmd_o   (flip_cmd),
+      .flip_status_i(flip_status),
+      .flip_done_i  (flip_done),
+      .elog_sel_o   (elog_sel),
+      .elog_write_o (elog_write),
+      .elog_word_o  (elog_word),
+      .elog_wdata_o (elog_wdata),
+      .elog_strb_o  (elog_strb),
+      .elog_rdata_i (elog_rdata),
+      .elog_error_i (elog_error),
+      .irq_done_o   (irq_done_o),
       .init_done_i  (init_done),
       .fatal_i      (fatal),
       .contain_o    (contain),
@@ -224,6 +259,10 @@ module hdc_top
   logic       [PORTS-1:0] port_wdata_ready;
   wr_data_t   [PORTS-1:0] port_wdata;
   err_event_t [PORTS-1:0] port_err;
+  logic hold_valid;
+  page_addr_t hold_page;
+  logic [PORTS-1:0][RD_SLOTS-1:0] port_rd_busy;
+  logic [PORTS-1:0][WR_SLOTS-1:0] port_wr_busy;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     hdc_ingress #(
@@ -284,6 +323,10 @@ module hdc_top
         .wdata_valid_o(port_wdata_valid[port]),
         .wdata_ready_i(port_wdata_ready[port]),
         .wdata_o      (port_wdata[port]),
+        .hold_valid_i (hold_valid),
+        .hold_page_i  (hold_page),
+        .rd_busy_o    (port_rd_busy[port]),
+        .wr_busy_o    (port_wr_busy[port]),
         .err_o        (port_err[port])
     );
   end
@@ -365,6 +408,28 @@ module hdc_top
   line_addr_t                   vb_retire_addr;
   err_event_t  [     BANKS-1:0] bank_err_tag;
   err_event_t  [     BANKS-1:0] bank_err_data;
+  logic            [BANKS-1:0] bank_snp_valid;
+  logic            [BANKS-1:0] bank_snp_ready;
+  bank_snp_req_t   [BANKS-1:0] bank_snp;
+  logic            [BANKS-1:0] bank_snp_rsp_valid;
+  bank_snp_rsp_t   [BANKS-1:0] bank_snp_rsp;
+  logic            [BANKS-1:0] bank_snp_data_valid;
+  snp_data_t       [BANKS-1:0] bank_snp_data;
+  logic            [BANKS-1:0] bank_release_valid;
+  trk_idx_t        [BANKS-1:0] bank_release;
+  logic            [BANKS-1:0] ss_valid;
+  logic            [BANKS-1:0] ss_ready;
+  bank_ss_req_t    [BANKS-1:0] ss_req;
+  logic            [BANKS-1:0] ss_rsp_valid;
+  bank_ss_rsp_t    [BANKS-1:0] ss_rsp;
+  logic            [BANKS-1:0] ss_data_valid;
+  ss_data_t        [BANKS-1:0] ss_data;
+  logic            [BANKS-1:0] ss_unlock_valid;
+  trk_idx_t        [BANKS-1:0] ss_unlock;
+  logic            [BANKS-1:0] bank_maint_valid;
+  logic            [BANKS-1:0] bank_maint_ready;
+  bank_maint_req_t [BANKS-1:0] bank_maint;
+  logic            [BANKS-1:0] bank_maint_done;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     hdc_bank #(
@@ -419,6 +484,28 @@ module hdc_top
         .vb_view_i        (vb_view),
         .vb_retire_valid_i(vb_retire_valid),
         .vb_retire_addr_i (vb_retire_addr),
+        .snp_valid_i      (bank_snp_valid[bank]),
+        .snp_ready_o      (bank_snp_ready[bank]),
+        .snp_i            (bank_snp[bank]),
+        .snp_rsp_valid_o  (bank_snp_rsp_valid[bank]),
+        .snp_rsp_o        (bank_snp_rsp[bank]),
+        .snp_data_valid_o (bank_snp_data_valid[bank]),
+        .snp_data_o       (bank_snp_data[bank]),
+        .release_valid_o  (bank_release_valid[bank]),
+        .release_o        (bank_release[bank]),
+        .ss_valid_i       (ss_valid[bank]),
+        .ss_ready_o       (ss_ready[bank]),
+        .ss_i             (ss_req[bank]),
+        .ss_rsp_valid_o   (ss_rsp_valid[bank]),
+        .ss_rsp_o         (ss_rsp[bank]),
+        .ss_data_valid_o  (ss_data_valid[bank]),
+        .ss_data_o        (ss_data[bank]),
+        .ss_unlock_valid_i(ss_unlock_valid[bank]),
+        .ss_unlock_i      (ss_unlock[bank]),
+        .maint_valid_i    (bank_maint_valid[bank]),
+        .maint_ready_o    (bank_maint_ready[bank]),
+        .maint_i          (bank_maint[bank]),
+        .maint_done_o     (bank_maint_done[bank]),
         .err_tag_o        (bank_err_tag[bank]),
         .err_data_o       (bank_err_data[bank]),
         .fatal_o          (bank_fatal[bank])
@@ -435,6 +522,15 @@ module hdc_top
   logic       vb_d2h_data_ready;
   d2h_data_t  vb_d2h_data;
   err_event_t link_err;
+  logic       snp_in_valid;
+  h2d_snp_t   snp_in;
+  logic       snp_free;
+  logic       snp_rsp_valid;
+  logic       snp_rsp_ready;
+  d2h_rsp_t   snp_rsp;
+  logic       snp_d2h_data_valid;
+  logic       snp_d2h_data_ready;
+  d2h_data_t  snp_d2h_data;
 
   hdc_link #(
       .CFG(CFG)
@@ -492,6 +588,15 @@ module hdc_top
       .vb_data_valid_i       (vb_d2h_data_valid),
       .vb_data_ready_o       (vb_d2h_data_ready),
       .vb_data_i             (vb_d2h_data),
+      .snp_valid_o           (snp_in_valid),
+      .snp_o                 (snp_in),
+      .snp_free_i            (snp_free),
+      .snp_rsp_valid_i       (snp_rsp_valid),
+      .snp_rsp_ready_o       (snp_rsp_ready),
+      .snp_rsp_i             (snp_rsp),
+      .snp_data_valid_i      (snp_d2h_data_valid),
+      .snp_data_ready_o      (snp_d2h_data_ready),
+      .snp_data_i            (snp_d2h_data),
       .err_o                 (link_err)
   );
 
@@ -502,6 +607,13 @@ module hdc_top
   logic        vb_hbm_wr_rsp_valid;
   hbm_wr_rsp_t vb_hbm_wr_rsp;
   err_event_t  vb_err;
+  logic        vb_snp_valid;
+  logic        vb_snp_ready;
+  vb_snp_req_t vb_snp;
+  logic        vb_snp_rsp_valid;
+  vb_snp_rsp_t vb_snp_rsp;
+  logic        vb_snp_data_valid;
+  snp_data_t   vb_snp_data;
 
   hdc_victim_buf #(
       .CFG(CFG)
@@ -532,6 +644,13 @@ module hdc_top
       .hbm_wr_o           (vb_hbm_wr),
       .hbm_wr_rsp_valid_i (vb_hbm_wr_rsp_valid),
       .hbm_wr_rsp_i       (vb_hbm_wr_rsp),
+      .snp_valid_i        (vb_snp_valid),
+      .snp_ready_o        (vb_snp_ready),
+      .snp_i              (vb_snp),
+      .snp_rsp_valid_o    (vb_snp_rsp_valid),
+      .snp_rsp_o          (vb_snp_rsp),
+      .snp_data_valid_o   (vb_snp_data_valid),
+      .snp_data_o         (vb_snp_data),
       .err_o              (vb_err)
   );
 
@@ -547,6 +666,18 @@ module hdc_top
   logic        bias_hbm_wr_rsp_valid;
   hbm_wr_rsp_t bias_hbm_wr_rsp;
   err_event_t  bias_err;
+  logic        hm_bias_req_valid;
+  logic        hm_bias_req_ready;
+  bias_req_t   hm_bias_req;
+  logic        hm_bias_rsp_valid;
+  bias_rsp_t   hm_bias_rsp;
+  logic        flip_pass_valid;
+  logic        flip_pass_ready;
+  flip_pass_t  flip_pass;
+  logic        flip_pass_done;
+  logic        hm_flip_active;
+  logic [MAX_HM_TRACKERS-1:0] hm_rd_busy;
+  logic [MAX_HM_TRACKERS-1:0] hm_wr_busy;
 
   hdc_bias #(
       .CFG(CFG)
@@ -569,16 +700,41 @@ module hdc_top
       .hbm_wr_o          (bias_hbm_wr),
       .hbm_wr_rsp_valid_i(bias_hbm_wr_rsp_valid),
       .hbm_wr_rsp_i      (bias_hbm_wr_rsp),
+      .hm_req_valid_i    (hm_bias_req_valid),
+      .hm_req_ready_o    (hm_bias_req_ready),
+      .hm_req_i          (hm_bias_req),
+      .hm_rsp_valid_o    (hm_bias_rsp_valid),
+      .hm_rsp_o          (hm_bias_rsp),
+      .flip_push_i       (flip_push),
+      .flip_cmd_i        (flip_cmd),
+      .flip_status_o     (flip_status),
+      .flip_done_o       (flip_done),
+      .hold_valid_o      (hold_valid),
+      .hold_page_o       (hold_page),
+      .port_rd_busy_i    (port_rd_busy),
+      .port_wr_busy_i    (port_wr_busy),
+      .flip_pass_valid_o (flip_pass_valid),
+      .flip_pass_ready_i (flip_pass_ready),
+      .flip_pass_o       (flip_pass),
+      .flip_pass_done_i  (flip_pass_done),
+      .vb_view_i         (vb_view),
+      .hm_flip_active_o  (hm_flip_active),
+      .hm_rd_busy_i      (hm_rd_busy),
+      .hm_wr_busy_i      (hm_wr_busy),
       .err_o             (bias_err),
       .fatal_o           (bias_fatal)
   );
 
   // DEVICE MEMORY
-  // The host memory engine is not present yet, so its client ports are tied off.
+  logic        hm_hbm_rd_valid;
   logic        hm_hbm_rd_ready;
+  hbm_rd_req_t hm_hbm_rd;
   logic        hm_hbm_rd_rsp_valid;
+  logic        hm_hbm_rd_rsp_ready;
   hbm_rd_rsp_t hm_hbm_rd_rsp;
+  logic        hm_hbm_wr_valid;
   logic        hm_hbm_wr_ready;
+  hbm_wr_req_t hm_hbm_wr;
   logic        hm_hbm_wr_rsp_valid;
   hbm_wr_rsp_t hm_hbm_wr_rsp;
 
@@ -609,15 +765,15 @@ module hdc_top
       .bias_wr_i          (bias_hbm_wr),
       .bias_wr_rsp_valid_o(bias_hbm_wr_rsp_valid),
       .bias_wr_rsp_o      (bias_hbm_wr_rsp),
-      .hm_rd_valid_i      (1'b0),
+      .hm_rd_valid_i      (hm_hbm_rd_valid),
       .hm_rd_ready_o      (hm_hbm_rd_ready),
-      .hm_rd_i            ('0),
+      .hm_rd_i            (hm_hbm_rd),
       .hm_rd_rsp_valid_o  (hm_hbm_rd_rsp_valid),
-      .hm_rd_rsp_ready_i  (1'b1),
+      .hm_rd_rsp_ready_i  (hm_hbm_rd_rsp_ready),
       .hm_rd_rsp_o        (hm_hbm_rd_rsp),
-      .hm_wr_valid_i      (1'b0),
+      .hm_wr_valid_i      (hm_hbm_wr_valid),
       .hm_wr_ready_o      (hm_hbm_wr_ready),
-      .hm_wr_i            ('0),
+      .hm_wr_i            (hm_hbm_wr),
       .hm_wr_rsp_valid_o  (hm_hbm_wr_rsp_valid),
       .hm_wr_rsp_o        (hm_hbm_wr_rsp),
       .hbm_awvalid_o      (hbm_awvalid_o),
@@ -653,21 +809,160 @@ module hdc_top
       .hbm_ruser_i        (hbm_ruser_i)
   );
 
-  // HOST MEMORY PORT
-  // The host memory engine is a later unit; the port gives no ready until it lands.
-  assign hm_rd_req_ready_o = 1'b0;
-  assign hm_wr_req_ready_o = 1'b0;
-  assign hm_rd_cpl_valid_o = 1'b0;
-  assign hm_rd_cpl_tag_o = '0;
-  assign hm_rd_cpl_keep_o = 1'b0;
-  assign hm_rd_cpl_poison_o = 1'b0;
-  assign hm_rd_cpl_data_o = '0;
-  assign hm_wr_cpl_valid_o = 1'b0;
-  assign hm_wr_cpl_tag_o = '0;
+  // HOST MEMORY ENGINE
+  hm_rd_req_t hm_rd_req;
+  hm_wr_req_t hm_wr_req;
+  hm_rd_cpl_t hm_rd_cpl;
+  hm_wr_cpl_t hm_wr_cpl;
+  err_event_t hm_err;
+
+  assign hm_rd_req = '{tag: hm_rd_req_tag_i, addr: hm_rd_req_addr_i};
+  assign hm_wr_req = '{
+          tag: hm_wr_req_tag_i,
+          addr: hm_wr_req_addr_i,
+          poison: hm_wr_req_poison_i,
+          mask: hm_wr_req_mask_i,
+          data: hm_wr_req_data_i
+      };
+  assign hm_rd_cpl_tag_o = hm_rd_cpl.tag;
+  assign hm_rd_cpl_keep_o = hm_rd_cpl.keep;
+  assign hm_rd_cpl_poison_o = hm_rd_cpl.poison;
+  assign hm_rd_cpl_data_o = hm_rd_cpl.data;
+  assign hm_wr_cpl_tag_o = hm_wr_cpl.tag;
+  assign hm_wr_cpl_error_o = hm_wr_cpl.error;
+
+  hdc_hostmem #(
+      .CFG(CFG)
+  ) u_hostmem (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .csr_i             (csr),
+      .enable_i          (init_done),
+      .contain_i         (contain),
+      .rd_req_valid_i    (hm_rd_req_valid_i),
+      .rd_req_ready_o    (hm_rd_req_ready_o),
+      .rd_req_i          (hm_rd_req),
+      .wr_req_valid_i    (hm_wr_req_valid_i),
+      .wr_req_ready_o    (hm_wr_req_ready_o),
+      .wr_req_i          (hm_wr_req),
+      .rd_cpl_valid_o    (hm_rd_cpl_valid_o),
+      .rd_cpl_ready_i    (hm_rd_cpl_ready_i),
+      .rd_cpl_o          (hm_rd_cpl),
+      .wr_cpl_valid_o    (hm_wr_cpl_valid_o),
+      .wr_cpl_ready_i    (hm_wr_cpl_ready_i),
+      .wr_cpl_o          (hm_wr_cpl),
+      .bias_req_valid_o  (hm_bias_req_valid),
+      .bias_req_ready_i  (hm_bias_req_ready),
+      .bias_req_o        (hm_bias_req),
+      .bias_rsp_valid_i  (hm_bias_rsp_valid),
+      .bias_rsp_i        (hm_bias_rsp),
+      .ss_valid_o        (ss_valid),
+      .ss_ready_i        (ss_ready),
+      .ss_o              (ss_req),
+      .ss_rsp_valid_i    (ss_rsp_valid),
+      .ss_rsp_i          (ss_rsp),
+      .ss_data_valid_i   (ss_data_valid),
+      .ss_data_i         (ss_data),
+      .ss_unlock_valid_o (ss_unlock_valid),
+      .ss_unlock_o       (ss_unlock),
+      .hbm_rd_valid_o    (hm_hbm_rd_valid),
+      .hbm_rd_ready_i    (hm_hbm_rd_ready),
+      .hbm_rd_o          (hm_hbm_rd),
+      .hbm_rd_rsp_valid_i(hm_hbm_rd_rsp_valid),
+      .hbm_rd_rsp_ready_o(hm_hbm_rd_rsp_ready),
+      .hbm_rd_rsp_i      (hm_hbm_rd_rsp),
+      .hbm_wr_valid_o    (hm_hbm_wr_valid),
+      .hbm_wr_ready_i    (hm_hbm_wr_ready),
+      .hbm_wr_o          (hm_hbm_wr),
+      .hbm_wr_rsp_valid_i(hm_hbm_wr_rsp_valid),
+      .hbm_wr_rsp_i      (hm_hbm_wr_rsp),
+      .flip_active_i     (hm_flip_active),
+      .flip_page_i       (hold_page),
+      .rd_busy_o         (hm_rd_busy),
+      .wr_busy_o         (hm_wr_busy),
+      .err_o             (hm_err)
+  );
+
+  // SNOOP ENGINE
+  err_event_t snp_err;
+
+  hdc_snoop #(
+      .CFG(CFG)
+  ) u_snoop (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .contain_i           (contain),
+      .snp_valid_i         (snp_in_valid),
+      .snp_i               (snp_in),
+      .snp_free_o          (snp_free),
+      .rsp_valid_o         (snp_rsp_valid),
+      .rsp_ready_i         (snp_rsp_ready),
+      .rsp_o               (snp_rsp),
+      .data_valid_o        (snp_d2h_data_valid),
+      .data_ready_i        (snp_d2h_data_ready),
+      .data_o              (snp_d2h_data),
+      .bank_snp_valid_o    (bank_snp_valid),
+      .bank_snp_ready_i    (bank_snp_ready),
+      .bank_snp_o          (bank_snp),
+      .bank_rsp_valid_i    (bank_snp_rsp_valid),
+      .bank_rsp_i          (bank_snp_rsp),
+      .bank_data_valid_i   (bank_snp_data_valid),
+      .bank_data_i         (bank_snp_data),
+      .bank_release_valid_i(bank_release_valid),
+      .bank_release_i      (bank_release),
+      .vb_snp_valid_o      (vb_snp_valid),
+      .vb_snp_ready_i      (vb_snp_ready),
+      .vb_snp_o            (vb_snp),
+      .vb_rsp_valid_i      (vb_snp_rsp_valid),
+      .vb_rsp_i            (vb_snp_rsp),
+      .vb_data_valid_i     (vb_snp_data_valid),
+      .vb_data_i           (vb_snp_data),
+      .err_o               (snp_err)
+  );
+
+  // MAINTENANCE AND SCRUBBER
+  hdc_maint #(
+      .CFG(CFG)
+  ) u_maint (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .csr_i            (csr),
+      .enable_i         (init_done),
+      .start_i          (maint_start),
+      .cmd_i            (maint_cmd),
+      .busy_o           (maint_busy),
+      .done_o           (maint_done),
+      .flip_pass_valid_i(flip_pass_valid),
+      .flip_pass_ready_o(flip_pass_ready),
+      .flip_pass_i      (flip_pass),
+      .flip_pass_done_o (flip_pass_done),
+      .bank_valid_o     (bank_maint_valid),
+      .bank_ready_i     (bank_maint_ready),
+      .bank_o           (bank_maint),
+      .bank_done_i      (bank_maint_done),
+      .vb_view_i        (vb_view)
+  );
 
   // ERROR LOG
-  // Correctable and uncorrectable events are counted by the error log, a later unit.
-  assign irq_correctable_o = 1'b0;
-  assign irq_uncorrectable_o = 1'b0;
+  err_event_t [ERR_SOURCES-1:0] err_events;
+
+  assign err_events = {snp_err, hm_err, bias_err, vb_err, link_err, port_err, bank_err_data, bank_err_tag};
+
+  hdc_err_log #(
+      .SOURCES(ERR_SOURCES)
+  ) u_err_log (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .err_i              (err_events),
+      .reg_sel_i          (elog_sel),
+      .reg_write_i        (elog_write),
+      .reg_word_i         (elog_word),
+      .reg_wdata_i        (elog_wdata),
+      .reg_strb_i         (elog_strb),
+      .reg_rdata_o        (elog_rdata),
+      .reg_error_o        (elog_error),
+      .irq_correctable_o  (irq_correctable_o),
+      .irq_uncorrectable_o(irq_uncorrectable_o)
+  );
 
 endmodule
