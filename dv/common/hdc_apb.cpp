@@ -14,7 +14,7 @@ void ApbDriver::edge(const ApbIn& in) {
       Access a = queue_.front();
       queue_.pop_front();
       handshakes++;
-      chk_.check(!in.pslverr, "APB %s of 0x%03x answered PSLVERR", a.write ? "write" : "read", a.addr);
+      chk_.check(a.error_expected || !in.pslverr, "APB %s of 0x%03x answered PSLVERR", a.write ? "write" : "read", a.addr);
       if (a.done) a.done(in.prdata, in.pslverr);
       out = ApbOut();
       waited_ = 0;

@@ -27,6 +27,10 @@ class ApbDriver {
 
   void write(uint32_t addr, uint32_t data) { queue_.push_back({true, addr, data, nullptr}); }
   void read(uint32_t addr, std::function<void(uint32_t, bool)> done) { queue_.push_back({false, addr, 0, std::move(done)}); }
+  // The caller checks PSLVERR of this access itself
+  void access(bool write, uint32_t addr, uint32_t data, std::function<void(uint32_t, bool)> done) {
+    queue_.push_back({write, addr, data, std::move(done), true});
+  }
   void edge(const ApbIn& in);
   void reset();
   bool idle() const { return queue_.empty() && !out.psel; }
@@ -40,6 +44,7 @@ class ApbDriver {
     bool write;
     uint32_t addr, data;
     std::function<void(uint32_t, bool)> done;
+    bool error_expected = false;
   };
   Checker& chk_;
   std::deque<Access> queue_;

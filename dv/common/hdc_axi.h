@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <vector>
 
@@ -43,6 +44,7 @@ struct AxiTxn {
   std::vector<Beat> beats;  // write data, or read data as returned
   std::vector<Beat> expect;  // read data the reference model predicts
   std::vector<uint8_t> expect_poison;
+  std::map<uint64_t, std::vector<MemLine>> alternatives;  // other values a line may return, where a host write is in a free order
 
   uint8_t bresp = 0;
   uint64_t t_queued = 0;

@@ -58,6 +58,7 @@ void HbmModel::edge(const HbmIn& in) {
     write_wait_.erase(write_wait_.begin() + b_index_);
     write_ids_.erase(p.id);
     handshakes++;
+    if (on_write_done) on_write_done(p.id, p.addr, out.bresp);
     out.bvalid = false;
   }
 

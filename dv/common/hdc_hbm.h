@@ -83,6 +83,7 @@ class HbmModel {
   HbmKnobs knobs;
   std::function<void(unsigned id, uint64_t addr)> on_read;  // AR accepted
   std::function<void(unsigned id, uint64_t addr, const Line& data, uint64_t strb, bool poison)> on_write;  // AW and W paired
+  std::function<void(unsigned id, uint64_t addr, unsigned bresp)> on_write_done;  // B handshake
   uint64_t reads = 0, writes = 0, handshakes = 0;
   size_t in_flight() const { return read_wait_.size() + write_wait_.size() + aw_.size() + w_.size(); }
 

@@ -36,6 +36,9 @@ void HostLink::reset() {
     r.snooped = false;
     r.forwarded = false;
     r.state = 0;
+    r.owned_for_write = false;
+    r.host_memory_accesses = 0;
+    r.dirty = false;
   }
   rsp_queue_.clear();
   data_queue_.clear();
@@ -43,6 +46,7 @@ void HostLink::reset() {
   sent_.clear();
   d2h_credits_ = {0, 0, 0};
   d2h_owed_ = {knobs.req_credits, knobs.rsp_credits, knobs.data_credits};
+  d2h_extra_ = {0, 0, 0};
   h2d_credits_ = {0, 0, 0};
   out = LinkOut();
 }
@@ -81,6 +85,102 @@ bool HostLink::quiet() const {
   return rsp_queue_.empty() && data_queue_.empty() && snp_queue_.empty() && sent_.empty();
 }
 
+bool HostLink::may_access(uint64_t line) const {
+  if (home && home(line) == kDeviceBias) return true;
+  const HostLine* r = record(line);
+  return !r || (r->state == 0 && !r->busy && !r->snooped && !r->dirty);
+}
+
+void HostLink::host_access_queued(uint64_t line) { rec(line).host_memory_accesses++; }
+
+void HostLink::host_access_done(uint64_t line, bool read, bool keep) {
+  HostLine& r = rec(line);
+  if (!chk_.check(r.host_memory_accesses > 0, "host memory access of line 0x%llx completed, none was open", (unsigned long long)line))
+    return;
+  r.host_memory_accesses--;
+  if (!read || !keep) return;
+  r.copy = true;
+  chk_.check(r.state < 2, "host keeps line 0x%llx from a read completion while the device owns it in %s", (unsigned long long)line,
+             r.state == 3 ? "M" : "E");
+}
+
+size_t HostLink::dirty_lines() const {
+  size_t n = 0;
+  for (auto& [line, r] : records_) n += r.dirty;
+  return n;
+}
+
+void HostLink::send_write_back(uint64_t line) {
+  HostLine& r = rec(line);
+  if (!r.dirty) return;
+  r.dirty = false;
+  if (write_back) write_back(line, r.held.data, r.held.poison);
+}
+
+void HostLink::flush_write_backs() {
+  std::vector<uint64_t> lines;
+  for (auto& [line, r] : records_)
+    if (r.dirty) lines.push_back(line);
+  for (uint64_t line : lines) send_write_back(line);
+}
+
+void HostLink::forget(uint64_t line) {
+  HostLine& r = rec(line);
+  r.state = 0;
+  r.owned_for_write = false;
+}
+
+unsigned HostLink::check_invariants(const std::function<bool(uint64_t)>& device_bias) {
+  unsigned wrong = 0;
+  for (auto& [line, r] : records_) {
+    bool held = r.copy || r.dirty;
+    if (held && device_bias && device_bias(line)) {
+      wrong++;
+      chk_.error("host holds a %s copy of device-bias line 0x%llx", r.dirty ? "dirty" : "clean", (unsigned long long)line);
+    }
+    if (held && r.state >= 2) {
+      wrong++;
+      chk_.error("line 0x%llx has two writers: the device owns it in %s and the host holds a %s copy", (unsigned long long)line,
+                 r.state == 3 ? "M" : "E", r.dirty ? "dirty" : "clean");
+    }
+  }
+  return wrong;
+}
+
+bool HostLink::response_open(uint64_t line, unsigned op) const {
+  for (const Request& q : requests_)
+    if (q.live && q.line == line && q.op == op) return true;
+  return false;
+}
+
+bool HostLink::line_go_sent(uint64_t line) const {
+  for (const Request& q : requests_)
+    if (q.live && q.line == line && q.op <= kRdOwnNoData && q.go_sent) return true;
+  return false;
+}
+
+bool HostLink::line_data_sent(uint64_t line) const {
+  for (const Request& q : requests_)
+    if (q.live && q.line == line && q.op <= kRdOwnNoData && q.data_sent) return true;
+  return false;
+}
+
+bool HostLink::evict_data_owed(uint64_t line) const {
+  for (const Request& q : requests_)
+    if (q.live && q.line == line && q.op == kDirtyEvict && q.pulled) return true;
+  return false;
+}
+
+void HostLink::grant(uint64_t line, unsigned op) {
+  HostLine& r = rec(line);
+  chk_.check(!r.dirty && r.host_memory_accesses == 0,
+             "host model granted line 0x%llx with %s outstanding, against HP-E-21 and HP-E-22", (unsigned long long)line,
+             r.dirty ? "a dirty copy" : "a host memory access");
+  r.state = op;
+  r.copy = false;
+  if (on_granted) on_granted(line);
+}
+
 void HostLink::describe() const {
   chk_.debug("host link: device holds D2H credits %u %u %u, host holds H2D credits %u %u %u, %zu responses and %zu data queued",
              d2h_credits_[0], d2h_credits_[1], d2h_credits_[2], h2d_credits_[0], h2d_credits_[1], h2d_credits_[2],
@@ -104,6 +204,7 @@ bool HostLink::snoop(unsigned op, uint64_t line) {
     snoops_[tag].live = true;
     snoops_[tag].op = op;
     snoops_[tag].line = line;
+    snoops_[tag].created = chk_.cycle;
     r.snooped = true;
     snp_queue_.push_back({chk_.cycle, op, tag, line});
     return true;
@@ -169,7 +270,10 @@ void HostLink::take_request(unsigned op, unsigned tag, uint64_t line) {
                  r.state == 3 ? "M" : "E");
       break;
     case kRdOwnNoData:
-      chk_.check(r.state == 0, "RdOwnNoData of line 0x%llx that the device already holds", (unsigned long long)line);
+      // An S line may be upgraded (HP-E-05). An E record that a flip left may be stale, and the host answers GO-E
+      // all the same (HP-E-25, HP-E-27).
+      chk_.check(r.state <= 1 || (r.state == 2 && in_flip && in_flip(line)), "RdOwnNoData of line 0x%llx that the device holds in %s",
+                 (unsigned long long)line, r.state == 3 ? "M" : "E");
       break;
     case kCleanEvict: {
       chk_.check(r.state == 2, "CleanEvict of line 0x%llx that the host granted in state %u, not E", (unsigned long long)line,
@@ -190,6 +294,8 @@ void HostLink::take_request(unsigned op, unsigned tag, uint64_t line) {
   q.issued = chk_.cycle;
   r.busy = true;
   r.forwarded = false;
+  if (op == kRdOwnNoData) send_write_back(line);
+  if (on_request) on_request(op, tag, line);
 
   uint64_t now = chk_.cycle;
   if (evict) {
@@ -222,6 +328,7 @@ void HostLink::take_response(unsigned op, unsigned tag) {
   if (op == kRspSFwdM)
     chk_.error("%s of line 0x%llx answered RspSFwdM, which this device never sends", snp_names[s.op & 3],
                (unsigned long long)s.line);
+  chk_.debug("D2H %s snoop tag 0x%02x line 0x%llx", d2h_rsp_name(op), tag, (unsigned long long)s.line);
   s.responded = true;
   s.rsp = op;
   s.fwd = op == kRspIFwdM || op == kRspSFwdM || op == kRspVFwdV;
@@ -241,6 +348,18 @@ void HostLink::take_response(unsigned op, unsigned tag) {
   chk_.check(op == kRspSFwdM || ((allowed >> op) & 1), "%s of line 0x%llx answered %s, host granted state %u", snp_names[s.op & 3],
              (unsigned long long)s.line, d2h_rsp_name(op), s.state_before);
 
+  // A line granted in M, or for a RdOwn, is modified in the device or in its dirty victim until a snoop
+  // forwards it, so only a forwarding answer fits. Lost lines under containment and flip records are the exceptions.
+  bool owner_of_dirty = where != kDeviceBias && (s.state_before == 3 || (s.state_before == 2 && s.owned_for_write));
+  bool excused = containment || (in_flip && in_flip(s.line));
+  if (owner_of_dirty && !excused && op != kRspSFwdM)
+    chk_.check(op == kRspIFwdM || op == kRspVFwdV, "%s of line 0x%llx that the device owns dirty answered %s",
+               snp_names[s.op & 3], (unsigned long long)s.line, d2h_rsp_name(op));
+  if (s.op == kSnpCur)
+    chk_.check(op == kRspIHitI || op == kRspVHitV || op == kRspVFwdV, "SnpCur of line 0x%llx answered %s, which changes its state",
+               (unsigned long long)s.line, d2h_rsp_name(op));
+  s.t_response = chk_.cycle;
+
   HostLine& r = rec(s.line);
   bool clean_claim = op == kRspSHitSE || op == kRspIHitSE || op == kRspVHitV;
   if (clean_claim && s.state_before >= 2 && check_data) {
@@ -249,11 +368,14 @@ void HostLink::take_response(unsigned op, unsigned tag) {
   }
   if (op == kRspIHitI || op == kRspIHitSE || op == kRspIFwdM) {
     r.state = 0;
+    r.owned_for_write = false;
     if (op == kRspIFwdM) r.forwarded = true;
   } else if (op == kRspSHitSE || op == kRspSFwdM) {
     r.state = 1;
+    r.owned_for_write = false;
   }
   if (!s.fwd && s.data_seen) chk_.error("snoop tag 0x%02x sent data and then %s, which forwards none", tag, d2h_rsp_name(op));
+  if (s.fwd && s.data_seen) absorb_snoop_data(s);
   if (!s.fwd || s.data_seen) retire_snoop(tag);
 }
 
@@ -264,7 +386,10 @@ bool HostLink::home_done(uint64_t line) const {
   for (unsigned tag = 0; tag < requests_.size(); tag++) {
     const Request& q = requests_[tag];
     if (!q.live || q.line != line) continue;
-    if (q.op == kDirtyEvict) return false;
+    if (q.op == kDirtyEvict) {
+      if (q.pulled) return false;
+      continue;
+    }
     if (q.go_sent) continue;
     bool due = false;
     for (const Message& m : rsp_queue_) due |= m.tag == tag && m.due <= now;
@@ -280,10 +405,47 @@ bool HostLink::response_ahead(const Message& snoop) const {
   return false;
 }
 
+// A response that falls due after a snoop of its line was sent waits until the snoop is answered, because the host
+// handles one transaction per line (HP-E-22).
+bool HostLink::snoop_ahead(const Message& response) const {
+  for (const Snoop& s : snoops_)
+    if (s.live && s.line == response.line && s.created < response.due) return true;
+  return false;
+}
+
+// Forwarded data goes to host memory, or for a host-bias line back to device memory over the host memory
+// port. After RspVFwdV the device still owns the line, so the host only reads it and writes nothing back.
+void HostLink::absorb_snoop_data(Snoop& s) {
+  if (home && home(s.line) == kHostBiasDevice) {
+    if (s.rsp == kRspVFwdV) return;
+    HostLine& r = rec(s.line);
+    r.dirty = true;
+    r.held = {s.data, s.data_poison};
+    if (!knobs.hold_write_backs) send_write_back(s.line);
+  } else {
+    write(s.line, s.data, s.data_poison);
+  }
+}
+
 void HostLink::retire_snoop(unsigned tag) {
   Snoop& s = snoops_[tag & 255];
   rec(s.line).snooped = false;
   s.live = false;
+  SnoopRecord log;
+  log.tag = tag;
+  log.op = s.op;
+  log.line = s.line;
+  log.state_before = s.state_before;
+  log.conflict = s.conflict;
+  log.t_sent = s.t_sent;
+  log.t_response = s.t_response;
+  log.t_data = s.t_data;
+  log.rsp = s.rsp;
+  log.has_data = s.fwd;
+  log.data_poison = s.data_poison;
+  log.data = s.data;
+  snoop_log.push_back(log);
+  if (on_snoop_done) on_snoop_done(snoop_log.back());
 }
 
 void HostLink::take_data(unsigned kind, unsigned tag, bool poison, const Line& data) {
@@ -294,13 +456,14 @@ void HostLink::take_data(unsigned kind, unsigned tag, bool poison, const Line& d
       return;
     }
     s.data_seen = true;
+    s.t_data = chk_.cycle;
+    s.data_poison = poison;
+    s.data = data;
     if (check_data) check_data(s.line, data, poison, "snoop data");
-    if (home && home(s.line) == kHostBiasDevice) {
-      if (write_back) write_back(s.line, data, poison);
-    } else {
-      write(s.line, data, poison);
+    if (s.responded) {
+      absorb_snoop_data(s);
+      retire_snoop(tag);
     }
-    if (s.responded) retire_snoop(tag);
     return;
   }
   Request& q = requests_[tag & 511];
@@ -312,7 +475,9 @@ void HostLink::take_data(unsigned kind, unsigned tag, bool poison, const Line& d
   if (!q.drop_data) {
     if (check_data) check_data(q.line, data, poison, "EVICT data");
     if (home && home(q.line) == kHostBiasDevice) {
-      if (write_back) write_back(q.line, data, poison);
+      r.dirty = true;
+      r.held = {data, poison};
+      if (!knobs.hold_write_backs) send_write_back(q.line);
     } else {
       write(q.line, data, poison);
     }
@@ -356,7 +521,7 @@ void HostLink::edge(const LinkIn& in) {
     if (!pulses[c]) continue;
     link_up_ = true;
     h2d_credits_[c]++;
-    if (c == kChanData) chk_.debug("H2D data credit returned, host holds %u", h2d_credits_[c]);
+    if (c != kChanResponse) chk_.debug("H2D %s credit returned, host holds %u", h2d_names[c], h2d_credits_[c]);
     chk_.check(h2d_credits_[c] <= h2d_limit_[c], "device returned H2D %s credits beyond its %u", h2d_names[c], h2d_limit_[c]);
   }
 
@@ -365,10 +530,15 @@ void HostLink::edge(const LinkIn& in) {
     handshakes++;
     if (channel == kChanSnoop) {
       snoops_sent++;
+      Snoop& s = snoops_[m.tag];
+      s.t_sent = chk_.cycle;
+      for (const Request& q : requests_) s.conflict |= q.live && q.line == m.line && q.op <= kRdOwnNoData;
+      if (response_open(m.line, kDirtyEvict)) snoops_to_victims++;
       continue;
     }
     Request& q = requests_[m.tag];
     HostLine& r = rec(q.line);
+    if (channel == kChanResponse && on_response) on_response(m.op, m.tag, q.line);
     if (channel == kChanData) {
       q.data_sent = true;
       data_sent++;
@@ -379,11 +549,13 @@ void HostLink::edge(const LinkIn& in) {
       r.busy = false;
     } else if (m.op <= kGoM) {
       q.go_sent = true;
-      if (m.op != kGoI) r.state = m.op;
-      if (m.op >= kGoE && on_granted) on_granted(q.line);
+      if (m.op == kGoS) r.state = m.op;
+      if (m.op >= kGoE) grant(q.line, m.op);
+      r.owned_for_write = q.op == kRdOwn;
     } else if (m.op == kWritePull) {
       q.pulled = true;
       r.state = 0;
+      r.owned_for_write = false;
     } else {
       q.live = false;
       r.state = 0;
@@ -408,7 +580,11 @@ void HostLink::drive() {
   bool* credit[3] = {&out.req_credit, &out.rsp_credit, &out.data_credit};
   for (unsigned c = 0; c < 3; c++) {
     *credit[c] = false;
-    if (link_up_ && d2h_owed_[c] && !rng_.chance(knobs.credit_stall)) {
+    if (link_up_ && d2h_extra_[c]) {
+      *credit[c] = true;
+      d2h_extra_[c]--;
+      d2h_credits_[c]++;
+    } else if (link_up_ && d2h_owed_[c] && !(c == kChanData && knobs.hold_data_credits) && !rng_.chance(knobs.credit_stall)) {
       *credit[c] = true;
       d2h_owed_[c]--;
       d2h_credits_[c]++;
@@ -418,14 +594,24 @@ void HostLink::drive() {
   // H2D RESPONSE
   // The earliest due message goes first. A WritePull turns into WritePullDrop
   // once the line's data has been forwarded by a snoop.
-  auto pick = [&](std::deque<Message>& queue) -> int {
+  auto pick = [&](std::deque<Message>& queue, bool gated) -> int {
     int best = -1;
-    for (size_t i = 0; i < queue.size(); i++)
-      if (queue[i].due <= now && (best < 0 || queue[i].due < queue[best].due)) best = int(i);
+    for (size_t i = 0; i < queue.size(); i++) {
+      if (queue[i].due > now || (best >= 0 && queue[i].due >= queue[best].due)) continue;
+      if (gated) {
+        const HostLine& r = rec(queue[i].line);
+        bool wait = (r.snooped && snoop_ahead(queue[i])) || r.host_memory_accesses || r.dirty;
+        if (wait) {
+          response_wait_cycles++;
+          continue;
+        }
+      }
+      best = int(i);
+    }
     return best;
   };
   out.rsp_valid = false;
-  int i = pick(rsp_queue_);
+  int i = pick(rsp_queue_, true);
   if (i >= 0 && h2d_credits_[kChanResponse] && !rng_.chance(knobs.send_stall)) {
     Message m = rsp_queue_[i];
     rsp_queue_.erase(rsp_queue_.begin() + i);
@@ -443,7 +629,7 @@ void HostLink::drive() {
 
   // H2D DATA
   out.data_valid = false;
-  i = pick(data_queue_);
+  i = pick(data_queue_, false);
   if (i >= 0 && h2d_credits_[kChanData] && !rng_.chance(knobs.send_stall)) {
     Message m = data_queue_[i];
     data_queue_.erase(data_queue_.begin() + i);
@@ -462,7 +648,8 @@ void HostLink::drive() {
       rng_.chance(knobs.snoop_rate)) {
     uint64_t line = snoop_lines[rng_.below(snoop_lines.size())];
     HostLine& r = rec(line);
-    if (!r.snooped && (!r.busy || home_done(line))) snoop(unsigned(rng_.below(3)), line);
+    bool may = !r.snooped && !r.host_memory_accesses && !r.dirty && !evict_data_owed(line);
+    if (may && (!r.busy || home_done(line) || rng_.chance(knobs.snoop_before_go))) snoop(unsigned(rng_.below(3)), line);
   }
 
   // A snoop waits for every response to its line that the host sent before it
@@ -471,7 +658,9 @@ void HostLink::drive() {
   if (snp_queue_.empty() || !h2d_credits_[kChanSnoop] || rng_.chance(knobs.send_stall)) return;
   for (auto it = snp_queue_.begin(); it != snp_queue_.end(); ++it) {
     Snoop& s = snoops_[it->tag];
-    if (response_ahead(*it)) {
+    bool pull_now = false;
+    for (auto& [channel, sent] : sent_) pull_now |= channel == kChanResponse && sent.line == it->line && sent.op == kWritePull;
+    if (response_ahead(*it) || evict_data_owed(it->line) || pull_now) {
       if (!s.held) snoops_held++;
       s.held = true;
       continue;
@@ -482,12 +671,17 @@ void HostLink::drive() {
 
     // A response presented in this cycle is seen by the snoop (HP-E-14)
     s.state_before = rec(m.line).state;
+    s.owned_for_write = rec(m.line).owned_for_write;
     for (auto& [channel, sent] : sent_) {
       if (channel != kChanResponse || sent.line != m.line) continue;
-      if (sent.op >= kGoS && sent.op <= kGoM) s.state_before = sent.op;
+      if (sent.op >= kGoS && sent.op <= kGoM) {
+        s.state_before = sent.op;
+        s.owned_for_write = requests_[sent.tag].op == kRdOwn;
+      }
       if (sent.op == kWritePull || sent.op == kWritePullDrop || (sent.op == kGoI && requests_[sent.tag].op == kCleanEvict))
         s.state_before = 0;
     }
+    chk_.debug("H2D snoop op %u tag 0x%02x line 0x%llx, host record %u", m.op, m.tag, (unsigned long long)m.line, s.state_before);
     out.snp_valid = true;
     out.snp_op = m.op;
     out.snp_tag = m.tag;

@@ -70,7 +70,10 @@ struct LinkKnobs {
   double credit_stall = 0.0;  // chance of holding back a credit pulse
   double send_stall = 0.0;  // chance of holding back an H2D message
   double snoop_rate = 0.0;  // chance per cycle of a snoop, once the device gives snoop credits
+  double snoop_before_go = 0.0;  // chance that a random snoop may go to a line whose GO is not due yet
   unsigned evict_latency = 40;  // eviction to WritePull or WritePullDrop
+  bool hold_write_backs = false;  // keep dirty host-bias data until the device asks for the line again
+  bool hold_data_credits = false;  // give back no D2H data credit the device spends
 };
 
 struct LinkLimits {  // the device's H2D credits, from the build
@@ -84,6 +87,23 @@ struct HostLine {
   bool busy = false;  // request or eviction outstanding
   bool forwarded = false;  // RspIFwdM seen since the DirtyEvict
   bool snooped = false;  // a snoop is in flight
+  bool owned_for_write = false;  // granted for a RdOwn, so the device holds it in M
+  unsigned host_memory_accesses = 0;  // host memory port accesses in flight, a transaction of the host
+  bool dirty = false;  // the host holds data newer than device memory, to be written back
+  bool copy = false;  // the host keeps a clean copy from a read completion with keep = 1
+  MemLine held;  // the dirty data
+};
+
+// One snoop as the host saw it answered
+struct SnoopRecord {
+  unsigned tag = 0, op = 0;
+  uint64_t line = 0;
+  unsigned state_before = 0;
+  bool conflict = false;  // a request of the line, so a tracker, was open when it was sent
+  uint64_t t_sent = 0, t_response = 0, t_data = 0;
+  unsigned rsp = 0;
+  bool has_data = false, data_poison = false;
+  Line data;
 };
 
 // Host link controller and home agent. It owns the host memory image, grants
@@ -113,8 +133,24 @@ class HostLink {
   // Wiring into the environment
   std::function<unsigned(uint64_t line)> home;
   std::function<void(uint64_t line, const Line& data, bool poison, const char* what)> check_data;
-  std::function<void(uint64_t line, const Line& data, bool poison)> write_back;  // host-bias device line to HBM
+  std::function<void(uint64_t line, const Line& data, bool poison)> write_back;  // host-bias device line, over the host memory port
   std::function<void(uint64_t line)> on_granted;  // GO-E or GO-M sent
+  std::function<void(unsigned op, unsigned tag, uint64_t line)> on_request;  // D2H request taken
+  std::function<void(unsigned op, unsigned tag, uint64_t line)> on_response;  // H2D response seen by the device
+  std::function<void(const SnoopRecord&)> on_snoop_done;  // response and any data received
+  std::function<bool(uint64_t line)> in_flip;  // the line's page is in a flip, so an E record may be stale (HP-E-25)
+
+  // HOST MEMORY PORT ACCESSES OF THE HOST
+  // Every access counts as a transaction of its line from its queueing to its completion (HP-E-22).
+  void host_access_queued(uint64_t line);
+  void host_access_done(uint64_t line, bool read, bool keep);
+  bool may_access(uint64_t line) const;  // HP-E-23 and one transaction per line
+  void flush_write_backs();  // every dirty line the host holds goes to device memory
+  void give_credits(unsigned channel, unsigned count) { d2h_extra_[channel] += count; }  // 0 request, 1 response, 2 data, also when held
+  size_t dirty_lines() const;
+  bool containment = false;  // D2H data may carry poison that the line does not have
+  void forget(uint64_t line);  // the device dropped the line without a message
+  unsigned check_invariants(const std::function<bool(uint64_t)>& device_bias);  // one writer, no device-bias copy
 
   LinkOut out;
   LinkKnobs knobs;
@@ -125,6 +161,12 @@ class HostLink {
   unsigned snoop_credits() const { return h2d_credits_[0]; }
 
   // MEASUREMENT
+  std::vector<SnoopRecord> snoop_log;
+  uint64_t response_wait_cycles = 0;  // a due response waited for a snoop or a host access of its line
+  uint64_t snoops_to_victims = 0;
+  bool response_open(uint64_t line, unsigned op) const;  // a request of the line waits for this answer
+  bool line_go_sent(uint64_t line) const;
+  bool line_data_sent(uint64_t line) const;
   uint64_t handshakes = 0;
   uint64_t data_sent = 0, requests = 0, snoops_sent = 0;
   uint64_t snoops_held = 0;  // snoops that waited for an earlier response to their line
@@ -157,14 +199,25 @@ class HostLink {
     bool held = false;
     unsigned rsp = 0;
     unsigned state_before = 0;
+    bool owned_for_write = false;
+    bool conflict = false;
+    uint64_t created = 0;
+    uint64_t t_sent = 0, t_response = 0, t_data = 0;
+    bool data_poison = false;
+    Line data;
   };
 
   void take_request(unsigned op, unsigned tag, uint64_t line);
   void take_response(unsigned op, unsigned tag);
   void take_data(unsigned kind, unsigned tag, bool poison, const Line& data);
   void retire_snoop(unsigned tag);
+  void absorb_snoop_data(Snoop& s);
   bool home_done(uint64_t line) const;
   bool response_ahead(const Message& snoop) const;
+  bool snoop_ahead(const Message& response) const;
+  bool evict_data_owed(uint64_t line) const;
+  void grant(uint64_t line, unsigned op);
+  void send_write_back(uint64_t line);
   void drive();
   HostLine& rec(uint64_t line) { return records_[line]; }
 
@@ -179,6 +232,7 @@ class HostLink {
   std::vector<std::pair<unsigned, Message>> sent_;  // driven now, seen by the device at the next edge
   std::array<unsigned, 3> d2h_credits_{};  // held by the device: request, response, data
   std::array<unsigned, 3> d2h_owed_{};  // pulses still to give
+  std::array<unsigned, 3> d2h_extra_{};  // pulses a test asked for
   bool link_up_ = false;                // the device has returned its first H2D credit
   std::array<unsigned, 3> h2d_credits_{};  // held by the host: snoop, response, data
   std::array<unsigned, 3> h2d_limit_{};

@@ -90,7 +90,7 @@ void RefModel::apply(uint64_t line, const Line& data, LineMask mask, bool poison
     v.poison = true;
   else if (clear_by_mask && mask == kFullMask)
     v.poison = false;
-  s.versions.push_back({v, serial});
+  s.versions.push_back({v, serial, data, mask, poison});
 }
 
 bool RefModel::matches(const MemLine& v, const Line& data, bool poison) const {
@@ -113,7 +113,7 @@ void RefModel::poison_line(uint64_t line) {
   LineState& s = state(line);
   MemLine v = s.versions.back().value;
   v.poison = true;
-  s.versions.push_back({v, ++write_serial_});
+  s.versions.push_back({v, ++write_serial_, Line(), 0, true});
   s.floor = s.versions.size() - 1;
 }
 
@@ -132,6 +132,11 @@ void RefModel::resync(const std::set<uint64_t>& uncertain) {
   }
   open_writes_.clear();
   open_hm_writes_.clear();
+  hm_write_serials_.clear();
+  hm_writes_per_line_.clear();
+  hm_acks_.clear();
+  hm_acks_used_.clear();
+  open_reads_.clear();
 }
 
 // ACCELERATOR PORTS
@@ -153,6 +158,14 @@ void RefModel::axi_addr(AxiTxn& t) {
         t.expect[n].strb |= uint64_t(1) << l;
       }
       t.expect_poison[n] = v.poison;
+    }
+
+    // A read of a line with a host write in flight may see the line before or after that write
+    for (uint64_t line : lines_of_read(t)) {
+      open_reads_[line].insert(&t);
+      if (!hm_write_open(line)) continue;
+      LineState& s = state(line);
+      for (size_t i = s.floor; i < s.versions.size(); i++) t.alternatives[line].push_back(s.versions[i].value);
     }
     return;
   }
@@ -210,6 +223,12 @@ void RefModel::axi_done(AxiTxn& t) {
   }
 
   reads_checked++;
+  for (uint64_t line : lines_of_read(t)) {
+    auto it = open_reads_.find(line);
+    if (it == open_reads_.end()) continue;
+    it->second.erase(&t);
+    if (it->second.empty()) open_reads_.erase(it);
+  }
   unsigned bus = build_.bus_bytes;
   unsigned user_all = (1u << (bus / 8)) - 1;
   for (unsigned n = 0; n < t.beat_count() && n < t.beats.size(); n++) {
@@ -222,6 +241,21 @@ void RefModel::axi_done(AxiTxn& t) {
     bool unchecked = state(line).unchecked;
     beats_checked++;
     if (allow_any_poison && got.resp == kSlvErr) continue;
+    auto alt = t.alternatives.find(line);
+    if (alt != t.alternatives.end()) {
+      uint64_t base = beat_addr(t, n) & ~uint64_t(bus - 1);
+      bool fits = false;
+      for (const MemLine& v : alt->second) {
+        if (v.poison || (containment && got.t_presented >= containment_since)) {
+          fits |= got.resp == kSlvErr && got.user == user_all;
+          continue;
+        }
+        bool same = got.resp == kOkay && got.user == 0;
+        for (unsigned l = lo; l <= hi && same; l++) same = got.byte(l) == v.data.byte(unsigned((base + l) & 63));
+        fits |= same;
+      }
+      if (fits) continue;
+    }
     if (poison) {
       poisoned_beats++;
       chk_.check(got.resp == kSlvErr && got.user == user_all,
@@ -246,50 +280,154 @@ void RefModel::axi_done(AxiTxn& t) {
   }
 }
 
+std::vector<uint64_t> RefModel::lines_of_read(const AxiTxn& t) const {
+  std::vector<uint64_t> lines;
+  for (unsigned n = 0; n < t.beat_count(); n++) {
+    uint64_t line = beat_addr(t, n) >> kLineShift;
+    if (std::find(lines.begin(), lines.end(), line) == lines.end()) lines.push_back(line);
+  }
+  return lines;
+}
+
 // HOST MEMORY PORT
+// A write becomes a version of its line at its request handshake. A read may return
+// any version from the oldest one it can still see at its handshake to the newest at
+// its completion, except versions made by host writes accepted after it.
+
+// The host writes a host-bias line only while the device does not own it, and the device performs
+// an accelerator write of the line only after the host's GO-E, which waits for the host write's
+// completion. An accelerator write accepted earlier is therefore performed after the host write.
+void RefModel::insert_ahead_of_open_writes(uint64_t line, const HmAccess& a, uint64_t serial) {
+  std::set<uint64_t> open;
+  for (auto& [txn, ops] : open_writes_)
+    for (const WriteOp& op : ops)
+      if (op.line == line) open.insert(op.serial);
+  LineState& s = state(line);
+  size_t first = s.versions.size();
+  for (size_t i = s.floor; i < s.versions.size(); i++)
+    if (open.count(s.versions[i].serial)) {
+      first = i;
+      break;
+    }
+  std::vector<Version> later(s.versions.begin() + long(first), s.versions.end());
+  s.versions.resize(first);
+  apply(line, a.data, a.mask, a.poison, true, serial);
+  for (const Version& v : later) apply(line, v.data, v.mask, v.poison, true, v.serial);
+}
+
+bool RefModel::hm_write_open(uint64_t line) const {
+  auto it = hm_writes_per_line_.find(line);
+  return it != hm_writes_per_line_.end() && it->second > 0;
+}
+
+bool RefModel::value_matches(const MemLine& want, const Line& data, bool poison) const {
+  return want.poison == poison && (poison || want.data == data);
+}
 
 void RefModel::hm_accept(HmAccess& a) {
   if (a.write) {
     if (!in_window(a.line)) return;
+
+    // A write-back carries a version the line already has, and accelerator writes accepted before it may still
+    // wait for the line's ownership, so it makes no new version.
+    if (a.origin == kHmWriteBack) {
+      check_line(a.line, a.data, a.poison, "host write-back");
+      open_hm_writes_[a.tag].push_back({a.line, 0});
+      hm_writes_per_line_[a.line]++;
+      a.expect_error = hbm_.error_writes.count(hbm_addr(a.line) >> kLineShift) && hbm_.error_writes.at(hbm_addr(a.line) >> kLineShift);
+      return;
+    }
     uint64_t serial = ++write_serial_;
-    apply(a.line, a.data, a.mask, a.poison, true, serial);
+    if (home(a.line) == kHostBiasDevice)
+      insert_ahead_of_open_writes(a.line, a, serial);
+    else
+      apply(a.line, a.data, a.mask, a.poison, true, serial);
     open_hm_writes_[a.tag].push_back({a.line, serial});
+    hm_write_serials_.insert(serial);
+    hm_writes_per_line_[a.line]++;
+    a.expect_error = hbm_.error_writes.count(hbm_addr(a.line) >> kLineShift) && hbm_.error_writes.at(hbm_addr(a.line) >> kLineShift);
+    a.acks_at_accept = hm_acks_[a.line];
+
+    // Accelerator reads in flight may be ordered after this write
+    MemLine now = current(a.line);
+    for (AxiTxn* t : open_reads_[a.line]) t->alternatives[a.line].push_back(now);
     return;
   }
+  a.candidates.clear();
   if (in_window(a.line)) {
-    MemLine v = current(a.line);
-    a.data = v.data;
-    a.poison = v.poison;
-    a.check_tag = device_bias(a.line) ? 0 : 1;
+    // Every host write accepted before the read, or in its cycle, is seen by it
+    LineState& s = state(a.line);
+    size_t oldest = s.floor;
+    for (size_t i = s.floor; i < s.versions.size(); i++)
+      if (hm_write_serials_.count(s.versions[i].serial)) oldest = i;
+    for (size_t i = oldest; i < s.versions.size(); i++) a.candidates.push_back(s.versions[i].value);
+    a.serial_mark = write_serial_;
+    a.expect_keep = !device_bias(a.line);
+    uint64_t hbm_line = hbm_addr(a.line) >> kLineShift;
+    a.injected = hbm_.poison_reads.count(hbm_line) || (hbm_.error_reads.count(hbm_line) && hbm_.error_reads.at(hbm_line));
   } else {
-    a.data = Line();
-    a.poison = true;
-    a.check_tag = 0;
+    MemLine outside;
+    outside.poison = true;
+    a.candidates.push_back(outside);
+    a.expect_keep = false;
   }
 }
 
 void RefModel::hm_done(HmAccess& a) {
   if (a.write) {
+    hm_writes_checked++;
+    chk_.check(a.error == a.expect_error, "host memory write of line 0x%llx: error bit %d, expected %d", (unsigned long long)a.line,
+               a.error, a.expect_error);
+    if (a.error) hm_errors_seen++;
     auto it = open_hm_writes_.find(a.tag);
     if (it == open_hm_writes_.end()) return;
     for (auto& op : it->second) {
       LineState& s = state(op.line);
       for (size_t i = s.floor; i < s.versions.size(); i++)
         if (s.versions[i].serial == op.serial) s.floor = std::max(s.floor, i);
+
+      // The completion follows the HBM write response (HP-E-16)
+      uint64_t& used = hm_acks_used_[op.line];
+      if (chk_.check(hm_acks_[op.line] > used, "host memory write of line 0x%llx completed before HBM acknowledged a write of it",
+                     (unsigned long long)op.line))
+        used++;
+      if (--hm_writes_per_line_[op.line] == 0) hm_writes_per_line_.erase(op.line);
+
+      // A failed HBM write leaves the line as HBM holds it, which the model cannot tell
+      if (a.error) s.unchecked = true;
     }
     open_hm_writes_.erase(it);
     return;
   }
-  bool keep = a.check_tag != 0;
-  chk_.check(a.keep == keep, "host memory read of line 0x%llx: keep %d, expected %d", (unsigned long long)a.line, a.keep, keep);
-  bool poison = a.poison || containment;
-  if (containment && a.cpl_poison) return;
-  if (!chk_.check(a.cpl_poison == poison, "host memory read of line 0x%llx: poison %d, expected %d", (unsigned long long)a.line,
-                  a.cpl_poison, poison))
+
+  hm_reads_checked++;
+  const char* what = "host memory read";
+  int keep = keep_rule ? keep_rule(a) : int(a.expect_keep);
+  if (keep >= 0)
+    chk_.check(a.keep == (keep != 0), "%s of line 0x%llx: keep %d, expected %d", what, (unsigned long long)a.line, a.keep, keep);
+  if (a.cpl_poison) hm_poisoned_reads++;
+  if (!in_window(a.line)) {
+    chk_.check(a.cpl_poison, "%s of line 0x%llx outside device memory: poison %d, expected 1", what, (unsigned long long)a.line,
+               a.cpl_poison);
     return;
-  if (!poison && (!in_window(a.line) || !state(a.line).unchecked))
-    chk_.check(a.cpl_data == a.data, "host memory read of line 0x%llx: data %s, expected %s", (unsigned long long)a.line,
-               hex(a.cpl_data).c_str(), hex(a.data).c_str());
+  }
+  if (containment && a.t_cpl_presented >= containment_since) {
+    chk_.check(a.cpl_poison, "%s of line 0x%llx first presented under containment: poison %d, expected 1", what,
+               (unsigned long long)a.line, a.cpl_poison);
+    return;
+  }
+  if (state(a.line).unchecked || (a.injected && a.cpl_poison)) return;
+
+  std::vector<MemLine> allowed = a.candidates;
+  LineState& s = state(a.line);
+  for (const Version& v : s.versions)
+    if (v.serial > a.serial_mark && !hm_write_serials_.count(v.serial)) allowed.push_back(v.value);
+  for (const MemLine& v : allowed)
+    if (value_matches(v, a.cpl_data, a.cpl_poison)) return;
+  const MemLine& want = allowed.back();
+  chk_.error("%s of line 0x%llx: poison %d data %s, expected poison %d data %s (or one of %zu other versions)", what,
+             (unsigned long long)a.line, a.cpl_poison, hex(a.cpl_data).c_str(), want.poison, hex(want.data).c_str(),
+             allowed.size() - 1);
 }
 
 // DEVICE MEMORY
@@ -334,9 +472,29 @@ void RefModel::hbm_write(unsigned id, uint64_t addr, const Line& data, uint64_t 
     case 2:
       chk_.error("HBM bias table write to 0x%llx with no flip commanded", (unsigned long long)addr);
       break;
-    default:
-      chk_.check(addr < devmem_size, "HBM host memory engine write of 0x%llx outside device memory", (unsigned long long)addr);
+    default: {
+      if (!chk_.check(addr < devmem_size, "HBM host memory engine write of 0x%llx outside device memory", (unsigned long long)addr))
+        return;
+      chk_.check(hm_write_open(line), "HBM host memory engine write of line 0x%llx with no host write of it open",
+                 (unsigned long long)line);
+
+      // The line as HBM will hold it must be a version the host write made or came after
+      uint64_t hbm_line = addr >> kLineShift;
+      if (hbm_.error_writes.count(hbm_line) && hbm_.error_writes.at(hbm_line)) return;
+      MemLine after = hbm_.read(addr);
+      merge(after.data, data, strb);
+      if (poison)
+        after.poison = true;
+      else if (strb == kFullMask)
+        after.poison = false;
+      check_line(line, after.data, after.poison, "HBM image after a host memory engine write");
+    }
   }
+}
+
+void RefModel::hbm_write_done(unsigned id, uint64_t addr, unsigned) {
+  if (((id >> 8) & 3) != 3) return;
+  hm_acks_[(devmem_base + addr) >> kLineShift]++;
 }
 
 // FINAL IMAGES

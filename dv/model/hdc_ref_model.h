@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <set>
 #include <unordered_map>
@@ -51,11 +52,15 @@ class RefModel {
   void axi_done(AxiTxn& t);  // last R beat or B
   void hm_accept(HmAccess& a);
   void hm_done(HmAccess& a);
+  std::function<int(const HmAccess& a)> keep_rule;  // expected keep of a read, -1 where it is free; unset uses the bias
+  uint64_t hm_reads_checked = 0, hm_writes_checked = 0, hm_poisoned_reads = 0, hm_errors_seen = 0;
+  bool hm_write_open(uint64_t line) const;
 
   // DATA LEAVING THE CACHE
   void check_line(uint64_t line, const Line& data, bool poison, const char* what);
   void hbm_read(unsigned id, uint64_t addr);
   void hbm_write(unsigned id, uint64_t addr, const Line& data, uint64_t strb, bool poison);
+  void hbm_write_done(unsigned id, uint64_t addr, unsigned bresp);
 
   // ERRORS
   void poison_line(uint64_t line);  // a dirty line that took an uncorrectable error
@@ -71,6 +76,11 @@ class RefModel {
   const std::set<uint64_t>& touched() const { return touched_; }
   MemLine current(uint64_t line);
 
+  // BIAS FLIPS AND MAINTENANCE (hdc_ref_flip.cpp)
+  void invalidated(uint64_t line);  // dropped without write-back, so memory holds the line again
+  bool image_matches(uint64_t line);  // memory holds the current version
+  // END OF BIAS FLIPS AND MAINTENANCE
+
   // STATISTICS
   uint64_t reads_checked = 0, writes_done = 0, beats_checked = 0, poisoned_beats = 0;
   uint64_t images_checked = 0;
@@ -80,6 +90,9 @@ class RefModel {
   struct Version {
     MemLine value;
     uint64_t serial;  // write that made it, zero for the initial value
+    Line data{};  // the write itself, kept so that a host write can be ordered ahead of it
+    LineMask mask = 0;
+    bool poison = false;
   };
   struct LineState {
     std::vector<Version> versions;  // oldest first, the last is current
@@ -104,6 +117,13 @@ class RefModel {
   std::set<uint64_t> touched_;
   std::map<const AxiTxn*, std::vector<WriteOp>> open_writes_;
   std::map<unsigned, std::vector<WriteOp>> open_hm_writes_;
+  std::set<uint64_t> hm_write_serials_;
+  std::map<uint64_t, unsigned> hm_writes_per_line_;  // accepted and not completed
+  std::map<uint64_t, uint64_t> hm_acks_, hm_acks_used_;  // HBM write responses of the host memory engine, per line
+  std::map<uint64_t, std::set<AxiTxn*>> open_reads_;  // accelerator reads not yet done, per line
+  bool value_matches(const MemLine& want, const Line& data, bool poison) const;
+  void insert_ahead_of_open_writes(uint64_t line, const HmAccess& a, uint64_t serial);
+  std::vector<uint64_t> lines_of_read(const AxiTxn& t) const;
   uint64_t write_serial_ = 0;
 };
 

@@ -49,6 +49,9 @@ Env::Env(const Options& options)
         if (line_users_[line].empty()) line_users_.erase(line);
       }
       reserved_.erase(t.get());
+      if (t->write)
+        for (uint64_t line : lines_of(*t))
+          if (--axi_write_lines_[line] == 0) axi_write_lines_.erase(line);
     };
     m.may_issue = [this, p](const AxiTxn& t) { return may_issue(p, t); };
   }
@@ -60,17 +63,32 @@ Env::Env(const Options& options)
   host.check_data = [this](uint64_t line, const Line& data, bool poison, const char* what) {
     model.check_line(line, data, poison, what);
   };
-  // The host memory engine is not built yet, so the host puts a host-bias line that it takes back
-  // from the device straight into HBM, where its host memory port write would leave it.
+  // A host-bias line that the host takes back from the device goes to device memory over the host memory port
   host.write_back = [this](uint64_t line, const Line& data, bool poison) {
-    hbm.write(model.hbm_addr(line), data, kFullMask, poison, true);
+    hm.write(line, data, kFullMask, poison, kHmWriteBack);
   };
   hbm.on_read = [this](unsigned id, uint64_t addr) { model.hbm_read(id, addr); };
   hbm.on_write = [this](unsigned id, uint64_t addr, const Line& data, uint64_t strb, bool poison) {
+    hbm_writes_by_client[(id >> 8) & 3]++;
     model.hbm_write(id, addr, data, strb, poison);
   };
-  hm.on_accept = [this](HmAccess& a) { model.hm_accept(a); };
-  hm.on_done = [this](HmAccess& a) { model.hm_done(a); };
+  hbm.on_write_done = [this](unsigned id, uint64_t addr, unsigned bresp) { model.hbm_write_done(id, addr, bresp); };
+  hm.on_queue = [this](HmAccess& a) {
+    chk.debug("host memory %s of line 0x%llx queued by the %s", a.write ? "write" : "read", (unsigned long long)a.line,
+              a.origin == kHmWriteBack ? "host's write-back" : "test");
+    host.host_access_queued(a.line);
+  };
+  hm.on_accept = [this](HmAccess& a) {
+    chk.debug("host memory %s tag 0x%02x line 0x%llx accepted", a.write ? "write" : "read", a.tag, (unsigned long long)a.line);
+    model.hm_accept(a);
+  };
+  hm.on_done = [this](HmAccess& a) {
+    chk.debug("host memory %s tag 0x%02x line 0x%llx done, keep %d poison %d error %d", a.write ? "write" : "read", a.tag,
+              (unsigned long long)a.line, a.keep, a.cpl_poison, a.error);
+    if (!a.write) hm_latency.push_back(a.t_cpl_presented - a.t_accepted);
+    model.hm_done(a);
+    host.host_access_done(a.line, !a.write, !a.write && a.keep);
+  };
 
   // Every page starts in device bias unless a test says otherwise
   for (uint64_t page = 0; page < (kDevmemSize >> kPageShift); page++) model.set_bias(page, true);
@@ -157,6 +175,7 @@ void Env::sample() {
   sig_get_words(top->hm_rd_cpl_data_o, 0, 8, hm_in_.rd_cpl_data.w.data());
   hm_in_.wr_cpl_valid = top->hm_wr_cpl_valid_o;
   hm_in_.wr_cpl_tag = top->hm_wr_cpl_tag_o;
+  hm_in_.wr_cpl_error = top->hm_wr_cpl_error_o;
 }
 
 void Env::drive() {
@@ -287,6 +306,7 @@ void Env::step() {
     containment_cycle = chk.cycle;
     model.containment = true;
     model.containment_since = chk.cycle;
+    host.containment = true;
   }
   chk.check(top->irq_fatal_o == top->containment_o, "irq_fatal_o %d and containment_o %d differ", top->irq_fatal_o,
             top->containment_o);
@@ -360,6 +380,7 @@ void Env::reset_assert() {
   apb.reset();
   line_users_.clear();
   reserved_.clear();
+  axi_write_lines_.clear();
   drive();
 }
 
@@ -437,9 +458,18 @@ std::vector<uint64_t> Env::lines_of(const AxiTxn& t) const {
   return lines;
 }
 
+// An accelerator write and a host write of one line are performed in a free order, so a
+// write waits while a host write of any of its lines is queued or open.
 bool Env::may_issue(unsigned port, const AxiTxn& t) {
-  if (!serialize_conflicts) return true;
   std::vector<uint64_t> lines = lines_of(t);
+  if (t.write && !hm.idle())
+    for (uint64_t line : lines)
+      if (hm.write_pending(line, kHmTest)) return false;
+  if (!serialize_conflicts) {
+    if (t.write)
+      for (uint64_t line : lines) axi_write_lines_[line]++;
+    return true;
+  }
   for (uint64_t line : lines) {
     auto it = line_users_.find(line);
     if (it == line_users_.end()) continue;
@@ -448,7 +478,17 @@ bool Env::may_issue(unsigned port, const AxiTxn& t) {
   }
   for (uint64_t line : lines) line_users_[line][&t] = {port, t.write};
   reserved_[&t] = lines;
+  if (t.write)
+    for (uint64_t line : lines) axi_write_lines_[line]++;
   return true;
+}
+
+bool Env::host_write_allowed(uint64_t line) const { return !axi_write_lines_.count(line) && host.may_access(line); }
+
+bool Env::host_read_allowed(uint64_t line) const {
+  if (model.home(line) != kHostBiasDevice) return true;
+  const HostLine* r = host.record(line);
+  return !r || (r->state <= 1 && !r->busy && !r->snooped && !r->dirty);
 }
 
 AxiTxnPtr Env::read(unsigned port, unsigned id, uint64_t addr, unsigned len, unsigned size, AxiBurst burst, unsigned cache) {
@@ -544,6 +584,12 @@ bool Env::drain() {
   }
   cycles(200);
   if (!quiesce()) return false;
+  double snoop_rate = host.knobs.snoop_rate;
+  host.knobs.snoop_rate = 0;
+  host.flush_write_backs();
+  if (!quiesce()) return false;
+  host.knobs.snoop_rate = snoop_rate;
+  host.check_invariants([this](uint64_t line) { return model.home(line) == kDeviceBias; });
 
   unsigned owned = 0;
   for (uint64_t line : lines)

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <functional>
 #include <map>
 #include <memory>
@@ -100,12 +101,16 @@ class Env {
                   double poison = 0.0, bool full_strobes = true);
   AxiTxnPtr random_burst(unsigned port, bool write, const std::vector<uint64_t>& lines, double poison = 0.0);
   bool serialize_conflicts = true;  // hold a burst that shares a line with another port's burst and either writes
+  bool host_write_allowed(uint64_t line) const;  // no accelerator write of the line in flight, and the host's duties
+  bool host_read_allowed(uint64_t line) const;
 
   // OBSERVATION
   bool containment_seen = false;
   uint64_t containment_cycle = 0;
   uint64_t watchdog = 20000;  // cycles without a handshake while work is outstanding
   std::vector<uint64_t> read_latency;  // AR handshake to first R beat
+  std::vector<uint64_t> hm_latency;  // host memory read request to completion
+  std::array<uint64_t, 4> hbm_writes_by_client{};  // bank fill, victim, bias, host memory engine
   void print_figure(const char* name, double value, const char* unit, const char* target);
   std::vector<uint64_t> lines_of(const AxiTxn& t) const;
 
@@ -120,6 +125,7 @@ class Env {
   unsigned reset_edges_ = 0;  // rising clock edges seen since reset was asserted
   std::map<uint64_t, std::map<const AxiTxn*, std::pair<unsigned, bool>>> line_users_;
   std::map<const AxiTxn*, std::vector<uint64_t>> reserved_;
+  std::map<uint64_t, unsigned> axi_write_lines_;  // accelerator writes in flight per line
   std::vector<AxiSlaveOut> port_in_;
   LinkIn link_in_;
   HbmIn hbm_in_;

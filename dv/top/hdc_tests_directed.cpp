@@ -140,12 +140,17 @@ static bool device_memory_case(Env& env, bool device_bias) {
   if (!settle(env)) return false;
 
   // Two E lines and two M lines leave in the drain
-  uint64_t dirty = requests(env, kDirtyEvict), clean = requests(env, kCleanEvict), writes = env.hbm.writes;
+  // Host-bias M lines come back through the host, which writes them over the host memory port
+  uint64_t dirty = requests(env, kDirtyEvict), clean = requests(env, kCleanEvict);
+  uint64_t victim_writes = env.hbm_writes_by_client[1], host_writes = env.hbm_writes_by_client[3];
   bool drained = env.drain();
   expect_count(env, kDirtyEvict, dirty, device_bias ? 0 : 2, "dirty evictions");
   expect_count(env, kCleanEvict, clean, device_bias ? 0 : 2, "clean evictions");
-  env.chk.check(env.hbm.writes - writes == (device_bias ? 2 : 0), "the drain made %llu HBM writes, expected %u",
-                (unsigned long long)(env.hbm.writes - writes), device_bias ? 2u : 0u);
+  env.chk.check(env.hbm_writes_by_client[1] - victim_writes == (device_bias ? 2 : 0), "the drain made %llu victim HBM writes, expected %u",
+                (unsigned long long)(env.hbm_writes_by_client[1] - victim_writes), device_bias ? 2u : 0u);
+  env.chk.check(env.hbm_writes_by_client[3] - host_writes == (device_bias ? 0 : 2),
+                "the drain made %llu host memory port writes to HBM, expected %u",
+                (unsigned long long)(env.hbm_writes_by_client[3] - host_writes), device_bias ? 0u : 2u);
   return drained;
 }
 

@@ -21,7 +21,40 @@ static std::vector<uint64_t> traffic_lines(Env& env, unsigned host_sets, unsigne
   return lines;
 }
 
-static bool random_traffic(Env& env, unsigned bursts, double stall) {
+// SNOOPS AND HOST MEMORY PORT TRAFFIC MIXED IN
+// The host snoops host memory and host-bias lines of the traffic, and reads and
+// writes device lines over the host memory port within its duties.
+
+static void enable_snoops(Env& env, const std::vector<uint64_t>& lines, double rate) {
+  env.host.snoop_lines.clear();
+  for (uint64_t line : lines)
+    if (env.model.home(line) != kDeviceBias) env.host.snoop_lines.push_back(line);
+  env.host.knobs.snoop_rate = rate;
+  env.host.knobs.snoop_before_go = 0.2;
+}
+
+static void host_accesses(Env& env, const std::vector<uint64_t>& lines, double rate) {
+  if (!env.rng.chance(rate)) return;
+  uint64_t line = lines[env.rng.below(lines.size())];
+  if (!env.model.in_window(line)) return;
+  if (env.rng.chance(0.5)) {
+    if (env.hm.reads_outstanding() < 16 && env.host_read_allowed(line)) env.hm.read(line);
+  } else if (env.hm.writes_outstanding() < 8 && env.host_write_allowed(line)) {
+    LineMask mask = env.rng.chance(0.4) ? kFullMask : env.rng.next();
+    env.hm.write(line, env.rng.line(), mask, env.rng.chance(0.02));
+  }
+}
+
+static void mixed_summary(Env& env) {
+  env.chk.info("mixed traffic: %llu snoops answered, %llu held behind a response, %llu to dirty victims, %llu host reads, %llu host writes",
+               (unsigned long long)env.host.snoop_log.size(), (unsigned long long)env.host.snoops_held,
+               (unsigned long long)env.host.snoops_to_victims, (unsigned long long)env.hm.reads_done,
+               (unsigned long long)env.hm.writes_done);
+  env.chk.check(env.host.snoop_log.size() > 50 && env.hm.reads_done > 20 && env.hm.writes_done > 20,
+                "mixed traffic ran too few snoops or host accesses to count");
+}
+
+static bool random_traffic(Env& env, unsigned bursts, double stall, bool mixed = false) {
   for (unsigned page = 0; page < 64; page++) env.model.set_bias(page * 5, page % 3 != 0);
   for (auto& p : env.ports) {
     p->knobs.addr_idle = stall;
@@ -41,6 +74,11 @@ static bool random_traffic(Env& env, unsigned bursts, double stall) {
   if (!env.start()) return false;
 
   std::vector<uint64_t> lines = traffic_lines(env, 6, 12);
+  if (mixed) {
+    enable_snoops(env, lines, 0.05);
+    env.hm.cpl_stall = stall;
+    env.hm.req_idle = stall / 2;
+  }
   unsigned issued = 0;
   while (issued < bursts && !env.chk.stop()) {
     for (unsigned p = 0; p < kPorts && issued < bursts; p++) {
@@ -48,21 +86,29 @@ static bool random_traffic(Env& env, unsigned bursts, double stall) {
       env.random_burst(p, env.rng.chance(0.45), lines, 0.02);
       issued++;
     }
-    env.cycles(1 + env.rng.below(6));
+    unsigned wait = unsigned(1 + env.rng.below(6));
+    for (unsigned c = 0; c < wait && !env.chk.stop(); c++) {
+      if (mixed) host_accesses(env, lines, 0.3);
+      env.step();
+    }
   }
+  env.host.knobs.snoop_rate = 0;
   if (!env.quiesce(400000)) return false;
   env.chk.info("random traffic: %u bursts, %llu host requests, %llu HBM reads, %llu HBM writes", bursts,
                (unsigned long long)env.host.requests, (unsigned long long)env.hbm.reads, (unsigned long long)env.hbm.writes);
+  if (mixed) mixed_summary(env);
   return env.drain();
 }
 
 HDC_TEST(random_light) { return random_traffic(env, 1500, 0.0); }
 HDC_TEST(random_stall) { return random_traffic(env, 1500, 0.3); }
+HDC_TEST(random_light_mixed) { return random_traffic(env, 1500, 0.0, true); }
+HDC_TEST(random_stall_mixed) { return random_traffic(env, 1500, 0.3, true); }
 
 // Heavy flow control on every channel, long jittered host and HBM latencies,
 // data mostly ahead of GO, and a few lines poisoned in the memory images. No
 // RAM error is injected, so containment must stay low.
-HDC_TEST(random_harsh) {
+static bool harsh_traffic(Env& env, bool mixed) {
   for (unsigned page = 0; page < 64; page++) env.model.set_bias(page * 5, page % 3 != 0);
   for (auto& p : env.ports) {
     p->knobs.addr_idle = 0.4;
@@ -102,6 +148,11 @@ HDC_TEST(random_harsh) {
     }
   }
   if (!env.start()) return false;
+  if (mixed) {
+    enable_snoops(env, lines, 0.08);
+    env.hm.cpl_stall = 0.5;
+    env.hm.req_idle = 0.3;
+  }
 
   unsigned issued = 0;
   while (issued < 1200 && !env.chk.stop()) {
@@ -110,8 +161,13 @@ HDC_TEST(random_harsh) {
       env.random_burst(p, env.rng.chance(0.45), lines, 0.03);
       issued++;
     }
-    env.cycles(1 + env.rng.below(6));
+    unsigned wait = unsigned(1 + env.rng.below(6));
+    for (unsigned c = 0; c < wait && !env.chk.stop(); c++) {
+      if (mixed) host_accesses(env, lines, 0.3);
+      env.step();
+    }
   }
+  env.host.knobs.snoop_rate = 0;
   if (!env.quiesce(800000)) return false;
   env.chk.check(!env.containment_seen, "containment_o rose with no tag error injected");
   env.chk.info("harsh traffic: %llu host requests, %llu HBM reads, %llu HBM writes, %llu poisoned beats checked",
@@ -127,10 +183,16 @@ HDC_TEST(random_harsh) {
   env.host.knobs.jitter = 20;
   env.host.knobs.evict_latency = 40;
   env.hbm.knobs = HbmKnobs();
+  env.hm.cpl_stall = 0;
+  env.hm.req_idle = 0;
+  if (mixed) mixed_summary(env);
   bool drained = env.drain();
   env.chk.check(!env.containment_seen, "containment_o rose with no tag error injected");
   return drained;
 }
+
+HDC_TEST(random_harsh) { return harsh_traffic(env, false); }
+HDC_TEST(random_harsh_mixed) { return harsh_traffic(env, true); }
 
 // RAM ERRORS
 // Which row holds a line is not visible at the ports, so a bit is flipped in

@@ -20,6 +20,32 @@ TOP_TESTS := read_miss_hit:1 idle_read_hit_latency:1 write_miss_hit:1 evictions:
   random_stall:20 random_harsh:1 random_harsh:3
 TOP_TESTS_LARGE := host_bandwidth:1 host_bandwidth_data_first:1 host_bandwidth_two_share:1 host_bandwidth_four_share:1
 
+# Snoop and host memory port tests, both builds and large only
+TOP_TESTS_SNOOP_HM := snoop_line_states:1 snoop_device_bias_line:1 snoop_after_go_read_miss:1 \
+  snoop_after_go_write_miss:1 snoop_rdownnodata_hbm_read:1 snoop_rdownnodata_write:1 snoop_dirty_victim:1 \
+  snoop_dirty_victim_poisoned:1 snoop_dirty_victim_host_bias:1 snoop_clean_evict_notice:1 write_snoop_m_line:1 \
+  snoop_poisoned_line:1 snoop_containment:1 snoop_data_error:1 snoop_latency_idle:1 partial_write_s_line_host_bias:1 \
+  self_snoop_line_states:1 host_write_merge_modified:1 host_write_poisoned_line:1 host_read_write_same_line:1 \
+  host_read_write_same_cycle:1 host_write_racing_device_miss:1 host_hbm_errors:1 host_access_first_cycle:1 \
+  host_reset_mid_traffic:3 host_access_after_evict:1 self_snoop_behind_port_requests:1 \
+  self_snoop_between_merged_reads:1 random_light_mixed:31 random_light_mixed:32 random_stall_mixed:41 \
+  random_stall_mixed:42 random_harsh_mixed:5 random_harsh_mixed:7 buffer_upsets_host_memory_snoop:1
+TOP_TESTS_SNOOP_HM_LARGE := snoop_latency_loaded:1 stress_host_bias_ownership:1
+# Flip, maintenance, scrubber and error log tests, both builds and large only
+TOP_TESTS_FLIP_MAINT := flip_idle_page:1 flip_time:1 flip_cached_lines:1 flip_window_ends:1 flip_queue_full:1 \
+  flip_device_traffic:1 flip_device_traffic:2 flip_drain_split_burst:1 flip_drain_input_queue:1 flip_drain_r_stall:1 \
+  flip_to_device_host_reads:1 flip_to_device_host_reads_stalled:1 flip_to_host_host_reads:1 flip_host_recache_during_own:1 \
+  flip_host_write_in_flight:1 flip_to_host_prior_victim:1 flip_bias_entry_pinned:1 snoop_flip_tracker_go:1 \
+  flip_round_trip_rdownnodata:1 flip_during_containment:1 random_stall_flips:31 random_harsh_flips:33 \
+  maint_flush_range:1 maint_flush_whole:1 maint_invalidate_range:1 maint_invalidate_whole:1 scrub_tag_patrol:1 \
+  scrub_data_patrol:1 scrub_gating:1 reset_units_alone:1 reset_mid_flip_maint_scrub:3 reset_first_cycle_unit_access:1 \
+  errlog_poison_inputs:1 errlog_hbm_errors:1 errlog_data_single:1 errlog_data_uncorrectable_clean:1 \
+  errlog_data_uncorrectable_dirty:1 errlog_tag_single:1 errlog_fatal:1 errlog_bias_table_write_failed:1 \
+  errlog_two_sources:1 errlog_saturation:1 errlog_clear:1 tag_uncorrectable_containment_time:1
+TOP_TESTS_FLIP_MAINT_LARGE := random_stall_flips:32
+TOP_TESTS += $(TOP_TESTS_SNOOP_HM) $(TOP_TESTS_FLIP_MAINT)
+TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
+
 # The plain Verilator build of the same testbench serves coverage runs.
 # The build is serialized by a lock, because make test runs one make per test in parallel.
 define top_build_rule

@@ -136,6 +136,7 @@ class MemorySlave {
 
 static int failures = 0, passes = 0;
 void host_link_snoop_checks(int& passes, int& failures);
+void host_memory_checks(int& passes, int& failures);
 static void expect(bool ok, const char* what) {
   printf("%s  %s\n", ok ? "ok  " : "FAIL", what);
   if (ok)
@@ -492,6 +493,7 @@ int main() {
   apb_check();
   model_check();
   host_link_snoop_checks(passes, failures);
+  host_memory_checks(passes, failures);
   printf("%d passed, %d failed\n", passes, failures);
   return failures ? 1 : 0;
 }

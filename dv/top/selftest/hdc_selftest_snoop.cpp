@@ -14,9 +14,10 @@ using namespace hdc;
 // The stand-in keeps a few host memory lines, asks for them, evicts them and
 // answers snoops from its own view of each line. It returns H2D response
 // credits slowly, so GOs queue at the host while snoops still have credits.
-// It checks that no snoop is presented while one of its requests of the line
-// still waits for its first response, because the host snoops such a line
-// only after its home has sent that response.
+// It checks that no snoop is presented while one of its read requests of the
+// line still waits for its first response, because the host snoops such a
+// line only after its home has sent that response. A snoop may meet an
+// eviction that waits for its answer, and is then served from the victim.
 namespace {
 
 struct DeviceLine {
@@ -84,7 +85,7 @@ class DeviceStandIn {
       in.snp_credit = true;
       snoops++;
       DeviceLine& d = line_[o.snp_addr];
-      if (d.busy && !d.answered) {
+      if (d.busy && !d.answered && d.op <= kRdOwnNoData) {
         order_errors++;
         chk_.error("stand-in: snoop of line 0x%llx presented before the response to its %s", (unsigned long long)o.snp_addr,
                    d2h_req_name(d.op));
@@ -214,7 +215,7 @@ class DeviceStandIn {
   }
 
   unsigned answer(unsigned op, DeviceLine& d) {
-    if (d.state == 0) return kRspIHitI;
+    if (d.state == 0 || (d.busy && d.op == kCleanEvict)) return kRspIHitI;
     if (d.state == 3) {
       if (op == kSnpCur) return kRspVFwdV;
       d.state = 0;
@@ -321,11 +322,18 @@ HeldRun held_behind_go(unsigned evict) {
       in.data_tag = 0x100;
     }
     if (o.rsp_valid && o.rsp_op == kWritePull) pulled = cycle;
+    // The snoop meets the GO-M, so the line is M and goes with its data, or it follows the WritePull and
+    // finds nothing
     if (o.snp_valid && !run.snoop_cycle) {
       run.snoop_cycle = cycle;
       in.rsp_valid = true;
-      in.rsp_op = kRspIHitI;
+      in.rsp_op = evict ? kRspIHitI : kRspIFwdM;
       in.rsp_tag = o.snp_tag;
+      if (!evict) {
+        in.data_valid = true;
+        in.data_kind = kSnoopData;
+        in.data_tag = o.snp_tag;
+      }
     }
     // The GO-M, or the WritePull, is due by now and has no response credit until cycle 60
     uint64_t snoop_at = evict ? 55 : 35;
