@@ -60,7 +60,7 @@ clean:
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy of the tree.
 # Units whose own tests pass; their mutants run in CI.
-CI_MUTANT_UNITS := secded ram flow regs bank ingress xbar link victim dmi bias
+CI_MUTANT_UNITS := secded ram flow regs bank ingress xbar link victim dmi bias snoop hostmem flip maint errlog
 MUTANT_UNITS ?= $(CI_MUTANT_UNITS)
 
 mutants:

@@ -7,7 +7,7 @@ case, and the architecture and the interface specification carry every fix.
 Rows 14 to 19 came from a second pass over the plan, and their outcome is
 stated as a rule in the interface specification. The last column names the
 test or run that must show the fault cannot happen. A test named there runs
-in make test; a row marked planned waits for the unit or test it names.
+in make test, and a part marked planned says what is still missing.
 
 .. list-table::
    :header-rows: 1
@@ -29,11 +29,11 @@ in make test; a row marked planned waits for the unit or test it names.
        tracker or victim allocation, lock release, parking) replays younger
        operations to the same set in stages 2 to 4, or bypasses into them.
      - Two writes from two ports: bank tests ``bank-two-writes-large`` and
-       ``bank-two-writes-small``. The snoop case, bank test
-       ``bank_write_snoop_same_line`` and top-level test
-       ``top_write_snoop_m_line``, waits for the snoop engine (planned).
-       Top-level test ``top_two_port_partial_writes`` is not yet written
-       (planned).
+       ``bank-two-writes-small``. The snoop case: bank tests
+       ``bank-write-snoop-same-line-large`` and
+       ``bank-write-snoop-same-line-small``, and top-level test
+       ``top_write_snoop_m_line`` in both builds. Top-level test
+       ``top_two_port_partial_writes`` (planned, not yet written).
    * - 2
      - A partial write misses and sends RdOwn. The host sends GO, a
        snoop-invalidate, then data. The install writes the fill without the
@@ -43,9 +43,10 @@ in make test; a row marked planned waits for the unit or test it names.
      - The fill and the write data are merged in a line buffer, and the
        install pass performs the write.
      - The merge of fill and write data: bank tests ``bank-write-large`` and
-       ``bank-write-small``. The snoop between GO and data, top-level test
-       ``top_snoop_after_go_write_miss`` from case model-01, waits for the
-       snoop engine (planned).
+       ``bank-write-small``. The snoop between GO and data: bank tests
+       ``bank-snoop-after-go-large`` and ``bank-snoop-after-go-small``, and
+       top-level test ``top_snoop_after_go_write_miss`` from case model-01
+       in both builds.
    * - 3
      - With 13 wait-buffer entries used and every tracker of the bank busy,
        four port requests admitted in four cycles all need an entry at stage
@@ -58,7 +59,9 @@ in make test; a row marked planned waits for the unit or test it names.
      - Port requests: bank tests ``bank-stride-large`` and
        ``bank-stride-small``, every line in one bank and every tracker busy,
        with the wait-buffer overflow assertions on. Replays with a loaded
-       buffer: row 17. Self-snoops wait for the host memory engine (planned).
+       buffer: row 17. Self-snoops: bank tests ``bank-self-snoop-busy-large``
+       and ``bank-self-snoop-busy-small``, nine self-snoops while every port
+       tracker waits for GO.
    * - 4
      - A tracker installs a line in cycle *c*. A read of the line entering
        stage 1 in *c* + 1 still matches the tracker and parks against it, but
@@ -77,8 +80,9 @@ in make test; a row marked planned waits for the unit or test it names.
      - A self-snoop to a line in the victim buffer waits until the entry
        retires. A flip's flush ends only when its victims have retired, a
        condition that row 1 of the second review widens.
-     - Top-level test ``top_host_access_after_evict`` with long HBM write
-       latency (planned, waits for the host memory engine)
+     - Top-level test ``top_host_access_after_evict`` in both builds, host
+       reads and a partial host write of the line while its victim write
+       waits 1,500 cycles for HBM
    * - 6
      - An M line has a double-bit error in granule 5. A 4-byte write to
        granule 0 writes the tag, finds the error in the data stages and
@@ -93,7 +97,9 @@ in make test; a row marked planned waits for the unit or test it names.
        ``bank-ecc-granule-small`` on M, E and S lines, and
        top-level tests ``top_partial_write_uncorrectable_clean`` and
        ``top_partial_write_uncorrectable_dirty`` in both builds. The snoop
-       of the line waits for the snoop engine (planned).
+       of the line: bank tests ``bank-snoop-ecc-large`` and
+       ``bank-snoop-ecc-small``, and top-level test ``top_snoop_data_error``
+       in both builds.
    * - 7
      - In a device-to-host flip, a read of the page that passed the ingress
        before Hold waits in a bank input queue. Drain sees only trackers and
@@ -103,8 +109,9 @@ in make test; a row marked planned waits for the unit or test it names.
      - Drain waits for every device operation on the page accepted before
        Hold, wherever it is. A snapshot of outstanding slots at Hold is
        enough.
-     - Top-level test ``top_flip_drain_input_queue`` (planned, waits for the
-       flip sequencer and its command queue)
+     - Top-level test ``top_flip_drain_input_queue`` in both builds, reads
+       of the page queued in a bank behind reads of other pages when Hold
+       comes
    * - 8
      - Every tracker of a bank waits for GO on ownership requests of
        host-bias lines, and the host must first write a line back over the
@@ -116,8 +123,8 @@ in make test; a row marked planned waits for the unit or test it names.
        self-snoops. The host memory port has separate read and write
        channels, and a quarter of the host-memory trackers are kept for
        writes.
-     - Large-build stress test ``top_stress_host_bias_ownership`` (planned,
-       waits for the host memory engine)
+     - Large-build stress test ``top_stress_host_bias_ownership_large``
+       (fails today, listed in the known failures)
    * - 9
      - Fills wait in a four-entry buffer per bank. A credit cannot name a
        bank, so only four credits are safe, and the 9-cycle credit loop
@@ -139,8 +146,9 @@ in make test; a row marked planned waits for the unit or test it names.
      - High
      - The victim way is chosen in stage 4 beside the compare, and each bank
        holds one victim-buffer entry granted in advance.
-     - Timing of the large build under ``make synth``, stage-5 paths listed
-       (planned, waits for the synthesis target)
+     - Timing of the large build under ``make synth``, whose report lists
+       the worst paths of each unit. The stage-5 paths are not picked out
+       (planned).
    * - 11
      - Two or four ports stream the same missing lines. Merged reads park in
        the wait buffer for about 225 cycles each, so 16 entries cap the bank
@@ -170,9 +178,10 @@ in make test; a row marked planned waits for the unit or test it names.
      - High
      - Superseded by row 14. Host reads of the page from Hold on complete
        with keep = 0, and step 4 waits for earlier reads.
-     - Top-level test ``top_flip_to_device_host_reads``, the reference model
-       checking that the host holds no device-bias line (planned, waits for
-       the flip sequencer and the host memory engine)
+     - Top-level tests ``top_flip_to_device_host_reads_large`` and
+       ``top_flip_to_device_host_reads_small`` (fails today, listed in the
+       known failures), the flip model checking every keep flag and that the
+       host holds no device-bias line.
    * - 14
      - The fix of row 13 held host reads of the page until the bit changed.
        A home agent that keeps a read of a line open does not answer a
@@ -184,8 +193,9 @@ in make test; a row marked planned waits for the unit or test it names.
        step 4 starts only when every read of the page accepted before Hold
        has completed (rules BI-E-02 and BI-E-04).
      - Host-port model under ``make model`` (passes, case model-02). Top-level
-       test ``top_flip_to_device_host_reads`` waits for the flip sequencer
-       and the host memory engine (planned).
+       tests ``top_flip_to_device_host_reads_large`` and
+       ``top_flip_to_device_host_reads_small`` (fails today, listed in the
+       known failures).
    * - 15
      - A snoop or eviction of a device memory line needs its bias. Looking it
        up in the bias cache at that point can miss and read HBM, which puts
@@ -198,8 +208,7 @@ in make test; a row marked planned waits for the unit or test it names.
        (rule BI-L-02).
      - Host-port model under ``make model`` passes, but a variant that uses
        the page bit passes too, so the model does not show this fault.
-       Top-level test ``top_snoop_device_bias_line`` waits for the snoop
-       engine (planned).
+       Top-level test ``top_snoop_device_bias_line`` in both builds.
    * - 16
      - In a host-to-device flip, a host write of the page looked up under host
        bias is still on its way to HBM when Switch releases a held device
@@ -210,9 +219,8 @@ in make test; a row marked planned waits for the unit or test it names.
        to the page looked up under the old bit has been acknowledged by HBM
        (rule BI-T-04).
      - Host-port model under ``make model`` (passes, case model-03).
-       Top-level test ``top_flip_host_write_in_flight`` with long HBM write
-       latency waits for the flip sequencer and the host memory engine
-       (planned).
+       Top-level test ``top_flip_host_write_in_flight`` in both builds, with
+       HBM write latency of 600 cycles and 200 of jitter.
    * - 17
      - A read released from the wait buffer gives its entry back at stage 5,
        and the data stages then find an uncorrectable error in a clean line.
@@ -242,9 +250,12 @@ in make test; a row marked planned waits for the unit or test it names.
        ``ingress_ecc_*``, which flip it alone and with another bit in the
        receive pool, the victim data and the reorder buffer. Byte mask:
        ``ingress_ecc_large`` and ``ingress_ecc_small``, one mask bit
-       corrected and two poisoning the line. Top-level test
-       ``top_line_ram_poison_upsets`` waits for the host memory and snoop
-       engines (planned).
+       corrected and two poisoning the line. Host memory line buffer:
+       ``hostmem-lb-flips-large`` and ``hostmem-lb-flips-small`` flip the
+       poison bit alone and with a mask bit. Snoop data buffer:
+       ``snoop_engine_large`` and ``snoop_engine_small`` flip it alone and
+       with another bit. Top-level test ``top_line_ram_poison_upsets``
+       (planned, not yet written).
    * - 19
      - Every tracker of a bank waits for GO on a RdOwnNoData whose answer
        needs a host write-back over the host memory port. Every host-memory
@@ -256,13 +267,15 @@ in make test; a row marked planned waits for the unit or test it names.
      - A host self-snoop passes parked port requests to its line that hold no
        tracker (rule BI-E-08), narrowed by row 10 of the second review.
      - Not model-checked, because the bank-pipeline model has no
-       self-snoops. The stress test of row 8 (planned, waits for the host
-       memory engine)
+       self-snoops. Top-level test ``top_self_snoop_behind_port_requests`` in
+       both builds, host accesses to a line whose port reads wait for a
+       tracker of a bank whose trackers all wait on slow fills. The stress
+       test of row 8, ``top_stress_host_bias_ownership_large`` (fails today,
+       listed in the known failures).
 
-Rows 1 to 4, 6, 9, 11, 12, 17 and 18 are now covered in whole or in part by
-tests that pass under ``make test``, rows 14 and 16 by the host-port model
-and row 17 by the bank-pipeline model under ``make model``. Where a cell names a part, the rest of the row is still
-planned. The verification plan gives the rules each planned test will check.
+Rows 1, 10 and 18 keep a planned part. Rows 14 and 16 are also shown by the
+host-port model and row 17 by the bank-pipeline model under ``make model``.
+The verification plan gives the rules each planned test will check.
 
 Review of the changed architecture
 ----------------------------------
@@ -275,7 +288,7 @@ specification or in the microarchitecture notes. Rows 15 to 21 did not come
 from a review pass. They are failing cases that the protocol models or their
 decisions settled, kept here so that every case has a row, and each fix is a
 numbered rule in the interface specification. A test named here runs in
-make test; a row marked planned waits for the unit or test it names.
+make test, and a part marked planned says what is still missing.
 
 .. list-table::
    :header-rows: 1
@@ -296,8 +309,8 @@ make test; a row marked planned waits for the unit or test it names.
      - Flush ends only when no victim entry of the page exists, whichever
        operation made it. The victim buffer compares the page against every
        entry (rule BI-T-02).
-     - Top-level test ``top_flip_to_host_prior_victim`` with long HBM write
-       latency (planned, waits for the flip sequencer)
+     - Top-level test ``top_flip_to_host_prior_victim`` in both builds, with
+       the victim's HBM write acknowledged after 3,000 cycles
    * - 2
      - In Switch the bias-cache entry of the flipping word holds the new bit
        before the table write is acknowledged. A miss to another word can
@@ -311,9 +324,11 @@ make test; a row marked planned waits for the unit or test it names.
        the bit change is discarded, and a pinned entry with an uncorrectable
        error is rebuilt from the flip sequencer's copy (rules BI-T-05,
        BI-E-09 and BI-X-05).
-     - Top-level test ``top_flip_bias_entry_pinned``, with a conflicting
-       word's miss, an injected bias-cache error and long HBM write latency
-       (planned, waits for the flip sequencer)
+     - Top-level tests ``top_flip_bias_entry_pinned_large`` and
+       ``top_flip_bias_entry_pinned_small`` (fails today, listed in the known
+       failures), with lookups of the word's other pages, an uncorrectable
+       error in every bias-cache row and HBM write latency of 1,500 cycles. A
+       conflicting word's miss: ``link_bias_large`` and ``link_bias_small``.
    * - 3
      - A read hits an E line, and a full-line write from the same port to
        the line takes its lock one cycle later. The read then finds an
@@ -328,8 +343,8 @@ make test; a row marked planned waits for the unit or test it names.
        before any of them (rule HP-X-10).
      - Bank-pipeline model under ``make model`` (passes, case model-05). Bank
        test ``bank_replay_younger_write_same_line`` on an E and an M line
-       (planned, not yet written). Case model-05 at the top level (planned,
-       waits for the case replayer and its directed test)
+       (planned, not yet written). Case model-05 at the top level: test
+       ``top_model_case_05`` in both builds.
    * - 4
      - A snoop parks on the write lock of a partial write hit. The write
        finds an uncorrectable error in the clean line, drops its lock and
@@ -338,8 +353,10 @@ make test; a row marked planned waits for the unit or test it names.
      - High
      - Every release of a tracker, an abandoned lock included, wakes the
        snoops parked on it (rule HP-T-10).
-     - Bank test ``bank_snoop_parked_on_dropped_lock`` (planned, waits for
-       the snoop engine)
+     - Bank tests ``bank-snoop-dropped-lock-large`` and
+       ``bank-snoop-dropped-lock-small``, every snoop behind a dropped write
+       lock answered. A snoop parked on the lock before the drop (planned,
+       the runs so far never park it).
    * - 5
      - A snoop of a page line arrives after the flip's RdOwnNoData for the
        line has received GO-E. The snoop waits for an install, but a flip
@@ -348,8 +365,7 @@ make test; a row marked planned waits for the unit or test it names.
      - A flip tracker stops matching lookups when its GO arrives, and the
        snoop is answered from the cache, RspIHitI after Flush (rules HP-T-11,
        HP-E-12 and HP-L-08).
-     - Top-level test ``top_snoop_flip_tracker_go`` (planned, waits for the
-       snoop engine and the flip sequencer)
+     - Top-level test ``top_snoop_flip_tracker_go`` in both builds
    * - 6
      - A burst accepted before Hold is still being split when Hold comes,
        and its remaining lines of the page have no slot yet. The Drain
@@ -363,8 +379,8 @@ make test; a row marked planned waits for the unit or test it names.
        not atomic. This is simpler than letting Drain wait for the burst,
        and does not make Drain depend on the port's free slots (rules
        BI-E-01 and BI-T-06).
-     - Top-level test ``top_flip_drain_split_burst`` with a 16-line burst
-       across the page boundary (planned, waits for the flip sequencer)
+     - Top-level test ``top_flip_drain_split_burst`` in both builds, with a
+       16-line burst that ends on the page's last line
    * - 7
      - The poison bit of a line RAM entry was kept in three voted copies. A
        double-bit upset in them outvotes the one good copy, and a poisoned
@@ -379,9 +395,11 @@ make test; a row marked planned waits for the unit or test it names.
        ``link_victim_*`` and ``ingress_ecc_*`` flip the poison bit alone and
        with a bit of granule 0, and ``lib_secded`` checks every single and
        double error of the entry. Write line buffer: ``ingress_ecc_*`` flips
-       the poison bit alone and two mask bits. Top-level test
-       ``top_line_ram_poison_upsets`` waits for the host memory and snoop
-       engines, whose buffers are not built (planned).
+       the poison bit alone and two mask bits. Host memory line buffer:
+       ``hostmem-lb-flips-*`` flips the poison bit alone and with a mask bit.
+       Snoop data buffer: ``snoop_engine_*`` flips it alone, with a bit of
+       granule 0 and with a bit of another granule. Top-level test
+       ``top_line_ram_poison_upsets`` (planned, not yet written).
    * - 8
      - The host memory engine holds a host write until it is performed and a
        read's line until the host takes the completion, and the snoop engine
@@ -392,9 +410,12 @@ make test; a row marked planned waits for the unit or test it names.
      - Both are listed as line RAMs (host memory line buffer, 64 x 649 large;
        snoop data buffer, 32 x 577 large) and protected like the write line
        buffer.
-     - Top-level test ``top_buffer_upsets_host_memory_snoop`` with flips in
-       both RAMs while the host holds ready and D2H data credits low
-       (planned, waits for the host memory and snoop engines)
+     - Top-level tests ``top_buffer_upsets_host_memory_snoop_large`` and
+       ``top_buffer_upsets_host_memory_snoop_small`` (fails today, listed
+       in the known failures), one and two flipped bits in every row of both
+       RAMs while the host holds ready and D2H data credits low. Unit tests
+       ``hostmem-lb-flips-*`` and ``snoop_engine_*`` flip single and double
+       errors in each RAM.
    * - 9
      - A line write enters its bank before its W beats are complete and
        takes a lock and a line buffer. The master holds the remaining W
@@ -418,9 +439,10 @@ make test; a row marked planned waits for the unit or test it names.
        review once the host-memory trackers kept for writes all hold writes
        queued behind requests that were already passed.
      - Not model-checked, because the bank-pipeline model has no
-       self-snoops. Bank test ``bank_self_snoop_stream`` with a parked read
-       and a stream of host writes to its line (planned, waits for the host
-       memory engine)
+       self-snoops. Bank tests ``bank-self-snoop-stream-large`` and
+       ``bank-self-snoop-stream-small``, a read parked behind a write lock
+       and eight host writes of its line, and top-level test
+       ``top_self_snoop_behind_port_requests`` in both builds
    * - 11
      - Drain waited for the snapshotted slots to free. A read slot frees
        only when its data leaves on R, so a port that holds RREADY low holds
@@ -430,9 +452,8 @@ make test; a row marked planned waits for the unit or test it names.
      - Drain waits until each snapshotted operation is performed (data in
        the reorder buffer, or the write pass done), not until its slot frees
        (rule BI-T-06).
-     - Top-level test ``top_flip_drain_r_stall``, one port with RREADY low
-       while another port waits on the page (planned, waits for the flip
-       sequencer)
+     - Top-level test ``top_flip_drain_r_stall`` in both builds, one port
+       with RREADY low while another port waits on the page
    * - 12
      - Every receive pool entry holds data that waits for its GO. A host
        that keeps its H2D channels in one queue puts those GOs behind data
@@ -450,8 +471,9 @@ make test; a row marked planned waits for the unit or test it names.
      - Medium
      - A snoop parks only on a tracker that holds GO-S, GO-E or GO-M and
        will install its line (rules HP-E-12 and HP-L-08).
-     - Bank test ``bank_snoop_rdcurr_go_i`` (planned, waits for the snoop
-       engine)
+     - Bank tests ``bank-snoop-no-go-large`` and ``bank-snoop-no-go-small``,
+       each snoop kind after a RdCurr's GO-I answered RspIHitI without a
+       wait
    * - 14
      - Reads of one missing line that wait and hit after the install were
        said to return the same line as the merged reads. A host write whose
@@ -460,8 +482,7 @@ make test; a row marked planned waits for the unit or test it names.
      - Low
      - The order table says that the waiting reads return the line with
        every write ordered between.
-     - Top-level test ``top_self_snoop_between_merged_reads`` (planned,
-       waits for the host memory engine)
+     - Top-level test ``top_self_snoop_between_merged_reads`` in both builds
 
    * - 15
      - In a host-to-device flip, a host read of the page looked up under host
@@ -472,9 +493,10 @@ make test; a row marked planned waits for the unit or test it names.
      - High
      - Switch releases the held device requests only after every host read
        of the page looked up under the old bit has completed (rule BI-T-04).
-     - Host-port model under ``make model`` (passes, case model-04).
-       Top-level test ``top_flip_to_device_host_reads`` waits for the flip
-       sequencer and the host memory engine (planned).
+     - Host-port model under ``make model`` (passes, case model-04). Top-level
+       tests ``top_flip_to_device_host_reads_large`` and
+       ``top_flip_to_device_host_reads_small`` (fails today, listed in the
+       known failures).
    * - 16
      - The host sends GO-M for a RdOwn and then a snoop of the line, and the
        link delivers the snoop first. The device answers RspIHitI from its
@@ -485,9 +507,12 @@ make test; a row marked planned waits for the unit or test it names.
        response sent earlier for that line (rule HP-E-26). The device side
        is unchanged (rule HP-E-14).
      - Host-port model under ``make model`` (passes, and a variant without
-       the rule fails, case model-01). A check in the host link model that
-       no snoop overtakes an earlier response of its line (planned, waits for
-       the snoop engine, because the host model sends no snoop before it)
+       the rule fails, case model-01). The host link model holds each snoop
+       behind the earlier responses of its line, and ``link_credits_large``
+       and ``link_credits_small`` check that snoops and responses reach
+       their owners in the cycle after the host sends them. A check in the
+       host link model that flags a snoop overtaking a response (planned,
+       not yet written).
    * - 17
      - A read miss of a host-bias device line receives GO-E for its
        RdOwnNoData, and a snoop of the line arrives while the HBM read is in
@@ -501,8 +526,8 @@ make test; a row marked planned waits for the unit or test it names.
        (rules HP-E-11, HP-E-12 and HP-L-08).
      - Host-port model under ``make model`` passes with the rule, and no
        variant without it was run. Top-level test
-       ``top_snoop_rdownnodata_hbm_read`` with long HBM read latency
-       (planned, waits for the snoop engine)
+       ``top_snoop_rdownnodata_hbm_read`` in both builds, the snoop during a
+       300-cycle HBM read
    * - 18
      - A snoop takes the data of a dirty victim that waits for its
        write-pull, and the host then answers the DirtyEvict with WritePull.
@@ -515,8 +540,9 @@ make test; a row marked planned waits for the unit or test it names.
        snoop, or a WritePullDrop without one, is a protocol error (rules
        HP-T-05 and HP-E-22).
      - Host-port model under ``make model`` (passes, and reaches the cover
-       point of a snoop served from a dirty victim). Top-level test
-       ``top_snoop_dirty_victim`` waits for the snoop engine (planned).
+       point of a snoop served from a dirty victim). Top-level tests
+       ``top_snoop_dirty_victim``, ``top_snoop_dirty_victim_poisoned`` and
+       ``top_snoop_dirty_victim_host_bias`` in both builds.
    * - 19
      - An E line leaves with CleanEvict, and a snoop of the line crosses the
        notice. The device answers RspIHitI and the host records the line as
@@ -528,8 +554,10 @@ make test; a row marked planned waits for the unit or test it names.
        RspIHitI and leaves the notice, and the host answers CleanEvict with
        GO-I whatever its record shows (rules HP-E-10 and HP-E-27).
      - Host-port model under ``make model`` passes with the rule, and no
-       variant without it was run. Top-level test
-       ``top_snoop_clean_evict_notice`` (planned, waits for the snoop engine)
+       variant without it was run. Top-level tests
+       ``top_snoop_clean_evict_notice_large`` and
+       ``top_snoop_clean_evict_notice_small`` (fails today, listed in the
+       known failures).
    * - 20
      - After a flip to device bias the host still records the device as
        holding a line of the page in E. The device drops the line silently
@@ -541,8 +569,7 @@ make test; a row marked planned waits for the unit or test it names.
        (rule HP-E-27).
      - Host-port model under ``make model`` passes with the rule, and no
        variant without it was run. Top-level test
-       ``top_flip_round_trip_rdownnodata`` (planned, waits for the flip
-       sequencer)
+       ``top_flip_round_trip_rdownnodata`` in both builds
    * - 21
      - A partial write to an S line of a host-bias device page sends
        RdOwnNoData. A snoop ahead of the GO invalidates the S copy, and the
@@ -555,10 +582,8 @@ make test; a row marked planned waits for the unit or test it names.
        HP-L-09).
      - Host-port model under ``make model`` passes with the rule, and no
        variant without it was run. Top-level test
-       ``top_partial_write_s_line_host_bias`` (planned, waits for the snoop
-       engine and the host memory engine)
+       ``top_partial_write_s_line_host_bias`` in both builds
 
-Row 7 is covered in part by unit tests that pass under ``make test``. Row 3
-is shown by the bank-pipeline model, and rows 15 to 21 pass the host-port
-model, under ``make model``. Every other test named here waits for a unit
-that is not built yet or for a test that is not yet written.
+Rows 3, 4, 7, 9, 12 and 16 keep a planned part. Row 3 is shown by the
+bank-pipeline model, and rows 15 to 21 pass the host-port model, under
+``make model``.

@@ -210,6 +210,8 @@ port. Accelerator port signals are packed arrays with one element per port
    ``hm_wr_cpl_valid_o``      out    1      Write completion valid
    ``hm_wr_cpl_ready_i``      in     1      Write completion ready
    ``hm_wr_cpl_tag_o``        out    8      Write tag
+   ``hm_wr_cpl_error_o``      out    1      HBM answered the write with an
+                                            error
    =========================  =====  =====  ==================================
 
 .. table:: Device memory, AXI4 master to the HBM controller
@@ -275,6 +277,7 @@ port. Accelerator port signals are packed arrays with one element per port
    ``irq_correctable_o``      out    1      Correctable error logged
    ``irq_uncorrectable_o``    out    1      Uncorrectable error logged
    ``irq_fatal_o``            out    1      STATUS.FATAL is set
+   ``irq_done_o``             out    1      Maintenance or flip finished
    ``containment_o``          out    1      Fatal containment, to the link
    =========================  =====  =====  ====================================
 
@@ -634,6 +637,12 @@ record already shows the line as not held.
 A snoop never waits for a D2H request credit, an H2D message other than
 those named above, or an accelerator port.
 
+A snoop that waits for an install or a write is answered within 64 cycles
+of the install or write, given D2H response and data credits. A snoop that
+waits for nothing is answered within 16 cycles of its arrival when the
+block is idle, given credits. Snoops of other lines never wait behind a
+waiting snoop.
+
 The host's duties
 ~~~~~~~~~~~~~~~~~
 
@@ -712,9 +721,9 @@ Client  Name                Reads                  Writes
                             local ID is the read
                             slot (0 to 3)
 3       Host memory engine  Host memory port       Host memory port writes,
-                            reads, local ID is     local ID is the
-                            the host-memory        host-memory tracker
-                            tracker
+                            reads, local ID is     merged with a cached M
+                            the host-memory        line or not, local ID is
+                            tracker                the host-memory tracker
 
 ======  ==================  =====================  ===========================
 
@@ -801,6 +810,11 @@ it.
 
 A device request of the line that arrives while a host write to it is in
 progress waits until HBM has acknowledged the write.
+
+A write completion carries ``hm_wr_cpl_error_o`` = 1 when HBM answered the
+write with SLVERR or DECERR. The write is then treated as done, and the
+error is logged as uncorrectable. A write outside the device memory window
+completes with the error bit clear.
 
 Order and flow control
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -909,9 +923,11 @@ held in M in the cache.
 Bias flips
 ~~~~~~~~~~
 
-A flip changes the bias of one page. Flips are commanded through the flip
-command queue (an eight-entry queue whose registers come with a later unit,
-see `Registers <register interface_>`_), and run one at a time:
+A flip changes the bias of one page. Flips are pushed into the eight-entry
+flip command queue through the registers FLIP_ADDR and FLIP_CMD, and run one
+at a time in push order. A flip to the bias that the page already has runs
+every step all the same. A flip of a page outside the device memory window
+changes nothing and is reported done. The steps are:
 
 1. Hold. Every device line operation on the page that has not been issued
    to a bank is held at the head of its accelerator port, so that port's
@@ -1095,9 +1111,7 @@ transfer that containment poisons. The reference model checks the poison of
 every transfer and compares no data of a transfer that carries poison. A
 full-line write without poison defines the line again.
 
-A single-bit error never changes data, order or messages at the ports. The
-patrol scrubber checks tag rows only (see
-`Registers <register interface_>`_).
+A single-bit error never changes data, order or messages at the ports.
 
 Containment
 ~~~~~~~~~~~
@@ -1144,20 +1158,7 @@ The registers behave as follows:
   A 64-bit value is split into a LO and a HI register, and the block uses
   the value of both halves as they stand, so software writes both before
   the first access.
-- CONTROL.SCRUB_EN turns the patrol scrubber on. While it is set, one scrub
-  pass is issued every SCRUB_INTERVAL cycles, stepping through every set of
-  every bank in turn. A scrub pass reads one tag row, corrects a single-bit
-  error by rewriting the row, and treats an uncorrectable error as any other
-  uncorrectable tag error. A SCRUB_INTERVAL of zero issues no pass.
-
-Registers from 0x100 are reserved for units that are not yet built: the
-flip command queue, the maintenance operations (flush and invalidate by
-range or whole cache) and the error log (records of address, syndrome and
-source, per-class counters). Until they are built, the whole range from
-0x100 behaves as unmapped, no flip can be commanded, and
-``irq_correctable_o`` and ``irq_uncorrectable_o``, which the error log
-drives, stay low. Errors that this document says are logged are counted
-nowhere until then.
+- CONTROL.SCRUB_EN turns the patrol scrubber on (see `Patrol scrubber`_).
 
 Interrupts and containment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1167,15 +1168,19 @@ All four outputs are levels, active high, and low during and after reset.
 =========================  ====================================================
 Output                     High while
 =========================  ====================================================
-``irq_correctable_o``      The error log holds a correctable error (later unit)
-``irq_uncorrectable_o``    The error log holds an uncorrectable error (later
-                           unit)
+``irq_correctable_o``      ERR_STATUS.CORR and ERR_IRQ_ENABLE.CORR are set
+``irq_uncorrectable_o``    ERR_STATUS.UNCORR and ERR_IRQ_ENABLE.UNCORR are set
 ``irq_fatal_o``            STATUS.FATAL is set
+``irq_done_o``             An enabled DONE bit of MAINT_STATUS or FLIP_STATUS
+                           is set (DONE_IRQ_ENABLE)
 ``containment_o``          STATUS.CONTAINMENT is set
 =========================  ====================================================
 
 ``containment_o`` rises within 4 cycles of the access that found the fatal
-error, and ``irq_fatal_o`` rises in the same cycle.
+error, and ``irq_fatal_o`` rises in the same cycle. For a tag error the
+access is the tag RAM read: when the row is read in cycle *t* (the RAM's
+output is valid at edge *t*), ``containment_o`` is high at edge *t* + 4 at
+the latest.
 
 Reset and initialization
 ------------------------
@@ -1217,8 +1222,93 @@ A transfer presented in the first cycle after ``rst_ni`` rises waits, with
 ready low, until STATUS.INIT_DONE is set, except on APB, which completes as
 described in step 2.
 
-The snoop engine is the only source of snoop credits. In builds without the
-snoop engine, no snoop credit is returned, and the host must not snoop.
+
+Maintenance
+-----------
+
+A maintenance command (registers MAINT_CMD to MAINT_SIZE) flushes or
+invalidates every line of an address range or of the whole cache. It runs
+in every bank side by side, one line (range) or one way of one set (whole
+cache) at a time, ordered in the line's bank like any other operation.
+
+- Flush writes back and invalidates each line by the eviction rules of its
+  memory: CleanEvict from E, DirtyEvict and write-pull from M for host-owned
+  lines, an HBM write from M for device-bias lines, and nothing from S or
+  from E of a device-bias line.
+- Invalidate drops each line without a message and without writing it back,
+  also when it is M. Modified data is lost, the host is not told, and
+  the reference model then takes the line as not held by the device, with
+  memory unchanged.
+- A line of the range with a miss or a write lock in flight is handled
+  after that operation completes.
+- MAINT_STATUS.DONE is set when every line of the command has been passed
+  and every victim entry that the command made has retired (HBM write
+  acknowledged, or the host's answer to the eviction received and, for
+  WritePull, the data sent).
+
+The command is not atomic against other traffic. Requests to lines outside
+the range go on as usual. A request to a line in the range that is ordered
+in its bank before the line's pass sees the line as it was, and one ordered
+after it misses. A line that misses after its pass is cached again and stays
+cached when the command finishes, so software that needs the range empty
+stops traffic to it first. No request is refused or answered with an error
+because of a command.
+
+Patrol scrubber
+---------------
+
+While CONTROL.SCRUB_EN is 1 and SCRUB_INTERVAL is not 0, the scrubber sends
+one scrub pass to every bank every SCRUB_INTERVAL cycles. The passes step
+through every way of every set: way 0 to the last way of set 0, then set 1,
+up to set 127, and round again. A pass reads the set's tag row and the data
+of the way when the way is valid.
+
+- A single-bit tag error is corrected and the row rewritten, as for any
+  access. An uncorrectable tag error is handled as any other (see
+  `Errors inside the block`_).
+- A single-bit data error is corrected and the line rewritten with the
+  corrected data and its tag state unchanged.
+- An uncorrectable data error follows the rules for the data array: a clean
+  line is invalidated (CleanEvict from an E line of host-owned memory), and
+  a dirty line is marked poisoned.
+- Every error the scrubber finds is logged, with source TAG or DATA.
+
+A patrol of every set of the large build takes 2048 times SCRUB_INTERVAL
+cycles, or a little longer under traffic, since a pass waits for a free
+slot in the bank and never delays a request. A bank takes one pass at a
+time, so an interval under 8 cycles gives passes back to back, and on an
+idle cache a patrol then takes at most 128 times the ways times 8 cycles. A pass changes nothing that
+the ports can see other than a CleanEvict of a clean line with an
+uncorrectable error and the error log.
+
+Error log
+---------
+
+The error log counts and records events in the registers of
+`Registers <register interface_>`_. The classes are:
+
+- Correctable: every single-bit error that this document says is corrected,
+  in any array or line RAM.
+- Uncorrectable: an uncorrectable data error in the data array or a line
+  RAM, an uncorrectable byte-mask error, and an HBM write answered SLVERR or
+  DECERR (other than a bias table write).
+- Fatal: an uncorrectable tag error, a poisoned or failed bias table read,
+  and a failed bias table write.
+- Poisoned input: H2D data with poison set, an HBM read of a fill returning
+  a RUSER bit set or an error response (the device memory interface passes
+  both to the bank as poison), an accelerator write with a WUSER bit set,
+  and a host memory port write with poison set, one event per line. An HBM
+  read for a host memory access that returns poison or an error is not
+  logged, and its completion carries poison.
+
+An uncorrectable bias cache entry is dropped and read again. It is logged as
+uncorrectable, although no data is lost, because the entry's check bits
+could not correct it.
+
+Events are never lost. Every event is counted, also when several arrive in
+one cycle. An event is counted and recorded within 16 cycles of the access
+that found it, and ``irq_correctable_o`` or ``irq_uncorrectable_o`` rises
+within 20 cycles of that access when enabled.
 
 Ordering and races
 ------------------

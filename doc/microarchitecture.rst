@@ -130,6 +130,14 @@ On a write miss the fill and the write data are merged in the line buffer,
 and the install pass performs the write. The port frees its write slot when
 that pass completes, and sends B when every line of the burst is done.
 
+A line whose beats carry any WUSER bit is reported once on the ingress
+error output as a poisoned input (ESRC_WLB, with the line address), when the
+line is complete in the write line buffer. The two visits of a WRAP burst to
+its first line are one line and one event, sent with the second visit. The
+poison events have their own two-entry queue, and the write line buffer
+takes no W beat while that queue could not hold one more event, so no event
+is lost.
+
 Pipeline rules
 --------------
 
@@ -210,6 +218,75 @@ cache.
 A device request or a self-snoop to a line that is in the victim buffer waits
 until the entry retires.
 
+Snoop engine
+------------
+
+The snoop engine keeps one table entry per snoop credit (32, small 16). A
+snoop holds its entry from arrival until its response and any data have been
+taken by the link. The link holds an H2D snoop for one cycle, as it does an
+H2D response, and the engine writes it into the table in the next cycle, so
+a snoop reaches its bank at least two cycles after a GO of the same cycle
+reaches it. The bank needs one (HP-E-14).
+
+=============  ============================================  =====================================
+Entry state    Meaning                                       Left on
+=============  ============================================  =====================================
+Issue          Waits for the issue register of its bank      Loaded into the register
+Bank           Presented to the bank or in its pipeline      The bank's answer
+Parked         Waits for a release of its tracker            ``release_valid`` of that tracker
+Victim         Waits for the victim buffer's issue register  Loaded into the register
+Victim buffer  Looked up in the victim buffer                The victim buffer's answer
+Answered       Response and data on their way out            Both taken by the link
+=============  ============================================  =====================================
+
+- Every bank has its own issue register, loaded by a round-robin pick over
+  the entries in Issue for that bank, so each bank takes one snoop a cycle.
+  A parked entry holds nothing in the bank and is never picked, so it does
+  not delay snoops of other lines.
+- A WAIT answer and a release of the named tracker in the same cycle send the
+  entry straight back to Issue. Releases before the answer are ignored.
+- RETRY sends the entry back to Issue, and VICTIM sends it to the victim
+  buffer with the entry index that the bank named.
+- Responses leave through one register, loaded by a round-robin pick over
+  the answered entries. Lines leave through the snoop data buffer. The two
+  are independent, so the response and the data of one snoop go in either
+  order.
+
+Forwarded lines from the banks and the victim buffer land in a two-place
+staging FIFO per source, and one line a cycle is written into the snoop data
+buffer at the entry's row. Bank answers have no ready, so a source is given a
+snoop only while it has fewer than two outstanding. A snoop counts from the
+load of the issue register until its answer brings no data, or until its line
+is written into the buffer. Two snoops in flight per bank is the throughput
+limit of a bank that sees only snoops.
+
+A line waits for its D2H data credit in the buffer, where its code protects
+it. The link raises the snoop data ready whenever it holds a data credit and
+it is the snoop side's turn, without looking at the snoop valid, and the
+engine reads a line only while that ready is high and no other line is on
+its way out. The line then leaves through a one-entry queue. The decode
+corrects a single-bit error and poisons the line on an uncorrectable one,
+and both are reported on ``err_o`` (ESRC_SNOOP, with the line address).
+Containment poisons the line as it enters the queue. The link poisons it
+again when it is first presented, in case the credit was taken in between.
+One line leaves every three cycles, which is ample for forwarded snoops.
+
+The response and the line of two different snoops can be taken in one
+cycle. The engine counts finished snoops and pulses ``snp_free_o`` once a
+cycle while the count is not zero. The link returns one snoop credit per
+pulse.
+
+The victim buffer serves a snoop in two stages. Stage A looks the entry up.
+A dirty victim of host memory that has neither forwarded its line nor sent
+it as EVICT data forwards it (RspIFwdM, or RspVFwdV for SnpCur). Every other
+entry, and an entry whose line address differs from the snoop's, answers
+RspIHitI. A forwarding snoop waits in stage A until the entry's line is in
+the victim data RAM, then reads it ahead of write-pull and write-back reads.
+SnpData and SnpInv mark the entry forwarded in that cycle (HP-T-05). Stage B
+presents the response, and for a forward the line and its poison straight
+from the decode. A later WritePull of a forwarded entry is a host error and
+is asserted against.
+
 Bias and flips
 --------------
 
@@ -219,65 +296,235 @@ unit only on device-memory misses and upgrades, and the host memory engine
 asks on every access. The cache is write-through and its entries carry
 SECDED.
 
+Lookups enter a two-stage pipeline (cache read, then correct and compare)
+from three clients. The flip sequencer's word fetch goes first, and the
+banks and the host memory engine share a round-robin arbiter, with the host
+memory engine as its last requester. All of them share the waiters and the
+miss registers, so a word that one client is reading answers every client
+that asks for it. A host memory lookup of a page outside the device memory
+window is answered as host bias in the compare stage and touches neither
+the cache nor the table.
+
 Flip commands wait in an eight-entry queue and run one at a time through
-Hold, Drain, Flush, Own (host to device only) and Switch. Hold is applied
-per line at each port's split stage, so a burst accepted before Hold stops
-at its first unissued line of the page and that line is held like a new
-request. Drain takes a snapshot at Hold of the slots that hold an issued
-operation on the page, wherever it is. It waits until each of them is
-performed (read data in the reorder buffer, or the write pass done), not
-until the slot frees, because a slot can wait on the port's R or B for as
-long as the master likes.
+Hold, Drain, Flush, Own (host to device only) and Switch. The running flip
+stays at the head of the queue until it finishes, so the queue level counts
+it. A flip of a page outside the window goes straight to done.
+
+Hold is applied per line where each port issues, at the head of its read
+split and at the head of its write line buffer. A burst accepted before Hold
+stops at its first unissued line of the page, and that line is held like a
+new request. Everything behind it on that channel waits, and the other
+channel keeps going unless it meets the held line in the port's ordering
+checks.
+
+Each port reports one busy bit per reorder slot and per write slot. A bit
+is set when the line operation is issued towards the crossbar and cleared
+when the read data is back in the reorder buffer or the bank's write
+completion is back, and not when the slot frees, because a slot can wait on
+the port's R or B for as long as the master likes. The bitmaps carry no
+page. Drain therefore takes a snapshot of every busy bit of every port three
+cycles after the hold rises, once every port has seen it, and waits until
+each of those bits has been clear at least once. The snapshot can include
+operations on other pages, which only costs time.
 
 Flush uses maintenance passes. It ends only when the page matches no entry
 of the victim buffer, which compares the page against every entry and not
 only the entries the flush made. A line of the page can have been evicted
 earlier by a miss to another page, and its HBM write may still be on its
-way.
+way. The compare over the victim view is registered, so the sequencer looks
+at it three cycles after the pass reports done.
 
 Own uses flip trackers that send RdOwnNoData and install nothing. A flip
 tracker is freed in the cycle its GO-E arrives, so it stops matching lookups
-there and a snoop of the line goes on to the cache state.
+there and a snoop of the line goes on to the cache state. Own starts when
+every host read that was busy at the Drain snapshot has completed.
 
-Switch writes the table word and releases the held requests once the table
-write is acknowledged, every host write to the page looked up under the old
-bit is acknowledged by HBM, and every host read of the page looked up under
-the old bit has presented its completion. In the cycle the bit changes, the
-host memory engine snapshots its trackers that hold an access to the page,
-and Switch waits for all of them. The snapshot can include an access that
+Switch first fetches the current table word through the lookup pipeline,
+then asks for a free cache cycle to write the word with the page's new bit.
+That write is the bit change. The sequencer presents the table write in the
+next cycle, with the strobes of the word's eight bytes only, and keeps the
+new word until the write's B response. In the cycle the bit changes, the
+sequencer snapshots the host memory engine's read and write busy bits, and
+the hold is released once the table write is acknowledged and each of those
+bits has been clear at least once. The snapshot can include an access that
 was in fact looked up under the new bit, which only costs time. Host reads
 are never held.
 
 Switch pins the entry of the flipping word from the bit change until the
-table write's B response. A lookup of another word that would replace a
-pinned entry waits until the pin is released. No table read of a word is
-issued while a write of that word is outstanding, and a read of the word
-that is already in flight at the bit change is discarded when it returns,
-because AXI does not order it against the write and it can carry the old
-word. The flip sequencer keeps its own copy of the new word, and a pinned
-entry that shows an uncorrectable error is rebuilt from that copy rather
-than dropped.
+table write's B response. While pinned:
+
+- every lookup of the word is answered from the sequencer's copy, so it
+  hits whatever the RAM holds;
+- a fill of another word into the pinned index waits, and the lookups of
+  that word are answered from its miss register meanwhile;
+- an uncorrectable error seen in the pinned entry is logged, the entry stays
+  valid, and the entry is written again from the copy in the next free
+  cycle.
+
+No table read of a word is issued while a write of that word is
+outstanding. A miss register of the word that exists at the bit change takes
+the new word, is marked written, and sends no read. If its read is already
+out, the answer is discarded when it returns, because AXI does not order it
+against the write and it can carry the old word. The bit change waits while
+a read of the word sits in the table read register, because that read can
+no longer be withdrawn.
+
+===========================================  ==================================
+Event                                        Timing
+===========================================  ==================================
+Drain snapshot after the hold rises          3 cycles
+Victim view checked after Flush done         3 cycles
+Table write presented after the bit change   1 cycle
+Hold released, done pulse                    Same cycle, at most 2 cycles after
+                                             the last condition of Switch
+===========================================  ==================================
 
 Host memory engine
 ------------------
 
-The host memory engine has separate read and write request queues and
-separate completion queues, and keeps a quarter of its trackers for writes.
-It orders host accesses per line in handshake order. A host-bias access goes
-straight to HBM. A device-bias access is a self-snoop pass through the bank,
-which holds a tracker as a lock until the HBM write is acknowledged, so a
-device miss cannot read HBM early. A read's self-snoop takes the cached line
-when it is M. Otherwise it issues the HBM read after the pass and holds
+The host memory engine serves the host memory port. It has 64 trackers (16
+small), one per host access from its request handshake to its completion
+handshake, and the tracker index is the access's bias lookup tag, its
+self-snoop tracker and its HBM local ID. Reads take the lowest free tracker
+and writes the highest, so a read and a write can be accepted in one cycle.
+Reads may hold at most three quarters of the trackers. When a read and a
+write arrive with one tracker free, the write gets it.
+
+Each tracker steps through the following states. Every outgoing channel has
+its own round-robin pick among the trackers that ask for it and its own
+output register, so one access per cycle can move on each channel.
+
+=============  ===============================================================
+Step           Tracker waits for
+=============  ===============================================================
+Hold           Its bias answer and the access ahead of it on the line
+SS send        The self-snoop request to its bank (device bias)
+SS wait        The bank's answer
+Fill           The line in the line buffer, from HBM or from the bank, or
+               the merge of a write over a modified line
+RD send        The HBM read request (host bias, or device bias not in M)
+WR send        Its line buffer read for the HBM write
+WR wait        The HBM write response
+Unlock         The unlock of the bank lock that the self-snoop reported
+Cpl            Its place in the completion pipeline
+Cpl out        The completion handshake
+=============  ===============================================================
+
+Line order
+~~~~~~~~~~
+
+The engine orders host accesses per line in handshake order. Each line keeps
+a chain of its accesses. A new access compares its line with the trackers
+that hold the youngest access of a line (each has a tail flag) and waits on
+the one that matches. A read and a write of one line accepted in one cycle are chained with
+the write first. An access starts only when the one ahead of it is
+performed, a read when its line is in the line buffer and a write when HBM
+has answered it. Completions are not part of the chain, so a held read
+completion never delays a write of its line. A tail that is performed in the
+acceptance cycle is not linked to, because its wake-up pulse would be
+missed. Accesses to different lines never wait for each other.
+
+The bias lookup is sent at acceptance, in parallel with the wait for the
+line. The lookup result is used whenever the access starts, which BI-T-07
+allows, because the flip sequencer snapshots ``rd_busy_o`` and
+``wr_busy_o`` at the bit change and waits for every access in the snapshot.
+
+Device-bias accesses
+~~~~~~~~~~~~~~~~~~~~
+
+A device-bias access is a self-snoop pass through the line's bank, which
+holds a tracker as a lock until the HBM write is acknowledged, so a device
+miss cannot read HBM early. A read's self-snoop takes the cached line when it
+is M. Otherwise the engine issues the HBM read after the pass and holds
 nothing, so a device write performed after the pass may or may not be seen
 by the read. A self-snoop that meets a device-bias fill in flight parks on
 its tracker and runs after the install.
+
+A write's self-snoop invalidates the line. When the bank returns M data, the
+engine merges the host bytes over it and writes HBM with every strobe, and
+the line is poisoned if the host write is, or if the cached line is and the
+mask is not full. Otherwise HBM is written with the host mask. The unlock
+for the bank's lock is sent after the HBM write response, and the write
+completes after the unlock.
+
+Bank data for a self-snoop comes without a ready. Each bank has a staging
+queue of two lines, and the engine keeps at most two self-snoops of a bank
+outstanding, counted from the request until an answer without data or until
+the data leaves the queue. The staged data and HBM read responses take
+turns into the line buffer, so ``hbm_rd_rsp_ready_o`` can be low in a cycle
+that bank data takes.
+
+Line buffer
+~~~~~~~~~~~
+
+The line buffer has one row per tracker and holds a host write until it is
+performed, or a read's line until its completion is taken. A row is laid out
+like a write line buffer entry: data with a (72,64) code per granule, and the
+byte mask and poison bit under one SECDED code of 65 data bits.
+
+The single write port is shared by host writes at acceptance and by fills.
+A fill owns the port unless a host write was held for it in the last
+contention, so neither waits more than one cycle. The read port serves a
+merge first, and completions and HBM writes take turns for the rest. Every
+read is decoded in the next cycle by one shared decoder. A single-bit error
+is corrected and logged as correctable. An uncorrectable error poisons the
+line and is logged as uncorrectable. A mask that cannot be trusted is
+widened to the whole line, which is poisoned.
+
+A merge reads the host bytes, merges them over the staged bank line in the
+next cycle and holds the result for one more cycle before it writes the row
+back with every mask bit set, to keep the decode and the encode in separate
+cycles. The HBM write then reads the merged row like any other.
+
+Completions
+~~~~~~~~~~~
+
+A read's line stays in its row until the output register takes it, so no
+line waits in flops without its code while the host holds
+``hm_rd_cpl_ready_i`` low. A completion is read from the row only while the
+output register is empty or the host took a completion in the last cycle,
+and a read that arrives while the register is still busy is dropped and
+asked for again. HBM writes leave through a two-entry queue to the device
+memory interface. Keep and poison are settled in the cycle a read completion
+is first presented: keep is cleared if ``flip_active_i`` is high and the
+line is in ``flip_page_i``, poison is set if ``contain_i`` is high, and both
+are then held until the handshake. A read outside the device memory window
+reads no row and completes with an all-zero, poisoned line.
+
+``rd_busy_o`` and ``wr_busy_o`` are cleared in the cycle a completion is
+first presented. Write completions have their own output register and never
+wait for the line buffer.
+
+Error events
+~~~~~~~~~~~~
+
+The engine reports three kinds of event on ``err_o``, one per cycle in
+round-robin order:
+
+- Line buffer errors, queued four deep. A buffer read is issued only when
+  the queue has room for its event.
+- Poisoned host writes (ERR_POISON_IN, source ESRC_HOST), queued two deep.
+  A host write is accepted only when this queue has room.
+- HBM write errors (uncorrectable, source ESRC_HOSTMEM), held as a flag in
+  the write's tracker. The write completion waits until the event has left,
+  so the tracker is never reused before it.
+
+The merged poison bit of ``hbm_rd_rsp_t`` does not tell an RUSER bit from an
+error response, so the engine logs neither kind of HBM read.
 
 Flow control
 ------------
 
 - The host link interface holds the D2H credit counters and arbitrates the
   trackers and the victim buffer onto the request channel. The response
-  channel carries only snoop responses.
+  channel carries only snoop responses. EVICT and SNOOP data take turns on
+  the data channel under the shared data credits. A side that is not
+  valid gives its turn away.
+- The link and the victim buffer each have two error sources that can
+  report in one cycle (a receive pool or victim RAM read, and a poisoned
+  H2D line or a failed HBM write). Their events go through a four-entry
+  queue, and a RAM read starts only while the queue holds at most one event,
+  so no event is lost.
 - Host data lands in one receive pool (32 entries, small 16), and one data
   credit is returned for each entry freed. The pool tells the tracker's bank
   where the data is, and the data moves to a bank line buffer only when the
@@ -313,6 +560,7 @@ Victim data                    16 x 577              4 x 577               1R1W
 Receive pool                   32 x 577              16 x 577              1R1W
 Host memory line buffer        64 x 649              16 x 649              1R1W
 Snoop data buffer              32 x 577              16 x 577              1R1W
+HBM return rows                80 x 521              32 x 521              1R1W
 Bias cache                     1024 x 64 plus tag,   256 x 64 plus tag,    1
                                SECDED                SECDED
 =============================  ====================  ====================  =====
@@ -371,6 +619,13 @@ Receive pool note after the H2D data         3 cycles
 Pool data after the pool read handshake      2 cycles
 H2D response at its owner                    1 cycle after arrival
 Bias lookup hit, answer after the handshake  3 cycles, at most 16 in flight
+Snoop or self-snoop answer after handshake   5 cycles (stage 5 and a register)
+Forwarded line after its answer              2 cycles
+``release_valid_o`` after a tracker frees    2 cycles, more when several free
+                                             together
+``maint_done_o`` after the pass's handshake  5 cycles, 7 for a scrub of a valid
+                                             way, the cycle after the GO-E for
+                                             ``MOP_OWN``
 ===========================================  ==================================
 
 - The bank masks the victim-buffer grant it has used until the grant drops
@@ -385,6 +640,96 @@ Bias lookup hit, answer after the handshake  3 cycles, at most 16 in flight
   when its HBM read is issued.
 - A poisoned bias table read still answers every lookup that waits on the
   word, and the word is not cached.
+- ``SNR_VICTIM`` and a park on a victim entry name the entry by its place in
+  ``vb_view_i``, which is how the victim buffer numbers its entries for
+  snoops. In the small build the fifth place is notice index 16.
+- ``err_data_o`` carries the data-array errors and the poisoned HBM fills
+  (ERR_POISON_IN, ESRC_HBM) through a 16-entry queue, which a data error
+  bypasses when it is empty. An HBM read answered SLVERR or DECERR reaches
+  the bank only as poison, so it is logged as poisoned input. Poisoned H2D
+  data is logged by the host link interface, not by the bank.
+
+Bank pass ports
+---------------
+
+Besides the port requests, a bank takes three kinds of pass from the engines
+around it. Each has a valid/ready request, and the bank answers every
+accepted request exactly once. Answers carry no ready, because every engine
+keeps room for the answers of the requests it has in flight.
+
+Snoops (snoop engine, ``snp_*``) enter the arbiter at the highest priority
+and need no wait-buffer entry. Each accepted snoop gets one ``snp_rsp_o``
+when it leaves stage 5, or later when its data is read:
+
+- ``SNR_ANSWER`` with the response of the snoop table. The bank has changed
+  the line's state, and when ``data`` is set one ``snp_data_o`` with the same
+  slot follows (it may come in the same cycle), poisoned where the line is.
+- ``SNR_VICTIM`` names the victim-buffer entry that holds the line, and the
+  bank has changed nothing. The snoop engine asks the victim buffer. The
+  entry is named by its position in ``vb_view_i`` (dirty victims first, then
+  clean-evict notices), which in the small build differs from the victim tag
+  numbering that grants and allocations use (notices from 16).
+- ``SNR_WAIT`` names the tracker the snoop must wait for (GO held and not yet
+  installed, or a write or self-snoop lock), and the bank has changed
+  nothing. The snoop engine issues the snoop again after a
+  ``release_valid_o`` pulse for that tracker in the same cycle as the answer
+  or later.
+- ``SNR_RETRY`` means an older action on the set replayed the snoop. It is
+  issued again.
+
+``release_valid_o`` pulses with a tracker index when that tracker installs
+its line, gives up a lock or frees. A GO given to the bank in cycle c is seen
+by every snoop that the bank accepts in cycle c + 1 or later.
+
+Self-snoops (host memory engine, ``ss_*``) are host memory accesses of
+device-bias lines. They use the two trackers and two wait-buffer entries per
+bank kept for them, and may park inside the bank (behind a fill in flight,
+a lock or a victim entry of the line). Each gets one ``ss_rsp_o`` when it is
+performed. A read leaves the line as it is, and sets ``m_data`` when the line
+is M, followed by one ``ss_data_o``. A write invalidates the line, sets
+``m_data`` with data when it was M, and always holds a tracker as a lock on
+the line (``locked``, ``lock``) until ``ss_unlock_i`` names that tracker.
+
+Maintenance passes (maintenance engine, ``maint_*``) come one at a time per
+bank, by line address or by set and way. ``MOP_FLUSH`` and ``MOP_INVAL``
+remove the line (a line-address pass waits for a tracker of the line
+first), ``MOP_SCRUB`` checks the tag row and the data of one way, and
+``MOP_OWN`` takes a tracker that sends a flip's RdOwnNoData. ``maint_done_o``
+pulses once per pass when it is finished: the line or way is removed and any
+victim entry allocated, the scrub is done, or the RdOwnNoData has its GO-E.
+Victim retirement is watched by the engine on ``vb_view_i``.
+
+Inside the bank the three kinds are pipeline operations like any other:
+
+- A snoop looks at the tracker of its line in stage 5, with the tracker's
+  state of that cycle, so a GO that reaches the tracker before the snoop's
+  stage 5 is seen. A tracker that has freed, or been taken for another line,
+  since the stage-3 lookup is ignored. The victim entry is checked again in
+  stage 5 in the same way.
+- A snoop that changes the tag row has the tag slot like any writer and
+  replays younger operations of its set. A snoop that reads the data array
+  counts as a read for the order check of stage 4. An uncorrectable granule
+  in an M line sends the line poisoned. After RspVFwdV the poison mark is
+  queued as a fix-up, and a mark that finds the queue full is dropped
+  because the next read of the line finds the error again.
+- A self-snoop passes the parked entries of its line only when every one of
+  them waits for a free tracker. Otherwise it parks at the tail of the line.
+  A self-snoop write that finds no free tracker, kept trackers included,
+  parks until one frees.
+- The trackers of self-snoop locks and flip steps send no pass and take no
+  line buffer. A self-snoop lock frees on ``ss_unlock_i``, and a flip tracker
+  frees on its GO-E.
+- A set-and-way pass carries its set in the line address with a zero tag, so
+  its stage-3 lookups are meaningless and are not used. It waits for a
+  tracker that reserves its way, except a scrub, which only reads.
+- A scrub of a valid way takes a line buffer in stage 5 and parks when none
+  is free. A single-bit data error moves the corrected line into the buffer
+  and queues a rewrite fix-up, which holds back writers of the line like a
+  poison mark. The fix-up writes the line back only if it still hits in the
+  same way, and it leaves the tag row alone. A rewrite that finds the queue
+  full, or an entry of its line, is dropped and found again on the next
+  patrol. An uncorrectable granule queues the same fix-up as a read, so a
+  clean line is invalidated and a dirty line marked poisoned.
 
 Budgets
 -------
@@ -395,8 +740,9 @@ Target                        Path                                              
 Idle read hit, first R beat   AR at 0, ingress split 1, crossbar 2, tag stages  11 of 12
                               3 to 7, data stages 8 and 9, return crossbar 10,
                               R register 11
-Snoop response, idle          Snoop in 0, snoop engine 1, tag stages 2 to 6,    8 of 16
-                              response arbiter 7, D2H register 8
+Snoop response, idle          Snoop in 0, snoop table 1, issue register 2,      10 of 16
+                              tag stages 3 to 7, snoop table 8, response
+                              register 9, D2H register 10
 ============================  ================================================  ========
 
 Snoops win the arbiter, the pipeline never stalls after stage 1, and the
@@ -414,5 +760,7 @@ reason the tracker and victim lookups have a stage of their own, the victim
 way is chosen in stage 4, and the data SRAM read shares its stage only with
 the syndrome (0.22 ns clock-to-output plus about 0.6 ns of XOR tree).
 
-These are planning figures. No measurement has been made, and the measured
-results will come from ``make test`` and ``make synth``.
+These are planning figures. The measured ones come from ``make test``
+(idle read hit 11 cycles, idle snoop response 11 cycles) and ``make synth``,
+which shows the stage budgets missed at the slow corner (the README lists
+the figures).

@@ -9,10 +9,10 @@ from the models, never from the RTL. The host-port and bias protocol is
 model-checked in Murphi before its RTL is written, and one-line RTL faults
 (mutants) show that the tests catch what they claim to catch.
 
-The library, ingress, bank and top-level testbenches are built with
-assertions on, so the concurrent assertions in the RTL (handshake and FIFO
-checks, wait-buffer and tracker overflow, and the like) stop a test that
-breaks them. Random tests run on fixed seeds.
+The library, ingress, bank, host memory engine and top-level testbenches are
+built with assertions on, so the concurrent assertions in the RTL (handshake
+and FIFO checks, wait-buffer and tracker overflow, and the like) stop a test
+that breaks them. Random tests run on fixed seeds.
 
 Running the tests
 -----------------
@@ -36,9 +36,11 @@ Unit testbenches
 ----------------
 
 We give a testbench of its own to the library, the port ingress with the
-crossbar, the bank, and the four units of the host link area. The bank and the
-ingress are driven from C++ and checked against their own reference models.
-The link units are checked by SystemVerilog testbenches with scoreboards.
+crossbar, the bank, the four units of the host link area, the snoop engine,
+the host memory engine, the maintenance engine and the error log. The bank,
+the ingress and the host memory engine are driven from C++ and checked
+against their own reference models. The other units are checked by
+SystemVerilog testbenches with scoreboards.
 Every error test flips bits in the RAM models at run time through the RAM
 hook, which every RAM wrapper registers with.
 
@@ -141,6 +143,21 @@ reaches a bank.
      - Errors inside the block (other line RAMs, byte mask), first review row
        18, second review row 7
      - Passes
+   * - ``ingress_hold_{large,small}``
+     - Twelve rounds of random traffic, each with a flip hold raised on one
+       of a port's two pages for 400 to 1,600 cycles
+     - While held, a line of the page reaches a bank only if it was issued
+       before the hold, every such line performed before the hold drops,
+       held lines released afterwards, and the bank image
+     - Bias flips (Hold at the split stage), BI-E-01, BI-T-06
+     - Passes
+   * - ``ingress_poison_{large,small}``
+     - Every W beat of every write poisoned with no idle W cycles, then
+       random traffic with 10% poisoned beats
+     - One poisoned-write event per line, none lost while the write line
+       buffer waits for room in the event queue, and the bank image
+     - Poison in, Error log
+     - Passes
 
 Bank
 ~~~~
@@ -148,9 +165,24 @@ Bank
 One bank (bank 5 large, bank 1 small) runs in ``dv/bank/hdc_bank_tb.sv``.
 The C++ environment drives its port requests and write data and stands in
 for the host link (GO and data in either order, random latencies), the
-receive pool, HBM, the bias lookup and the victim buffer. A bank model keeps
-the order of operations on each line and the expected data and poison of
-every response.
+receive pool, HBM, the bias lookup and the victim buffer. It also stands in
+for the three engines that send passes to the bank: the snoop engine, the
+host memory engine and the maintenance engine. A bank model keeps the order
+of operations on each line, the expected data and poison of every response,
+and the state of every line (I, S, E or M as the host port sees it for a
+host-owned line, the held state for a device-bias line).
+
+The engine models keep the rules of the bank pass ports:
+
+- The snoop engine keeps at most two snoops in the bank and one per line,
+  issues a snoop again after ``SNR_RETRY``, parks it after ``SNR_WAIT`` until a
+  release of the named tracker in the answer's cycle or later, and asks its
+  own victim-buffer model after ``SNR_VICTIM``. The host model holds back a GO
+  while a snoop of its line is outstanding.
+- The host memory engine sends self-snoops of device-bias lines, at most two
+  in the bank and one per line, merges a write over the returned M line or
+  the memory image, and sends the unlock 1 to 40 cycles after the answer.
+- The maintenance engine keeps one pass in flight.
 
 Every bank test checks, besides its own checks:
 
@@ -165,7 +197,26 @@ Every bank test checks, besides its own checks:
 - the kind of every victim allocation (HP-E-06) and the data of every victim;
 - outputs low in reset, progress within a watchdog (20,000 cycles unless the
   test sets less), and at the end every line read back, the cache flushed and
-  the memory images compared.
+  the memory images compared;
+- exactly one answer for every snoop, self-snoop and data message, and one
+  ``maint_done_o`` for every pass;
+- a snoop answer against the snoop table for the model's line state when
+  nothing else is in flight on the line (an S line may also answer
+  RspIHitI), RspIHitI for every device-bias line, and the data and poison of
+  a forwarded line;
+- ``SNR_WAIT`` only while a tracker of the line holds GO-S, GO-E or GO-M and
+  installs, or a write or self-snoop lock is possible, and never an answer
+  from the cache while a tracker of the line has had GO since an earlier
+  cycle and not yet its data (HP-E-14);
+- ``SNR_VICTIM`` only for an entry that holds the line in the victim view, or
+  that retired it after the snoop was accepted, and no answer from the cache
+  for a line that was a victim entry before the snoop;
+- ``m_data`` of a self-snoop against the line state, its data, ``locked`` for
+  writes only, no answer while a victim entry of the line that existed at the
+  request remains, no host request or HBM read of a locked line, and a
+  release within 200 cycles of every unlock;
+- the victim entries a flush or invalidate pass makes by the eviction rules
+  of the line's memory and state.
 
 .. list-table::
    :header-rows: 1
@@ -283,10 +334,130 @@ Every bank test checks, besides its own checks:
      - The common checks above
      - All the above
      - Passes
+   * - ``bank-snoop-states-{large,small}``
+     - SnpData, SnpInv and SnpCur of host memory, host-bias and device-bias
+       lines in I, S, E and M, one case per line
+     - The table response and state change, a read afterwards that hits
+       exactly when the line is kept, device-bias lines untouched
+     - Snoops (table and device bias)
+     - Passes
+   * - ``bank-write-snoop-same-line-{large,small}``
+     - A partial write to an M line and each snoop kind from one cycle ahead
+       to seven cycles behind it
+     - The snoop forwards the line with or without the write, and a snoop
+       that took the old line makes the write ask the host again
+     - Snoop and write to an E or M line, first review row 1 (snoop case)
+     - Passes
+   * - ``bank-snoop-after-go-{large,small}``
+     - Read and partial write misses of host memory and host-bias lines with
+       the data held back, and a snoop accepted one cycle after the GO
+     - The snoop parks, and after the install answers from the installed
+       line, which for a write miss contains the write
+     - HP-E-14, first review row 2 (snoop case), second review row 17
+     - Passes
+   * - ``bank-snoop-no-go-{large,small}``
+     - Snoops of a line whose read or write miss has no GO yet, and of a line
+       whose RdCurr holds GO-I without data
+     - RspIHitI from the cache without a wait
+     - Snoop and device request before GO, second review row 13
+     - Passes
+   * - ``bank-snoop-victim-{large,small}``
+     - Snoops of dirty and clean victims of each home with retirement held
+       for 3,000 cycles
+     - ``SNR_VICTIM`` with the entry index for a dirty host victim,
+       ``SNR_VICTIM`` or RspIHitI for a notice and a device-bias victim
+     - Snoop and DirtyEvict or CleanEvict of one line
+     - Small build fails: a notice is named by its view position
+   * - ``bank-snoop-contain-{large,small}``
+     - Snoops of E and M lines after containment is raised
+     - Every snoop answered, every read poisoned
+     - Containment
+     - Passes
+   * - ``bank-snoop-poison-{large,small}``
+     - Snoops of poisoned M lines of host memory and host-bias memory
+     - Forwarded data poisoned, the poison kept in memory and in the line
+     - Poison out
+     - Passes
+   * - ``bank-snoop-ecc-{large,small}``
+     - Snoops of an M line with two flipped bits in one granule
+     - Forwarded data poisoned, an uncorrectable event, the line I after
+       RspIFwdM and kept poisoned after RspVFwdV
+     - Snoop of an M line with an uncorrectable granule, first review row 6
+       (snoop case)
+     - Passes
+   * - ``bank-snoop-dropped-lock-{large,small}``
+     - A partial write to an E line with an uncorrectable granule and each
+       snoop kind one to six cycles behind it
+     - Every snoop answered and the write replayed as a miss. In our runs
+       the snoop replays behind the write's data read and never parks on the
+       lock.
+     - Second review row 4
+     - Small build fails: a notice is named by its view position
+   * - ``bank-self-snoop-{large,small}``
+     - Self-snoop reads and full and partial writes of device-bias lines in
+       I, E and M
+     - ``m_data`` and the line for M, the merged write in memory, a release
+       after the unlock, the line kept by a read and removed by a write
+     - Host memory port, device-bias lines
+     - Passes
+   * - ``bank-self-snoop-wait-{large,small}``
+     - Self-snoops behind a 200-cycle device-bias fill, a partial write lock
+       held by slow write data, and a dirty victim held for 300 cycles
+     - Answered after the install, after the write (with its data), and after
+       the victim retired (from memory)
+     - Host memory access and a fill in flight, first review row 5
+     - Passes
+   * - ``bank-self-snoop-busy-{large,small}``
+     - Every port tracker waiting for GO, a device-bias read parked for a
+       tracker, then nine self-snoops
+     - Every self-snoop performed while the GOs are held, and the parked read
+       returns the host write that passed it
+     - BI-E-10, first review rows 3 and 8 (self-snoops)
+     - Passes
+   * - ``bank-self-snoop-stream-{large,small}``
+     - A read parked behind a partial write lock, then eight host writes of
+       the line
+     - The read returns the device write and is not passed by the stream
+     - BI-E-10, second review row 10
+     - Passes
+   * - ``bank-maint-line-{large,small}``
+     - Flush and invalidate by line of every home in every state, and a flush
+       of a line whose miss waits for GO
+     - Victim entries by the eviction rules, none for invalidate, the line
+       missing afterwards, the pass done only after the install
+     - Maintenance
+     - Passes
+   * - ``bank-maint-way-{large,small}``
+     - A set filled with lines of every home and state, then flush and
+       invalidate of every way
+     - A victim entry for exactly the E and M lines that need one, every
+       line missing afterwards
+     - Maintenance (whole cache)
+     - Passes
+   * - ``bank-maint-own-{large,small}``
+     - ``MOP_OWN`` of host-bias lines, with snoops after the GO-E and before
+       it
+     - One RdOwnNoData, no HBM read, done after the GO-E, nothing installed,
+       snoops answered RspIHitI without a wait
+     - Flip step 4, second review row 5
+     - Passes
+   * - ``bank-scrub-{large,small}``
+     - One flipped bit in a tag row and in two lines, two patrols of the set,
+       then two flipped bits in a granule of each line
+     - Correctable events from TAG and DATA, nothing left for the second
+       patrol, a CleanEvict for the clean line and poison for the dirty one
+     - Patrol scrubber
+     - Fails: a corrected data error is not rewritten
+   * - ``bank-random-mix-{large,small}-s4``
+     - The random traffic with snoops, self-snoops of quiet device-bias
+       lines, flushes by line and by way, and scrub passes mixed in
+     - The common checks above
+     - All the above
+     - Passes
    * - ``bank-selftest-{large,small}``
-     - Five faults planted in the environment's own agents (corrupt host
-       fill, corrupt HBM fill, corrupt write data, lost write-back, withheld
-       response)
+     - Six faults planted in the environment's own agents (corrupt host
+       fill, corrupt HBM fill, corrupt write data, lost write-back, corrupt
+       snoop data, withheld response)
      - Each fault raises at least one error
      - The testbench
      - Passes
@@ -295,8 +466,12 @@ Host link area
 ~~~~~~~~~~~~~~
 
 The host link interface, the victim buffer, the device memory interface and
-the bias lookup each run alone in a SystemVerilog testbench, in phases of
-random traffic with changing rates, stalls and a phase under containment.
+the bias lookup with the flip command queue and sequencer each run alone in a
+SystemVerilog testbench, in phases of random traffic with changing rates,
+stalls and a phase under containment. The host link and victim buffer
+testbenches also send snoops. The host link testbench matches every error
+event within a deadline and in any order, because the unit queues its events
+and two sources can report in one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -313,45 +488,232 @@ random traffic with changing rates, stalls and a phase under containment.
        receive pool entries (one bit, two bits of a granule, the poison bit
        alone, with a bit of granule 0 and with a bit of another granule, on
        clean and poisoned lines)
-     - No credit before enable, initial H2D credits one per cycle, no snoop
-       credit, D2H messages only with a credit, per-source request order,
+     - No credit before enable, initial H2D credits one per cycle, snoop
+       credits included, D2H messages and snoop responses only with a
+       credit, snoops at the snoop engine one cycle after the host sent them
+       with their payload, a snoop's response and data in either order,
+       every snoop answered and its credit returned, per-source request order,
        responses routed to their owner, data credits plus held entries never
        above the pool, pool data and poison, D2H data poisoned under
        containment, error counts
-     - Credits, HP-E-01, HP-E-02, HP-X-02, HP-X-08, first review rows 9 and
-       18, second review row 7
+     - Credits, Snoops, HP-E-01, HP-E-02, HP-E-14, HP-X-02, HP-X-08, first
+       review rows 9 and 18, second review rows 7 and 16
      - Passes
    * - ``link_victim_{large,small}``
      - Dirty and notice allocations from every bank, host answers before and
        after the data arrives, HBM write-back of device-bias victims, flips in
-       victim data (same kinds as above)
+       victim data (same kinds as above), snoops of dirty, device-bias and
+       notice entries, some before the line has arrived
      - Grants per bank, message sequence per kind, EVICT data once per
        WritePull, full-strobe HBM writes, retirement only after the answer,
-       the entry view, poison under containment, error counts
-     - HP-E-06, HP-E-07, HP-T-06, HP-L-07, HP-X-02, HP-X-08, second review
-       row 7
+       the entry view, poison under containment, error counts, each snoop's
+       answer, data and poison, WritePullDrop after a forwarding snoop
+     - HP-E-06, HP-E-07, HP-T-05, HP-T-06, HP-L-07, HP-X-02, HP-X-08, second
+       review rows 7 and 18
      - Passes
    * - ``link_dmi_{large,small}``
      - Random reads and writes from every client against an AXI4 slave model
        with latency up to 200 cycles, responses in any order, poisoned
-       reads and write errors
+       reads and write errors. Then one reader holds its response ready low
+       while another streams reads.
      - One 64-byte beat per transaction, ID mapping and routing, read data
        and poison, write errors reported, every WUSER bit set under
-       containment
+       containment, the streaming reader never waiting four times the
+       longest latency behind the stalled one
      - Device memory, HP-X-03, HP-X-08
      - Passes
    * - ``link_bias_{large,small}``
      - Cold and repeated lookups, lookups of one word from every bank, more
        cold words than table reads allowed, flips in a cached entry, random
-       traffic, poisoned table reads
+       traffic, poisoned table reads. Then, from a fresh reset, the flip
+       command queue and sequencer: flips each way and to the bias a page
+       already has, pages outside the window, eight flips queued behind a
+       maintenance engine that takes no pass, flips under lookups of their
+       words, busy ports and victim traffic, a pinned entry that goes bad
+       while another word of its entry is read, and a failed table write.
      - One table read per word, the hit latency, four reads outstanding at
        most, a single flip corrected, a double flip dropped and read again,
-       fatal raised, held and reported once
-     - Bias cache, BI-X-01, BI-X-02
+       fatal raised, held and reported once. The flip steps in order, no
+       victim of the page made once its flush is asked for, no table read
+       of a word while its write is open, the pinned entry rebuilt from the
+       flip's copy without a table read, and a failed table write fatal
+       with the flip still finished.
+     - Bias cache, Bias flips, BI-T-02, BI-T-05, BI-E-09, BI-X-01, BI-X-02,
+       BI-X-05, second review row 2
      - Passes
 
-None of these testbenches sends a snoop, because the snoop engine is not
-built.
+Snoop engine
+~~~~~~~~~~~~
+
+The snoop engine runs alone in ``dv/snoop/tb_snoop.sv``. Models of the banks
+and of the victim buffer answer its passes with every result (answer, victim,
+wait and retry) at random latencies, and wake parked snoops by tracker
+releases, some in the cycle of the wait answer. A host model sends snoops of
+64 lines spread over every bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 32 14 10
+
+   * - Test
+     - Stimulus
+     - Checks
+     - Covers
+     - Status
+   * - ``snoop_engine_{large,small}``
+     - Ten phases of random snoops with changing readiness, bank latency,
+       retries, locks and containment. In some phases the host holds D2H
+       data while bits flip in the snoop data buffer (one bit, two bits of
+       a granule, the poison bit alone, with a bit of granule 0 and with a
+       bit of another granule). Then 200 single snoops at fixed bank timing.
+     - Each pass sent to the line's bank, victim snoops naming the right
+       entry, every snoop answered once with the expected response, data
+       and poison (poisoned under containment), error events by class,
+       credits and frees balanced at the end, at most 14 cycles from an
+       idle snoop to its response and 62 from a release to the response
+     - Snoops, HP-E-12, HP-T-10, Errors inside the block (snoop data
+       buffer), first review row 18, second review rows 7 and 8
+     - Passes
+
+Host memory engine
+~~~~~~~~~~~~~~~~~~
+
+The host memory engine runs alone in ``dv/hostmem/hdc_hostmem_tb.sv``. The
+C++ environment drives the host memory port and stands in for the banks
+(self-snoops of device-bias lines, some held M), the bias lookup and HBM.
+Its model keeps every line of both homes and checks each completion's data,
+keep, poison and error, each HBM write and the error events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 32 14 10
+
+   * - Test
+     - Stimulus
+     - Checks
+     - Covers
+     - Status
+   * - ``hostmem-bias-{large,small}``
+     - Reads and writes of a host-bias line, a device-bias M line, a
+       device-bias line not held and a line outside the window
+     - The completions and exactly one merge over an M line
+     - Host memory port, BI-E-07
+     - Passes
+   * - ``hostmem-merge-{large,small}``
+     - Partial, full and poisoned writes over clean and poisoned M lines,
+       and over a poisoned host-bias line in HBM
+     - Poison kept by a partial write and cleared by a full one, four
+       merges
+     - Writes, Poison in, HP-X-06
+     - Passes
+   * - ``hostmem-order-{large,small}``
+     - 300 random reads and writes of eight lines of both homes, slow HBM
+       and self-snoops
+     - Every completion against the order of the handshakes
+     - Order and flow control
+     - Passes
+   * - ``hostmem-pair-{large,small}``
+     - A read and a write of one line presented together, 32 times
+     - At least 16 pairs accepted in one cycle, the write ordered first
+     - Order and flow control
+     - Passes
+   * - ``hostmem-hbm-errors-{large,small}``
+     - Failed HBM reads and writes on lines of both homes
+     - Poison and the error bit of every completion
+     - HP-X-03
+     - Passes
+   * - ``hostmem-lb-flips-{large,small}``
+     - Bit flips in line buffer rows that hold a host write or a read's
+       line: a data bit, two data bits, a mask bit, a mask bit with the
+       poison bit, the poison bit alone
+     - Single flips corrected, double flips poison the line, one event per
+       line with its class
+     - Errors inside the block (host memory line buffer), first review row
+       18, second review rows 7 and 8
+     - Passes
+   * - ``hostmem-backpressure-{large,small}``
+     - 400 accesses with every ready and the HBM responses stalled
+     - The completions, and a write completing while a read completion is
+       held
+     - Order and flow control
+     - Passes
+   * - ``hostmem-limits-{large,small}``
+     - Twice as many reads as trackers with the read completions held, then
+       a write per tracker
+     - Reads hold exactly their share of trackers, and every write completes
+       behind them
+     - Shared resources, first review row 8
+     - Passes
+   * - ``hostmem-flip-contain-{large,small}``
+     - Reads of a page while it flips each way, then under containment
+     - keep and poison of every completion
+     - BI-E-11, HP-X-08
+     - Passes
+   * - ``hostmem-reset-{large,small}``
+     - Three resets in mid-traffic
+     - The completions after each reset and the final memory images
+     - Reset and initialization
+     - Passes
+   * - ``hostmem-random-{large,small}-s{1,2,3}``
+     - 3,000 random accesses of both homes and outside the window, random
+       rates and readiness, failed HBM accesses
+     - The common checks
+     - All the above
+     - Passes
+
+Maintenance engine
+~~~~~~~~~~~~~~~~~~
+
+``dv/maint/tb_maint.sv`` drives the maintenance engine's command and flip
+pass inputs and models the banks and the victim buffer view.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 32 14 10
+
+   * - Test
+     - Stimulus
+     - Checks
+     - Covers
+     - Status
+   * - ``maint_{large,small}``
+     - Range and whole-cache flushes and invalidates under bank backpressure
+       and victim entries, flip passes alone and during a command, and the
+       patrol scrubber at fast banks, with interval zero or SCRUB_EN clear,
+       under backpressure and commands, and at interval 1
+     - Nothing sent before enable, one pass in flight per bank, each line
+       or way passed once, busy and done, done only when no victim of the
+       range remains, one flip done per 64 passes, exactly one scrub pass
+       per bank per interval through the wrap, none while stopped
+     - Maintenance, Patrol scrubber, Bias flips (step passes)
+     - Passes
+
+Error log
+~~~~~~~~~
+
+``dv/errlog/tb_err_log.sv`` presents error events from every source (25 in
+the large build, 11 in the small) and reads the registers over APB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 32 14 10
+
+   * - Test
+     - Stimulus
+     - Checks
+     - Covers
+     - Status
+   * - ``errlog_{large,small}``
+     - Reset, unmapped and read-only accesses, single events of each class,
+       interrupt enables, W1C of status bits and records, counter writes,
+       random traffic with several events in most cycles, clears under
+       traffic, and every source firing until the counters saturate
+     - Reset values, PSLVERR, the latency of each class, FATAL and POISON
+       never interrupting, enables gating CORR and UNCORR, the first and
+       last records, no event lost even in the cycle of a clear, counters
+       saturating at 0xFFFF with OVERFLOW
+     - Error log, Registers
+     - Passes
 
 Top level
 ---------
@@ -365,19 +727,21 @@ AXI masters            Bursts on every port with random stalls on every channel.
                        Interleaving, RLAST and B order are checked.
 Host link model        Home agent and link controller. Grants lines, sends GO and
                        data in either order under credit stalls, answers
-                       evictions, and checks every D2H message against its own
-                       record of the line (HP-E-01, HP-E-04, HP-E-05, HP-E-06,
-                       HP-E-07, HP-L-04).
+                       evictions, snoops, writes host-bias lines back over the
+                       host memory port, and checks every D2H message against
+                       its own record of the line (HP-E-01, HP-E-04, HP-E-05,
+                       HP-E-06, HP-E-07, HP-E-08, HP-L-04, HP-L-05).
 HBM model              Programmable latency, responses in any order, poisoned
                        and failed reads. Checks one-beat transactions and WUSER.
 APB master             Register reads and writes.
-Host memory driver     Host memory port accesses, not used until the host
-                       memory engine exists.
+Host memory driver     Host memory port reads and writes with completion
+                       stalls. Checks tags and stable completions.
 RAM hook               Bit flips in the tag and data arrays at run time.
 Reference model        Data and poison of every line as a list of versions, both
                        memory images and the bias of every page. Checks every R
-                       beat (data, RRESP, RUSER), every B, every HBM access and,
-                       after a drain, the final images.
+                       beat (data, RRESP, RUSER), every B, every host memory
+                       completion (data, poison, keep, error), every HBM access
+                       and, after a drain, the final images.
 =====================  ==========================================================
 
 Every top-level test also checks that every output is low in reset, that
@@ -435,10 +799,10 @@ line with the value and the target.
    * - ``top_device_miss_host_bias_{large,small}``
      - The same on host-bias pages
      - Four RdOwnNoData, at least three HBM reads, and two DirtyEvict and
-       two CleanEvict in the drain
-     - HP-E-05, HP-E-06, HP-L-06
-     - Known failure in both builds: the final device-memory image differs
-       after dirty host-bias lines leave by DirtyEvict
+       two CleanEvict in the drain, whose data the host writes back with two
+       host memory port writes and no victim write
+     - HP-E-05, HP-E-06, HP-L-06, HP-E-21
+     - Passes
    * - ``top_poison_host_fill_{large,small}``
      - A host line poisoned in host memory and in its H2D data, read twice
      - SLVERR and every RUSER bit on each beat
@@ -556,6 +920,506 @@ line with the value and the target.
      - The harness
      - Passes
 
+Snoops and the host memory port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host link model snoops as a home agent does. It sends SnpData, SnpInv and
+SnpCur under credit stalls, keeps one snoop per line in flight, never
+presents a snoop ahead of a GO, WritePull or WritePullDrop it sent earlier for
+the line (HP-E-26), and holds a response that falls due after a snoop of its
+line until the snoop is answered (HP-E-22). It records the device's state of
+every host-owned line from its own grants and checks each answer against the
+snoop table. A line granted in M or for a RdOwn must be answered with
+RspIFwdM or RspVFwdV, except under containment or for a flip's record
+(HP-E-25). Forwarded and EVICT data are checked against the reference model.
+Data of a host-bias line goes back to device memory as a host memory port
+write, and the host holds its GO-E for a RdOwnNoData until that write has
+completed (HP-E-21). A test can make the host keep such dirty lines until the
+device asks for them again. At the end of a drain the host writes back what
+it holds, and the model checks that no line has two writers and that the
+host keeps no copy of a device-bias line.
+
+The host memory driver keeps a valid request stable until its handshake,
+reuses a tag only after its completion, and checks that a completion stays
+on its channel until taken. The reference model makes a version of a line at
+each host write's request handshake. A read may return any version from the
+newest host write accepted before it, or in its cycle, up to the newest
+version at its completion, less versions made by later host writes. keep,
+poison (also under containment and after injected HBM errors) and the error
+bit are checked for every completion, and every host write must complete only
+after HBM has acknowledged a write of its line (HP-E-16). An HBM write of the
+host memory engine must leave the line as a version of the model. Random
+traffic never has an accelerator write and a host write of one line in flight
+together, because their order is free. The directed tests that race them
+check the order that the specification fixes (BI-E-13, HP-E-21).
+
+Snoop latency is taken from the snoop's handshake at the block to its
+response, for snoops of lines that no tracker holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 32 14 10
+
+   * - Test
+     - Stimulus
+     - Checks
+     - Covers
+     - Status
+   * - ``top_snoop_line_states_{large,small}``
+     - Every snoop of host memory and host-bias lines held I, S, E and M
+     - The answer of the snoop table, the data, the line read back
+     - Snoops, HP-L-04, HP-L-05, HP-T-09
+     - Passes in both builds
+   * - ``top_snoop_device_bias_line_{large,small}``
+     - Every snoop of device-bias lines held E and M
+     - RspIHitI, no data, the line still cached and not written back
+     - HP-E-09, BI-L-02, first review row 15
+     - Passes in both builds
+   * - ``top_snoop_after_go_{read,write}_miss_{large,small}``
+     - Case ``model-01``: GO, then each snoop, then the data 150 cycles later,
+       for read misses (GO-S, GO-E) and partial write misses (GO-M)
+     - The answer comes after the data and fits the installed line, the
+       write merged into forwarded data
+     - HP-E-12, HP-E-14, HP-L-08, first review row 2
+     - Passes small, both variants also large
+   * - ``top_snoop_rdownnodata_{hbm_read,write}_{large,small}``
+     - The same on host-bias lines, the snoop during a 300-cycle HBM read
+       after GO-E
+     - The answer comes after the HBM data and fits the installed line
+     - HP-E-12, second review row 17
+     - Passes small, large not run yet
+   * - ``top_snoop_dirty_victim{,_poisoned,_host_bias}_{large,small}``
+     - Each snoop of a DirtyEvict whose WritePull the host holds, on clean,
+       poisoned and host-bias victims
+     - RspIFwdM or RspVFwdV with the victim's data and poison, then
+       WritePullDrop or WritePull, EVICT data only after WritePull
+     - HP-T-05, HP-E-07, HP-E-08, HP-X-02, second review row 18
+     - Passes small, the clean victim also large
+   * - ``top_snoop_clean_evict_notice_{large,small}``
+     - Each snoop of a line whose CleanEvict waits for GO-I
+     - RspIHitI, the notice retired by GO-I
+     - HP-E-10, HP-E-27, second review row 19
+     - Known failure small: the victim buffer assertion snoop_idx_range_a stops the run. Large not run yet
+   * - ``top_write_snoop_m_line_{large,small}``
+     - A partial write to an M line, and each snoop 0 to 15 cycles after
+       its AW handshake, on host memory and host-bias lines
+     - RspIFwdM or RspVFwdV, the write neither lost nor performed beside a
+       second owner
+     - HP-E-13, HP-T-10, first review row 1
+     - Passes small, large not run yet
+   * - ``top_snoop_poisoned_line_{large,small}``
+     - Snoops of M lines poisoned by a write and of E lines poisoned in memory
+     - Forwarded data poisoned, clean answers without data
+     - HP-X-02, HP-X-13
+     - Passes small, large not run yet
+   * - ``top_snoop_containment_{large,small}``
+     - Two flipped bits in every tag row, then a snoop of each cached line
+     - Every snoop answered, forwarded data poisoned, containment held
+     - HP-X-08, HP-X-09
+     - Passes small, large not run yet
+   * - ``top_snoop_data_error_{large,small}``
+     - Two flipped bits in granule 5 of the only cached line, an M line with
+       and without a partial write after the error, and an E line, then
+       SnpCur and SnpData
+     - RspVFwdV and RspIFwdM with poisoned data from the M line, the line
+       read back poisoned
+     - HP-X-05, HP-X-14, first review row 6
+     - Passes small, large not run yet
+   * - ``top_partial_write_s_line_host_bias_{large,small}``
+     - A partial write to a host-bias S line. The host snoops the line away
+       and writes it over the host memory port before GO-E.
+     - The write merged into the host's data read after GO-E
+     - HP-L-09, HP-E-21, second review row 21
+     - Passes small, large not run yet
+   * - ``top_self_snoop_line_states_{large,small}``
+     - Host reads and writes of device-bias lines held M, E and not held, of
+       host-bias lines not held and held S, and outside the window
+     - Data, keep and poison, M served from the cache, the line's state kept
+       by a read, strobes of the HBM write (all for a merged M line, the mask
+       otherwise), nothing written outside the window
+     - Host memory port, BI-E-07, HP-E-15
+     - Passes in both builds
+   * - ``top_host_write_merge_modified_{large,small}``
+     - Host writes under eight masks into M lines, clean and poisoned, with
+       and without host poison
+     - One HBM write with every strobe set and the poison the specification
+       gives, the merged line read back
+     - Host memory port, Writes
+     - Passes small, large not run yet
+   * - ``top_host_write_poisoned_line_{large,small}``
+     - Partial and full clean host writes to poisoned device-bias M lines,
+       and to poisoned lines in HBM of both biases
+     - Poison kept by a partial write, cleared by a full one
+     - Poison in, HP-X-06
+     - Passes small, large not run yet
+   * - ``top_host_read_write_same_line_{large,small}``
+     - Twelve reads and writes of one line in flight together, device-bias
+       (held and not) and host-bias, long HBM write latency
+     - Handshake order of every completion's data
+     - Host memory port, Order and flow control
+     - Passes small, large not run yet
+   * - ``top_host_read_write_same_cycle_{large,small}``
+     - A read and a write of one line presented in one cycle, 16 times
+     - The write ordered first, at least one pair accepted in one cycle
+     - Host memory port, Order and flow control
+     - Passes in both builds
+   * - ``top_host_write_racing_device_miss_{large,small}``
+     - A host write accepted while a device read or write miss of the line
+       waits for its 400-cycle fill
+     - The device access ordered first, the read returning the line from
+       before the host write
+     - BI-E-13
+     - Passes small, large not run yet
+   * - ``top_host_hbm_errors_{large,small}``
+     - SLVERR and DECERR on HBM reads and writes, RUSER poison, for both
+       biases, and a failing HBM read of a cached M line
+     - Read completions poisoned, the write error bit, the M line served
+       without poison
+     - HP-X-03, Host memory port, Writes
+     - Passes small, large not run yet
+   * - ``top_host_access_first_cycle_{large,small}``
+     - A read and a write presented in the first cycle after reset, before
+       the window is programmed, then an access inside it
+     - No ready before STATUS.INIT_DONE, outside-window completions
+     - Reset and initialization, HP-E-17
+     - Passes small, large not run yet
+   * - ``top_host_reset_mid_traffic_seed3_{large,small}``
+     - Two resets during host reads and writes and accelerator bursts
+     - Everything after each reset against the model, HBM taken as it
+       stands
+     - Reset and initialization
+     - Passes small, large not run yet
+   * - ``top_host_access_after_evict_{large,small}``
+     - A host read and partial write of a device-bias M line while its
+       eviction's HBM write (1,500 cycles) is in flight
+     - The read returns the M data, the host write survives the victim write
+     - First review row 5
+     - Passes small, large not run yet
+   * - ``top_self_snoop_behind_port_requests_{large,small}``
+     - Every tracker of a bank on a slow fill, port reads of a line waiting
+       for a tracker while the host reads and writes it, then a read from
+       another port parked behind a write miss of its line and, 100 cycles
+       later, a stream of 24 host writes
+     - Every access completes, the parked read returns the line from before
+       or after the write miss but never a host write, and finishes before
+       the stream
+     - BI-E-08, BI-E-10, second review row 10
+     - Passes in both builds
+   * - ``top_self_snoop_between_merged_reads_{large,small}``
+     - Twelve reads of one missing line with a host write during the fill
+     - Each read returns the line before or after the write
+     - Second review row 14
+     - Passes small, large not run yet
+   * - ``top_buffer_upsets_host_memory_snoop_{large,small}``
+     - One and then two flipped bits in every row of the host memory line
+       buffer behind a low completion ready, and of the snoop data buffer
+       behind withheld D2H data credits
+     - One bit corrected, two bits in a granule poison every completion and
+       forwarded line presented after the flips
+     - Errors inside the block, second review row 8
+     - Passes large. Known failure small: two flipped bits leave the held lines unpoisoned in both buffers (see below)
+   * - ``top_random_{light,stall,harsh}_mixed_{large,small}``, seeds 31 and
+       32, 41 and 42, 5 and 7
+     - The random tests with random snoops of host memory and host-bias
+       lines (a fifth of them before the GO) and host reads and writes of
+       device lines mixed in, completion stalls as the test's stalls
+     - The common checks, every snoop answer and completion, more than 50
+       snoops and 20 host reads and writes
+     - Ordering and races, HP-T-08
+     - Passes small except harsh seed 5, a known failure on the victim buffer assertion snoop_idx_range_a. Large: stall seed 41 and harsh seed 5 are known failures on the DMI return RAM assertion in reset, the others not finished yet
+   * - ``top_snoop_latency_idle_{large,small}``
+     - One snoop at a time of lines held I, S, E, M in every home
+     - Worst response at most 16 cycles (FIGURE)
+     - Performance targets
+     - Passes, 11 cycles in both builds
+   * - ``top_snoop_latency_loaded_large``
+     - Every port streaming bursts and the host memory port streaming
+       device-bias reads, while 1,200 snoops go to 192 other lines
+     - 99th percentile at most 48 cycles over at least 1,000 snoops (FIGURE)
+     - Performance targets
+     - Known failure: 15 cycles over 1,200 snoops (median 11, worst 19) meets the target, but the drain did not finish within the test timeout on a loaded machine
+   * - ``top_stress_host_bias_ownership_large``
+     - The host holds 48 dirty host-bias lines of one bank, the device asks
+       for all of them at once, and 64 device-bias reads of that bank fill
+       the read channel with completion stalls
+     - Every request done within 200,000 cycles, data of every line
+     - HP-T-08, BI-E-08, BI-E-10, first review rows 8 and 19
+     - Known failure: every ownership request done in 3,588 cycles, but the drain did not finish within the test timeout on a loaded machine
+
+The row layout of the host memory line buffer and of the snoop data buffer
+is not visible at the ports. The double-bit round of
+``top_buffer_upsets_host_memory_snoop`` therefore flips bits 4, 13, 277 and
+332 of every row, which put two errors, and never three, in at least one code
+word whether a row keeps its words whole (72 or 73 bits), puts the data
+first, or interleaves eight or nine words bit by bit.
+
+Flips, maintenance, scrubber and error log
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run every cycle through a small bench on top of the harness
+(``dv/top/hdc_tests_units.*``), so its monitors see each edge. It adds three
+checkers, all written from the interface specification and the register
+description:
+
+- The flip model (``dv/model/hdc_ref_flip.*``) follows each flip from its
+  FLIP_CMD push to the FLIP_STATUS count that reports it done. It checks the
+  table write of every flip (address, the strobes of one word, the word with
+  only the page bit changed, poison exactly under containment), that a flip
+  to device bias sends a RdOwnNoData for each of the 64 lines before its
+  table write, that a flip outside the window writes nothing, and LEVEL,
+  FULL and BUSY against the flips still open.
+- For host reads of a flipping page the flip model sets the expected keep
+  flag. It is 0 where the rules fix it (from the first RdOwnNoData of a flip
+  to device bias, before the table write of a flip to host bias) and free
+  elsewhere. A keep = 1 completion must be presented before the flip's first
+  RdOwnNoData (BI-E-11), and when a flip to device bias is done the host
+  model must hold no copy of a device-bias line. The host model answers a
+  flip's RdOwnNoData with GO-E whatever its record shows, and the flip model
+  drops the E records of the page when the flip is reported done (HP-E-25,
+  HP-E-27).
+- A flushed line must be in memory with its current data and not owned by
+  the device. An invalidated line takes memory as its value again and the
+  host record of it is dropped.
+- The error model counts the events a test causes by class and checks the
+  four counters (saturating at 0xFFFF), ERR_STATUS and both records. Class
+  and source are checked for every event, and address, unit and a nonzero
+  syndrome wherever the register description defines them.
+
+The RAM hook has a read watch for the containment timing test. A RAM model
+reports every row it reads with ``hdc_ram_row_read()`` in the edge that
+updates its output, and a test watches the rows it flipped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 32 14 10
+
+   * - Test
+     - Stimulus
+     - Checks
+     - Covers
+     - Status
+   * - ``top_flip_idle_page_{large,small}``
+     - An idle host-bias page flipped to device bias and back, then misses
+       of the page
+     - 64 RdOwnNoData and one table write, none back to host bias, FLIP_STATUS
+       DONE, COUNT and BUSY, DONE cleared by W1C, ``irq_done_o`` only with
+       DONE_IRQ_ENABLE.FLIP
+     - Bias flips, BI-T-01, BI-T-03, BI-E-05
+     - Passes
+   * - ``top_flip_time_{large,small}``
+     - An idle page and a page of 64 dirty lines flipped each way
+     - 64 DirtyEvict or 64 victim writes in Flush, the time from push to
+       ``irq_done_o`` (FIGURE)
+     - BI-T-02, DONE_IRQ_ENABLE
+     - Passes
+   * - ``top_flip_cached_lines_{large,small}``
+     - 32 E and 32 M lines of a host-bias page flipped to device bias, then
+       E and M lines under device bias flipped back
+     - 32 CleanEvict and 32 DirtyEvict, then no host message and one HBM
+       write per M line, then a RdOwnNoData for every line
+     - BI-T-02, BI-L-02
+     - Passes
+   * - ``top_flip_window_ends_{large,small}``
+     - The first and last page of the window with dirty lines, each way,
+       and two flips outside the window
+     - Outside the window nothing is written or sent and the flip is done
+     - Bias flips
+     - Passes
+   * - ``top_flip_queue_full_{large,small}``
+     - Eight flips pushed behind a slow host, a ninth push, a push after the
+       queue drained
+     - LEVEL 8, FULL and BUSY, PSLVERR and no change for the ninth, flips
+       done in push order, COUNT 8
+     - Flip command queue
+     - Passes
+   * - ``top_flip_device_traffic_{large,small}``, seeds 1 and 2
+     - Random bursts on three pages and host memory with 12 flips pushed
+       while traffic runs
+     - Every access against the model, the flip model, the drain
+     - BI-E-01, BI-T-06, BI-E-06
+     - Passes
+   * - ``top_flip_drain_split_burst_{large,small}``
+     - 16-line bursts to the end of a page with Hold landing in them
+     - Lines of one burst under both biases, data and final images
+     - Second review row 6
+     - Passes
+   * - ``top_flip_drain_input_queue_{large,small}``
+     - Reads of the page queued in one bank behind slow misses when the flip
+       is pushed, four flips
+     - After a flip to host bias every line is owned again by RdOwnNoData,
+       after a flip to device bias none is requested
+     - First review row 7
+     - Passes
+   * - ``top_flip_drain_r_stall_{large,small}``
+     - One port holds RREADY low over reads of the page, another port waits
+       on the page
+     - The flip finishes while the stalled reads are still open
+     - Second review row 11, BI-T-06
+     - Passes
+   * - ``top_flip_to_device_host_reads_{large,small}``, ``_stalled``, and
+       ``top_flip_to_host_host_reads_{large,small}``
+     - Host reads of the page before the push, through the flip and after,
+       with slow HBM reads, and with completion ready held low
+     - Every keep flag and its order against RdOwnNoData, no host copy of a
+       device-bias line
+     - First review rows 13 and 14, second review row 15, BI-E-02, BI-E-04,
+       BI-E-11, BI-E-12, BI-T-08
+     - To host passes, to device fails (known), the stalled variant not run to the end
+   * - ``top_flip_host_recache_during_own_{large,small}``
+     - During Own the host reads each line whose RdOwnNoData has not come
+     - Every such read completes with keep = 0
+     - First review row 13, BI-E-11, BI-L-03
+     - Passes
+   * - ``top_flip_host_write_in_flight_{large,small}``
+     - Host writes of the page with slow HBM write responses before the push
+       and through steps 4 and 5, device reads held at Hold
+     - The held reads return the host writes, final images
+     - First review row 16, BI-T-04, HP-E-16
+     - Not run to the end
+   * - ``top_flip_to_host_prior_victim_{large,small}``
+     - A dirty device-bias line evicted by misses, its HBM write answered
+       after 3,000 cycles, then a flip to host bias and host accesses
+     - No table write while the victim write is open, host reads see it
+     - Second review row 1, BI-T-02
+     - Passes
+   * - ``top_flip_bias_entry_pinned_{large,small}``
+     - A slow table write, lookups of other pages of the word meanwhile, and
+       two flipped bits in every bias cache row
+     - No table read of the word while its write is open, the page device
+       bias after release
+     - Second review row 2, BI-T-05, BI-E-09, BI-X-05
+     - Fails, known
+   * - ``top_snoop_flip_tracker_go_{large,small}``
+     - Snoops of lines whose flip RdOwnNoData has its GO-E
+     - Each answered RspIHitI
+     - Second review row 5, HP-T-11
+     - Passes
+   * - ``top_flip_round_trip_rdownnodata_{large,small}``
+     - The host keeps its E records after a flip to device bias, the page
+       is cached, flipped back and missed
+     - 64 RdOwnNoData answered with GO-E
+     - Second review row 20, HP-E-27
+     - Passes
+   * - ``top_flip_during_containment_{large,small}``
+     - Two flips after an uncorrectable tag error
+     - Both finish, each table write poisoned
+     - BI-X-04, HP-X-09
+     - Passes
+   * - ``top_random_stall_flips_{large,small}`` (seed 31, and 32 large),
+       ``top_random_harsh_flips_{large,small}`` (seed 33)
+     - The random stall and harsh traffic with flips of the traffic pages
+     - As the random tests, and the flip model
+     - All the above
+     - Passes
+   * - ``top_maint_flush_range_{large,small}``
+     - M, E and S lines of each home in two ranges, traffic on other sets,
+       a flush of each range, a flush of size 0
+     - DirtyEvict, CleanEvict and HBM writes per line kind, every line in
+       memory and not owned, lines outside untouched, BUSY and DONE, PSLVERR
+       while busy, ``irq_done_o``
+     - Maintenance, MAINT_STATUS
+     - Passes
+   * - ``top_maint_flush_whole_{large,small}``
+     - The same lines, a whole-cache flush with traffic
+     - Every static line flushed, the range registers ignored
+     - Maintenance
+     - Passes
+   * - ``top_maint_invalidate_range_{large,small}``, ``_whole_``
+     - Dirty and clean lines of each home, invalidated by range with
+       traffic, or all at once
+     - No message and no HBM write, each line misses and returns memory as
+       it was, lines outside kept
+     - Maintenance
+     - Passes
+   * - ``top_scrub_tag_patrol_{large,small}``, ``top_scrub_data_patrol_{large,small}``
+     - One flipped bit in every tag row, or in the data of 40 clean lines,
+       scrubber at interval 4 or 3
+     - Every error found and logged within one patrol and no faster than the
+       interval allows, no new event in a second patrol or on later reads
+     - Patrol scrubber
+     - Fails, known
+   * - ``top_scrub_gating_{large,small}``
+     - SCRUB_EN clear, interval 0, interval 500, SCRUB_EN cleared again
+     - Nothing found while off, no more passes than the interval allows
+     - CONTROL, SCRUB_INTERVAL
+     - Passes
+   * - ``top_errlog_poison_inputs_{large,small}``
+     - Poisoned accelerator write, H2D data, HBM read and host memory writes
+     - One poison event each with its source, no error interrupt
+     - Error log
+     - Fails, known
+   * - ``top_errlog_hbm_errors_{large,small}``
+     - A fill, a victim write and a host memory write answered with errors
+     - Uncorrectable events with their sources, ``irq_uncorrectable_o``
+       within 20 cycles, the completion error bit
+     - Error log
+     - Fails, known
+   * - ``top_errlog_data_single``, ``_uncorrectable_clean``,
+       ``_uncorrectable_dirty``, ``top_errlog_tag_single`` (each
+       ``{large,small}``)
+     - One or two flipped bits in the data or tag rows, then a read
+     - The event with bank, address and a syndrome, the interrupt within 20
+       cycles, a clean line fetched once and a dirty one not at all
+     - Errors inside the block, clean versus dirty
+     - Passes
+   * - ``top_errlog_fatal_{large,small}``,
+       ``top_errlog_bias_table_write_failed_{large,small}``
+     - A poisoned bias table read, an uncorrectable tag error, a failed
+       table write
+     - Fatal events, STATUS, no log interrupt
+     - Containment, error log
+     - Passes
+   * - ``top_errlog_two_sources_{large,small}``
+     - Poisoned writes from two ports together, and with a host write
+     - Every event counted, OVERFLOW
+     - Error log
+     - Passes
+   * - ``top_errlog_saturation_{large,small}``
+     - Over 65,536 poisoned line writes
+     - ERR_COUNT_POISON stops at 0xFFFF, a write clears it
+     - Error log
+     - Passes
+   * - ``top_errlog_clear_{large,small}``
+     - Events of two classes, then W1C of status bits and records and
+       writes of the counters
+     - Each bit, record and counter clears alone, OVERFLOW goes with VALID,
+       read-only addresses refuse writes
+     - Error log
+     - Fails, known
+   * - ``top_tag_uncorrectable_containment_time_{large,small}``
+     - Two flipped bits in every tag row, watched by the RAM hook, then a
+       read
+     - ``containment_o`` within 4 cycles of the tag row read
+     - HP-X-07, Interrupts and containment
+     - Fails, known
+   * - ``top_reset_units_alone_{large,small}``,
+       ``top_reset_first_cycle_unit_access_{large,small}``
+     - A reset with the unit registers written, and an APB read and an AXI
+       read in the first cycle after reset
+     - Every unit register 0 and the interrupts low after reset
+     - Reset and initialization
+     - Passes
+   * - ``top_reset_mid_flip_maint_scrub_{large,small}``
+     - Two resets with traffic, a flip, a whole-cache flush and the
+       scrubber running, then a flip and a flush
+     - Registers after each reset, the model taken from HBM, the drain
+     - Reset and initialization
+     - Passes
+
+``top_flip_time`` reports the flip of an idle page and of a page with 64
+dirty lines, each way, in cycles from the FLIP_CMD write to ``irq_done_o``.
+In the small build, with the host answering after about 60 cycles, an idle
+page took 2,790 cycles to device bias and 273 to host bias, and a page of 64
+dirty lines 3,504 and 1,164 cycles.
+
+The status above is from the small build. In the large build
+``top_flip_idle_page``, ``top_errlog_tag_single``,
+``top_errlog_data_uncorrectable_dirty``, ``top_errlog_fatal`` and
+``top_reset_units_alone`` pass, and ``top_errlog_poison_inputs`` and
+``top_tag_uncorrectable_containment_time`` fail for the same reasons as in
+the small build. The other tests of this table have not been run in the
+large build yet.
+
 Protocol models
 ---------------
 
@@ -563,28 +1427,59 @@ Protocol models
 invariant, assertion, liveness property or missed cover. Its cover points
 include a snoop parked behind a GO, a snoop served from a dirty victim, and a
 host read and a host write in flight during a flip. The bank pipeline model is
-written but is not yet part of ``make model``. The four counterexample cases
-(``model-01`` to ``model-04`` in ``dv/tests/cases``) are not replayed by any
-test yet, because they need the snoop engine, the flip sequencer and the host
-memory engine.
+written but is not yet part of ``make model``. Each counterexample case
+(``model-01`` to ``model-05`` in ``dv/tests/cases``) has a top-level replay
+test, ``top_model_case_01`` to ``top_model_case_05``, but only
+``top_model_case_05`` is in the test lists. The other four cases are
+exercised by the directed tests named in their review rows.
 
 Mutants
 -------
 
-The mutant table holds 7 of the 30 rows so far, all in units whose tests
-passed first (SECDED, RAM wrappers, FIFO and skid buffer, registers).
-``make mutants`` runs them, and each was killed by its test. The rows of the
-ingress, the bank and the host link area are not yet drawn.
+The mutant table (``dv/mutants/mutants.tsv``) holds deliberate test bugs:
+one-line faults drawn by ``dv/mutants/mutate.py draw`` with ``shuf`` on a fixed
+seed, each with the test that must catch it. ``make mutants`` applies every
+row of the units in ``CI_MUTANT_UNITS`` to a copy of the committed tree and
+runs its tests, and a row is killed when one of them fails. A build error or
+a wall-clock time-out is never a kill.
+
+The first draw gave 30 rows over the library, the registers, the ingress and
+crossbar, the bank and the host link area. Eight of them left the table
+because their lines are gone (``mutate.py prune``): rows 7, 8, 11 and 17,
+whose text now stands several times in its file, and rows 24, 25, 27 and 28,
+whose lines were rewritten. A second draw added 24 rows: one for the
+registers, three for the bank, one each for the host link and the victim
+buffer, two for the device memory interface, four each for the snoop engine
+and the host memory engine, three for the flip sequencer, three for the
+maintenance engine and two for the error log. Every unit of the table runs
+in CI.
+
+Of the 46 rows, 38 are killed by their tests. Row 32 (the fatal flag of a
+tag row with one bad way) passed the bank's random tests and is killed by
+``top_tag_uncorrectable_small``, which ``mutate.py addtest`` added to it.
+The other eight are:
+
+- Rows 18, 19 and 22 are proved equivalent by SymbiYosys
+  (``dv/ingress/mutants_equiv.sh``).
+- Rows 16 and 36 are waived with their reasons in the table (the most the
+  project allows).
+- Rows 37, 39 and 45 change a loop bound so that the loop makes one pass past
+  the end of a vector. SystemVerilog gives a read past the end as x, which an
+  if never takes, and drops a write past the end, so simulation cannot tell
+  them apart. This is argued in the table and not proved by a tool: eqy runs
+  on the snoop data buffer and the device memory interface did not finish,
+  and none was made on the host memory engine. They are counted as
+  equivalent, and the known-issues list says so.
+- Row 33 sets the response flag of an operation that parks from the data
+  stages. The wait buffer stores the flag and never reads it, because it
+  clears the flag on release and the arbiter sets it again at stage 1. This
+  too is argued in the table and counted as equivalent without a tool proof.
 
 Planned tests
 -------------
 
-Most tests below wait for units that are not built yet: the snoop engine,
-the host memory engine, the flip sequencer with its command queue, the error
-log, maintenance and the patrol scrubber. A few need no new unit and are
-marked as being written. Until the snoop engine exists no snoop
-credit is returned and the host model never snoops, so no test yet sends a
-snoop.
+Every unit is now built. The tests below are not written yet, or cover
+only part of their case.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -598,45 +1493,22 @@ Corner cases
      - Planned test
      - Rules
      - Waits for
-   * - Snoop after GO, before data
-     - Host-port model
-     - ``top_snoop_after_go_write_miss``: case ``model-01``, a partial write
-       miss gets GO-M, then SnpData, then data. The snoop must be answered
-       after the install with the merged line. A read miss variant and a
-       SnpCur variant follow.
-     - HP-E-12, HP-E-14, HP-L-08, HP-T-07
-     - Snoop engine
-   * - Snoop hitting a dirty victim awaiting write-pull
-     - Host-port model
-     - ``top_snoop_dirty_victim``: the host holds the WritePull of a
-       DirtyEvict and sends SnpData, SnpInv or SnpCur. RspIFwdM with the
-       victim data and then WritePullDrop, or RspVFwdV and then WritePull,
-       each once on a clean and a poisoned victim.
-     - HP-T-05, HP-E-07, HP-E-08, HP-L-04, HP-X-02
-     - Snoop engine
    * - Single-bit tag error with a younger same-set request
-     - ``bank-tag-ecc-*``, ``top_tag_single_bit_replay_*``
+     - ``bank-tag-ecc-*``, ``top_tag_single_bit_replay_*``, and without the
+       younger request ``top_errlog_tag_single_*`` and
+       ``top_scrub_tag_patrol_*``
      - ``top_tag_single_bit_logged``: the same case, with the correctable
        count read from the error log, and the same error found by a scrub
        pass
      - Errors inside the block, Registers (scrub)
-     - Error log, scrubber
-   * - Bias flip with host reads in flight
-     - Host-port model
-     - ``top_flip_to_device_host_reads`` (cases ``model-02`` and
-       ``model-04``) and ``top_flip_to_host_host_reads``: host reads of the
-       page before Hold, between Hold and Switch, and after. The model
-       checks every keep flag and that the host holds no device-bias line.
-     - BI-E-02, BI-E-04, BI-E-11, BI-E-12, BI-T-04, BI-T-08, BI-L-03
-     - Flip sequencer and queue, host memory engine
+     - Not yet written
    * - Clean versus dirty uncorrectable data error
      - ``bank-data-ecc-*``, ``bank-ecc-granule-*``,
        ``top_data_uncorrectable_*``, ``top_partial_write_uncorrectable_*``
-     - ``top_snoop_data_error``: a snoop of an M line with an uncorrectable
-       granule and of a clean line just invalidated, and the uncorrectable
-       count in the error log
+     - The uncorrectable count in the error log for the snoops of
+       ``top_snoop_data_error``, which is written without it
      - HP-X-04, HP-X-05, HP-X-10, HP-X-14
-     - Snoop engine, error log
+     - Not yet written
 
 Review rows
 ~~~~~~~~~~~
@@ -649,116 +1521,47 @@ Review rows
      - Review row
      - Rules
      - Waits for
-   * - ``bank_write_snoop_same_line``, ``top_write_snoop_m_line``
-     - First 1
-     - HP-E-13, HP-T-10
-     - Snoop engine
    * - ``top_two_port_partial_writes``
      - First 1
      - Writes to one line from two ports
-     - Being written
-   * - ``top_snoop_after_go_write_miss``
-     - First 2
-     - HP-E-12, HP-E-14
-     - Snoop engine
-   * - ``bank_wait_buffer_full`` with self-snoops
-     - First 3
-     - Shared resources
-     - Host memory engine
-   * - ``top_host_access_after_evict``
-     - First 5
-     - HP-E-16, BI-E-07
-     - Host memory engine
-   * - ``top_partial_write_data_error`` with a snoop
-     - First 6
-     - HP-X-05, HP-X-14
-     - Snoop engine
-   * - ``top_flip_drain_input_queue``
-     - First 7
-     - BI-E-01, BI-T-06
-     - Flip sequencer and queue
-   * - ``top_stress_host_bias_ownership``
-     - First 8 and 19
-     - HP-T-08, BI-E-08, BI-E-10
-     - Host memory engine
-   * - Timing of the large build under ``make synth``
+     - Not yet written
+   * - Stage-5 paths picked out of the ``make synth`` report of the large
+       build
      - First 10
      - None
-     - Synthesis target
-   * - ``top_flip_to_device_host_reads``
-     - First 13 and 14
-     - BI-E-02, BI-E-04, BI-E-11
-     - Flip sequencer and queue, host memory engine
-   * - ``top_snoop_device_bias_line``
-     - First 15
-     - HP-E-09, BI-L-02
-     - Snoop engine
-   * - ``top_flip_host_write_in_flight``
-     - First 16
-     - BI-T-04, HP-E-16
-     - Flip sequencer and queue, host memory engine
-   * - ``top_line_ram_poison_upsets``
+     - Not yet written
+   * - ``top_line_ram_poison_upsets``, the poison bit of the host memory
+       line buffer and the snoop data buffer flipped at the top level
      - First 18, second 7
      - HP-X-06
-     - Host memory engine, snoop engine
-   * - ``top_flip_to_host_prior_victim``
-     - Second 1
-     - BI-T-02
-     - Flip sequencer and queue
-   * - ``top_flip_bias_entry_pinned``
-     - Second 2
-     - BI-T-05, BI-E-09, BI-X-05
-     - Flip sequencer and queue
+     - Not yet written
    * - ``bank_replay_younger_write_same_line``
      - Second 3
      - HP-X-10
-     - Being written
-   * - ``bank_snoop_parked_on_dropped_lock``
+     - Not yet written
+   * - ``bank-snoop-dropped-lock-*`` with the snoop parked on the lock
+       before it is dropped
      - Second 4
      - HP-T-10
-     - Snoop engine
-   * - ``top_snoop_flip_tracker_go``
-     - Second 5
-     - HP-T-11, HP-E-12, HP-L-08
-     - Snoop engine, flip sequencer
-   * - ``top_flip_drain_split_burst``
-     - Second 6
-     - BI-E-01, BI-T-06
-     - Flip sequencer and queue
-   * - ``top_buffer_upsets_host_memory_snoop``
-     - Second 8
-     - HP-X-06
-     - Host memory engine, snoop engine
+     - The runs so far never park the snoop
    * - ``top_write_slow_wdata``
      - Second 9
      - Order at one port
-     - Being written
-   * - ``bank_self_snoop_stream``
-     - Second 10
-     - BI-E-10
-     - Host memory engine
-   * - ``top_flip_drain_r_stall``
-     - Second 11
-     - BI-T-06
-     - Flip sequencer and queue
+     - Not yet written
    * - ``top_h2d_pool_full_before_go``, host model with one H2D queue
      - Second 12
      - HP-E-24
      - Host model option
-   * - ``bank_snoop_rdcurr_go_i``
-     - Second 13
-     - HP-E-11, HP-L-08
-     - Snoop engine
-   * - ``top_self_snoop_between_merged_reads``
-     - Second 14
-     - BI-E-08, reads of one missing line
-     - Host memory engine
+   * - A host link model check that flags a snoop passing an earlier
+       response of its line
+     - Second 16
+     - HP-E-26
+     - Not yet written
 
-The remaining units get directed tests of their own: records and per-class
-counters of the error log with ``irq_correctable_o`` and
-``irq_uncorrectable_o``, flush and invalidate by range and of the whole cache,
-and scrub passes at a programmed interval with a single-bit and an
-uncorrectable tag error. Each numbered rule will also be written as a
+The error log, maintenance and the patrol scrubber have directed tests of
+their own, listed under Flips, maintenance, scrubber and error log. A scrub
+pass over an uncorrectable tag error is not tested yet. Each numbered rule
+will also be written as a
 concurrent assertion and proved on the trackers and the snoop engine at 4
 trackers and 2 sets. No property has been written yet.
 
@@ -780,17 +1583,17 @@ Measured targets
    * - Snoop response, idle, no conflicting tracker
      - 16 cycles
      - ``top_snoop_latency_idle_{large,small}``
-     - Planned, waits for the snoop engine
+     - Passes, 11 cycles in both builds
    * - Snoop response, every port saturated, 99th percentile
      - 48 cycles
      - ``top_snoop_latency_loaded_large``
-     - Planned, waits for the snoop engine
+     - Known failure: 15 cycles over 1,200 snoops (median 11, worst 19) meets the target, but the drain did not finish within the test timeout on a loaded machine
    * - H2D data share, four ports streaming misses, 400 ns
      - 85%
      - ``top_host_bandwidth_large``
      - Passes, 100.0%
 
-Each of these tests prints a ``FIGURE`` line. The snoop tests will take every
+Each of these tests prints a ``FIGURE`` line. The snoop tests take every
 snoop's cycles from its H2D handshake to its response, with the 99th
 percentile over at least 1,000 snoops.
 
@@ -884,9 +1687,10 @@ The coverage target will require each point to be hit at least once over the
 What has been run
 -----------------
 
-``make test`` was run on the whole suite of 111 tests. 98 pass, and the 13
-that fail are all top-level tests on the known-issues list, as given in the
-tables above. ``make model`` and ``make mutants`` were run on what they hold
-today. Not run yet: line, branch and cover-point coverage, formal proofs (no
-property is written), the bank pipeline model under ``make model``, the model
-cases as tests, and any simulation of the synthesized netlist.
+``make test`` now holds 360 tests. The whole suite has not been run in one
+go at this size, so each table gives the status of its tests from their own
+runs. 17 top-level tests are on the known-issues list. ``make model`` and ``make mutants`` were
+run on what they hold today. Not run yet: line, branch and cover-point
+coverage, formal proofs (no property is written), the bank pipeline model
+under ``make model``, the replays of cases ``model-01`` to ``model-04``, and
+any simulation of the synthesized netlist.

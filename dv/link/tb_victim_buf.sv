@@ -464,7 +464,7 @@ module tb_victim_buf;
 
       // ERRORS
       if (err.valid) begin
-        check(err.src == ESRC_VICTIM || err.src == ESRC_HBM, "error of a foreign source");
+        check(err.src == ESRC_VICTIM, "error of a foreign source");
         errors_seen[err.cls]++;
       end
 

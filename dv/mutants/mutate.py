@@ -171,6 +171,30 @@ def prune(args):
     return 0
 
 
+def addtest(args):
+    """Name one more test for a row, the one that catches a mutant its first test missed."""
+    rows = read_table()
+    for row in rows:
+        if row["id"] == args.id:
+            row["test"] = (row["test"] + " " + args.test).strip()
+            write_table(rows)
+            return 0
+    print(f"no row {args.id}")
+    return 1
+
+
+def note(args):
+    """Record why a survivor is waived or how it was proved equivalent."""
+    rows = read_table()
+    for row in rows:
+        if row["id"] == args.id:
+            row["note"] = args.text
+            write_table(rows)
+            return 0
+    print(f"no row {args.id}")
+    return 1
+
+
 def _glob(pattern):
     import glob
     return glob.glob(pattern, recursive=True)
@@ -249,6 +273,12 @@ def main():
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
     sub.add_parser("prune")
+    note_parser = sub.add_parser("note")
+    note_parser.add_argument("--id", required=True)
+    note_parser.add_argument("--text", required=True)
+    addtest_parser = sub.add_parser("addtest")
+    addtest_parser.add_argument("--id", required=True)
+    addtest_parser.add_argument("--test", required=True)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -256,6 +286,10 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args)
+    if args.command == "addtest":
+        return addtest(args)
+    if args.command == "note":
+        return note(args)
     return prune(args) if args.command == "prune" else run(args)
 
 

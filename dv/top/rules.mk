@@ -7,8 +7,9 @@ TOP_RTL := $(sort $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh))
 TOP_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top -I$(CURDIR)/sw
 TOP_VFLAGS := --cc --exe --build --assert -Wno-fatal --top-module $(TOP) -o simv -CFLAGS "$(TOP_CXXFLAGS)"
 # Seconds per test run. The large random tests drain about 800 sets one miss per set at a time, near 50,000 cycles,
-# which takes over 300 s when make test runs one test per core. Hangs are caught sooner by the testbench watchdog.
-TOP_TIMEOUT := 900
+# which takes over 300 s when make test runs one test per core, and the snoop, host memory, maintenance and error
+# log units slow the simulation further. Hangs are caught sooner by the testbench watchdog.
+TOP_TIMEOUT := 1800
 
 # Tests of both builds, then tests of the large build only, each with its seed
 TOP_TESTS := read_miss_hit:1 idle_read_hit_latency:1 write_miss_hit:1 evictions:1 no_allocate_read:1 \

@@ -459,7 +459,7 @@ module hdc_victim_buf
     err_event[ERR_READ].addr = addr_q[decode_entry];
     err_event[ERR_HBM_WRITE].valid = hbm_done && hbm_wr_rsp_i.error;
     err_event[ERR_HBM_WRITE].cls = ERR_UNCORRECTABLE;
-    err_event[ERR_HBM_WRITE].src = ESRC_HBM;
+    err_event[ERR_HBM_WRITE].src = ESRC_VICTIM;
     err_event[ERR_HBM_WRITE].addr = addr_q[hbm_done_entry];
   end
 

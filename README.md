@@ -2,27 +2,32 @@
 
 Horntail-DCOH is a coherent device cache for accelerator-attached memory,
 written in SystemVerilog. Accelerator clusters reach host memory and the
-device's HBM through it over AXI4, and the host sees it as a caching agent on
-a credit-based coherence port. Every tag and data word carries Hsiao SECDED,
-and every line carries a poison bit on every data path.
+device's HBM through it over AXI4, the host sees it as a caching agent on
+a credit-based coherence port, and the host reads and writes device memory
+through it over the host memory port. Every tag and data word carries Hsiao
+SECDED, and every line carries a poison bit on every data path.
 
 ```
       AXI4 accelerator ports (4 x 512 bits large, 2 x 256 small)
          |        |        |        |
-     +---v--+ +---v--+ +---v--+ +---v--+
-     |ingress| |ingress| |ingress| |ingress|   split, reorder buffer, write line buffer
-     +---+--+ +---+--+ +---+--+ +---+--+
-         +--------+---+----+--------+
-                      | port crossbar
-     +------+------+--+---+------+------+
-     | bank | bank | ...  | bank | bank |      tag pipeline, wait buffer, trackers,
-     +--+---+--+---+------+--+---+--+---+      line buffers, data array
+     +---v---+ +--v----+ +-v-----+ +v------+
+     |ingress| |ingress| |ingress| |ingress|  split, reorder buffer, write line
+     +---+---+ +---+---+ +---+---+ +---+---+  buffer, hold of a flipping page
+         +---------+----+----+---------+
+                        | port crossbar
+     +------+------+----+-+------+------+
+     | bank | bank |  ... | bank | bank |     tag pipeline, wait buffer, trackers,
+     +--+---+--+---+------+--+---+--+---+     line buffers, data array
         |      |             |      |
-  +-----v------v-------------v------v-----+    +-------------+
-  | host link | victim buffer | bias lookup|--->| registers   |<-- APB4
-  +-----+-----+-------+-------+-----+------+    +-------------+
-        |             |             |
-  host coherence   device memory interface (AXI4 master)
+  +-----v------v-------------v------v-------------------+
+  | snoop engine | host memory engine | maintenance and |
+  |              |  (self-snoops)     | patrol scrubber |
+  +--------------+--------------------+-----------------+
+  | host link | victim buffer | bias unit with flip     |   +-------------+
+  |           |               | queue and sequencer     |-->| registers,  |<-- APB4
+  +-----+-----+-------+-------+-----------+-------------+   | error log   |
+        |             |                   |                 +-------------+
+  host coherence   device memory interface (AXI4 master)    host memory port
   port (6 channels)        |
                           HBM
 ```
@@ -33,15 +38,16 @@ and every line carries a poison bit on every data path.
 |---|---|---|
 | capacity, sets, ways, banks | 1 MiB, 1024, 16, 8 | 128 KiB, 256, 8, 2 |
 | host trackers | 256 | 64 |
+| host-memory trackers | 64 | 16 |
 | accelerator ports, data width | 4, 512 bits | 2, 256 bits |
 | dirty victims, clean-evict notices | 16, 16 | 4, 4 |
-| receive pool (H2D data credits) | 32 | 16 |
+| snoop credits, receive pool (H2D data credits) | 32, 32 | 16, 16 |
 | bias cache entries | 1024 | 256 |
 
 The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 `rtl/hdc_large.f` and `rtl/hdc_small.f` are the file lists of the two builds.
 
-## What works
+## Features
 
 - AXI4 slave ports with INCR, WRAP and FIXED bursts, narrow and unaligned
   transfers, same-ID order, read-after-write, allocate hints, per-granule
@@ -52,24 +58,37 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 - Read and write misses to host memory (RdShared, RdOwn, RdCurr) and to
   device memory in either bias (HBM fill, RdOwnNoData), GO and data in either
   order, merged reads, dirty and clean evictions through the victim buffer.
-- Host link interface with per-channel credits and the receive pool, device
-  memory interface with poison mapping, and the bias cache.
-- APB4 registers (`sw/hdc_regs.h`), the fatal interrupt and the containment
-  output.
+- Host snoops (SnpData, SnpInv, SnpCur) through the snoop engine, with the
+  conflict rules of the specification: snoops wait in the engine for an
+  install or a write lock, and dirty victims are served from the victim
+  buffer.
+- The host memory port: reads and full or byte-masked writes of device
+  memory, self-snoops of device-bias lines with a line lock until HBM has
+  the write, per-line order, completions with poison, keep and error flags.
+- Bias flips from an eight-entry command queue, run in the five steps of the
+  specification (hold, drain, flush, ownership, switch).
+- Maintenance flush and invalidate of a range or the whole cache, and a
+  patrol scrubber over tag rows and the data of valid ways.
+- An error log with per-class counters, first and last records, and the
+  correctable, uncorrectable and completion interrupts.
+- APB4 registers, described for software in `sw/hdc_regs.h`.
 
 ## Measured results
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | idle read hit, AR handshake to first R beat | 12 cycles | 11 cycles, both builds | make test (top_idle_read_hit_latency_large, _small) |
-| host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | 100% | make test (top_host_bandwidth_large) |
-| the same with data sent before GO | reported | 94.9% | make test (top_host_bandwidth_data_first_large) |
-| the same with two ports reading the same lines | reported | 53.3% | make test (top_host_bandwidth_two_share_large) |
-| the same with four ports reading the same lines | reported | 26.8% | make test (top_host_bandwidth_four_share_large) |
+| host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | HOSTBW | make test (top_host_bandwidth_large) |
+| snoop response with no conflicting tracker, idle | 16 cycles | 11 cycles, both builds | make test (top_snoop_latency_idle_large, _small) |
+| snoop response, 99th percentile, all ports saturated, large build | 48 cycles | SNOOPP99 | make test (top_snoop_latency_loaded_large) |
+| flip time, large build, idle page, to device and to host bias | reported | 817 and 122 cycles | make test (top_flip_time_large) |
+| flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 980 and 372 cycles | make test (top_flip_time_large) |
+| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | large -448 ps, small -474 ps | make synth |
+| cells and area, macros included, before layout | reported | large 1,912,299 cells, 739,670 um2; small 543,314 cells, 164,901 um2 | make synth |
 
-The shared-line figures count messages on the host data channel, which the
-merged reads need less of. The snoop response targets are not measured, since
-the snoop engine is not built. No synthesis or timing run has been made yet.
+The synthesis figures are the synthesis tool's estimate before layout, with
+10% of the period held back for layout (`syn/README.rst`). Both builds miss
+the clock, listed below.
 
 ## Running
 
@@ -79,16 +98,18 @@ the snoop engine is not built. No synthesis or timing run has been made yet.
 | `make test` | every unit and top-level test (`dv/*/rules.mk`), summary line at the end |
 | `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `make synth` | both builds through synthesis at the slow corner, reports in `build/synth/<build>/report.md` (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make test-NAME` | one test |
 
-CI runs `.ci/run`, which calls `make lint test elab mutants`. The tools and
-their versions are listed in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint test elab mutants`. CITIME The
+tools and their versions are listed in `tools/README.rst`.
 
 ## Documents
 
 - `doc/interface.rst`: the specification of the ports, registers and protocol
   rules.
+- `doc/registers.rst`: the register map.
 - `doc/microarchitecture.rst`: design notes.
 - `doc/design_review.rst`: the reviews of the plan and their fixes.
 - `doc/verification.rst`: the test plan.
@@ -96,40 +117,57 @@ their versions are listed in `tools/README.rst`.
 
 ## Known issues
 
-Units not built yet, with what that leaves at the ports:
+Every test of `make test` passes except those listed in
+`dv/known_failures.txt`, each with its reason. They run in `make test` and do
+not fail it.
 
-- Snoop engine: no snoop credits are given, so the host must not snoop. The
-  snoop response targets are not measured.
-- Host memory engine: the host memory port gives no ready.
-- Bias flip sequencer and flip command queue: bias flips cannot be requested.
-- Error log: `irq_correctable_o` and `irq_uncorrectable_o` stay low, and the
-  error events of the units are not recorded.
-- Maintenance (flush and invalidate) and the patrol scrubber.
+Targets missed and features not complete:
 
-Every test of `make test` passes. A test that fails is listed with its reason
-in `dv/known_failures.txt`, runs in `make test` and does not fail it; the list
-is empty.
+- Timing. Both builds miss 1876 ps at the slow corner in synthesis (large
+  -448 ps, small -474 ps, tool's estimate before layout, `make synth`). The
+  worst paths are in the bank (stage 1 from the tracker pass pick and the
+  wait-buffer wake to the tag RAM address, stage 5 to the tag and data RAM
+  writes, the tracker output picks), the ingress reorder buffer, the snoop
+  engine and the host memory engine. The bank changes planned for them (tag
+  RAM address from flops, an early wait-buffer wake, a registered
+  tracker-room flag, the stage-5 set from the registered slot) are not made
+  yet.
+- A device-memory fill still takes its line buffer when its HBM read is
+  issued, and the device memory interface gives every reader eight return
+  rows, so a bank has at most eight device-memory reads in flight. The
+  device-memory read bandwidth with four ports streaming is not measured.
+- A flip to device bias with host reads of the page in flight
+  (`top_flip_to_device_host_reads_small`) stops after 20 of its 64
+  RdOwnNoData, so that flip hangs.
+- The drain step of a flip waits for every line operation in flight at
+  Hold, on any page, because the ports' busy bitmaps carry no page. The order
+  is right, but the drain can take longer than the specification needs.
+- A self-snoop that parks behind port requests of its line for another
+  reason does not later pass them under BI-E-10.
+- An HBM read error of a host memory access is not logged (its completion
+  carries poison).
 
 Weaknesses found and not yet mended:
 
-- No synthesis or timing target yet. An exploratory synthesis run by hand,
-  with no make target and nothing committed, showed the bank's tag pipeline
-  stage 1 (arbitrate to tag RAM address) and stage 5 (tag row write data) at
-  the clock period with no margin for layout, so the stage budgets are not
-  yet shown to hold.
-- The containment check of `top_tag_uncorrectable` allows 40 cycles from the
-  read's issue, looser than the specification's 4 cycles from the access that
-  found the error, because that access is not visible at the ports.
-- Device-memory fills take a line buffer when the HBM read is issued, which
-  caps them at eight in flight per bank.
-- The device memory interface returns read data from one queue, so a bank that
-  is not ready delays responses to the other clients.
-- An error event can be lost when two sources of one unit report in the same
-  cycle.
-- One mutant of the bank (row 16 of `dv/mutants/mutants.tsv`) survives and is
-  waived with its reason, and three of the ingress are proved equivalent
-  (`dv/ingress/mutants_equiv.sh`).
-- The host write-back of a dirty host-bias line is written into the HBM image
-  directly by the testbench's host model, standing in for the host memory
-  port until its engine is built.
-- Line and branch coverage and formal proofs are not yet run.
+- Mutant rows 37, 39 and 45 (one loop pass past the end of a vector) and 33
+  (a stored flag that is never read) are counted as equivalent on a written
+  argument, not on an eqy proof, because the eqy runs did not finish
+  (`doc/verification.rst`, Mutants). Two rows are waived, the most allowed.
+- RspVFwdV of an M line with an uncorrectable granule queues the line's
+  poison mark in the bank's fix-up queue and drops it when that queue is
+  full. The snoop data goes out poisoned, and the next read of the line
+  marks it.
+- Victim EVICT data waits for a D2H credit in a two-entry flop queue without
+  check bits.
+- Synthesis warns of array reads that can pass the end of their array
+  (FIFOs of depth 3 and 1, the device memory interface's tail pointers, the
+  victim view in the small build). Each is guarded by a valid bit, so
+  simulation and the netlist agree on every used value.
+- `rtl/link/hdc_bias.sv` (about 730 lines of logic) and
+  `rtl/bank/hdc_bank.sv` (about 700) are past the 600-line split guide.
+- Not written: a top-level test that flips the poison bit of the host memory
+  engine's line buffer and the snoop data buffer, the top-level replay of
+  protocol-model case model-01 (its scenario runs as
+  `top_snoop_after_go_write_miss`), and the rows of `doc/design_review.rst`
+  still marked planned.
+- Line and branch coverage, formal proofs and layout are not run yet.
