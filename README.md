@@ -78,9 +78,9 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | idle read hit, AR handshake to first R beat | 12 cycles | 11 cycles, both builds | make test (top_idle_read_hit_latency_large, _small) |
-| host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | HOSTBW | make test (top_host_bandwidth_large) |
+| host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | 100% | make test (top_host_bandwidth_large) |
 | snoop response with no conflicting tracker, idle | 16 cycles | 11 cycles, both builds | make test (top_snoop_latency_idle_large, _small) |
-| snoop response, 99th percentile, all ports saturated, large build | 48 cycles | SNOOPP99 | make test (top_snoop_latency_loaded_large) |
+| snoop response, 99th percentile, all ports saturated, large build | 48 cycles | 15 cycles | make test (top_snoop_latency_loaded_large) |
 | flip time, large build, idle page, to device and to host bias | reported | 817 and 122 cycles | make test (top_flip_time_large) |
 | flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 980 and 372 cycles | make test (top_flip_time_large) |
 | worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | large -448 ps, small -474 ps | make synth |
@@ -102,8 +102,11 @@ the clock, listed below.
 | `make model` | the Murphi protocol models (outside CI) |
 | `make test-NAME` | one test |
 
-CI runs `.ci/run`, which calls `make lint test elab mutants`. CITIME The
-tools and their versions are listed in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint test elab mutants`. On an 8-core
+machine its lint and unit tests take about 10 minutes, and the top-level tests
+run at about five a minute, so the whole run takes far longer than the
+ten-minute aim (listed below). The tools and their versions are listed in
+`tools/README.rst`.
 
 ## Documents
 
@@ -170,4 +173,6 @@ Weaknesses found and not yet mended:
   protocol-model case model-01 (its scenario runs as
   `top_snoop_after_go_write_miss`), and the rows of `doc/design_review.rst`
   still marked planned.
+- `.ci/run` takes far longer than its ten-minute aim, because the top-level
+  tests of both builds now number about 200.
 - Line and branch coverage, formal proofs and layout are not run yet.
