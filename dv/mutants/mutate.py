@@ -171,28 +171,26 @@ def prune(args):
     return 0
 
 
-def addtest(args):
-    """Name one more test for a row, the one that catches a mutant its first test missed."""
+def update_row(row_id, field, value_of):
+    """Set one field of one row to value_of(its old value)."""
     rows = read_table()
     for row in rows:
-        if row["id"] == args.id:
-            row["test"] = (row["test"] + " " + args.test).strip()
+        if row["id"] == row_id:
+            row[field] = value_of(row[field])
             write_table(rows)
             return 0
-    print(f"no row {args.id}")
+    print(f"no row {row_id}")
     return 1
+
+
+def addtest(args):
+    """Name one more test for a row, the one that catches a mutant its first test missed."""
+    return update_row(args.id, "test", lambda tests: (tests + " " + args.test).strip())
 
 
 def note(args):
     """Record why a survivor is waived or how it was proved equivalent."""
-    rows = read_table()
-    for row in rows:
-        if row["id"] == args.id:
-            row["note"] = args.text
-            write_table(rows)
-            return 0
-    print(f"no row {args.id}")
-    return 1
+    return update_row(args.id, "note", lambda _: args.text)
 
 
 def _glob(pattern):
@@ -284,13 +282,8 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
-    if args.command == "draw":
-        return draw(args)
-    if args.command == "addtest":
-        return addtest(args)
-    if args.command == "note":
-        return note(args)
-    return prune(args) if args.command == "prune" else run(args)
+    commands = {"draw": draw, "prune": prune, "addtest": addtest, "note": note, "run": run}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":
