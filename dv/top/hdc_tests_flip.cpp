@@ -415,9 +415,13 @@ static bool host_reads_across_flip(Env& env, UnitBench& tb, uint64_t page, bool 
   if (!env.start()) return false;
   if (stall_completions) env.hm.cpl_stall = 0.6;
   std::vector<HmAccessPtr> reads;
+  // The host keeps at most two reads per read tracker of the engine outstanding. Under HP-E-22 the host's
+  // GO to a RdOwnNoData waits for every read of the line that it has queued, so a queue that grows without
+  // bound would stretch every GO, and the flip with them, without bound.
+  const size_t read_bound = 2 * (env.build.hm_trackers - env.build.hm_trackers / 4);
   auto host_read = [&](unsigned n) {
     uint64_t line = device_line(page, n % 64);
-    if (env.host.may_access(line)) reads.push_back(env.hm.read(line));
+    if (env.hm.reads_outstanding() < read_bound && env.host.may_access(line)) reads.push_back(env.hm.read(line));
   };
   for (unsigned n = 0; n < 24; n++) host_read(n * 3);
   tb.run(30);
@@ -509,13 +513,16 @@ HDC_TEST(flip_host_write_in_flight) {
   env.hbm.knobs.jitter = 200;
   quick_host(env);
   if (!env.start()) return false;
-  auto host_write = [&](unsigned n) {
+  // The host keeps at most two writes per write tracker of the engine outstanding, for the reason given
+  // for reads above: its GO to a RdOwnNoData waits for its queued writes of the line.
+  const size_t write_bound = 2 * (env.build.hm_trackers / 4);
+  auto host_write = [&](unsigned n, bool paced = true) {
     uint64_t line = device_line(page, n % 64);
-    if (!env.host.may_access(line)) return;
+    if ((paced && env.hm.writes_outstanding() >= write_bound) || !env.host.may_access(line)) return;
     LineMask mask = env.rng.chance(0.5) ? kFullMask : env.rng.next();
     env.hm.write(line, random_line(env), mask, false);
   };
-  for (unsigned n = 0; n < 16; n++) host_write(n);
+  for (unsigned n = 0; n < 16; n++) host_write(n, false);
   if (!tb.until([&] { return env.hm.writes_outstanding() == 0 || tb.env.hm.idle(); }, 20000, "the first host writes")) return false;
   if (!tb.push_flip(page_addr(page), true)) return false;
   for (unsigned n = 0; n < 16; n++) read_line(env, device_line(page, n), n % kPorts, n);
