@@ -43,6 +43,8 @@ def main():
     if not args.tests:
         print("no tests are listed")
         return 1
+    # A test named twice runs once, at its first place
+    args.tests = list(dict.fromkeys(args.tests))
     known = read_known(args.known)
     unknown_names = [name for name in known if name not in args.tests]
     passed, failed, known_failed = [], [], []

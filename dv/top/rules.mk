@@ -90,3 +90,8 @@ TESTS += top_selftest
 .PHONY: test-top_selftest
 test-top_selftest: $(TOP_BUILD)/selftest
 	timeout 120 $(TOP_BUILD)/selftest
+
+# The longest tests start first, so that the parallel run does not end on one of them
+top_test_name = top_$(word 1,$(subst :, ,$(1)))$(if $(filter-out 1,$(word 2,$(subst :, ,$(1)))),_seed$(word 2,$(subst :, ,$(1))))_$(2)
+TESTS_FIRST += $(foreach entry,$(TOP_TESTS_LARGE),$(call top_test_name,$(entry),large)) \
+  $(filter top_random_%_large,$(TESTS)) $(filter top_%_large,$(TESTS)) $(filter top_random_%_small,$(TESTS))
