@@ -262,6 +262,13 @@ void HostLink::take_request(unsigned op, unsigned tag, uint64_t line) {
   HostLine& r = rec(line);
   chk_.check(!r.busy, "%s of line 0x%llx while another request or eviction of the line is outstanding", d2h_req_name(op),
              (unsigned long long)line);
+  // An uncorrectable tag error invalidates its way without telling the host, so under containment a read of
+  // a line that the host's record still gives to the device asks again for a line the device has lost.
+  if (containment && r.state >= 2 && op <= kRdOwnNoData) {
+    chk_.info("%s of line 0x%llx, which the host recorded in %s, taken as lost to the fatal tag error", d2h_req_name(op),
+              (unsigned long long)line, r.state == 3 ? "M" : "E");
+    r.state = 0;
+  }
   switch (op) {
     case kRdShared:
     case kRdCurr:
