@@ -86,6 +86,7 @@ class HbmModel {
   std::function<void(unsigned id, uint64_t addr, unsigned bresp)> on_write_done;  // B handshake
   uint64_t reads = 0, writes = 0, handshakes = 0;
   size_t in_flight() const { return read_wait_.size() + write_wait_.size() + aw_.size() + w_.size(); }
+  size_t reads_in_flight() const { return read_wait_.size(); }  // AR taken, R not yet taken
 
  private:
   struct Pending {

@@ -45,6 +45,9 @@ TOP_TESTS_FLIP_MAINT := flip_idle_page:1 flip_time:1 flip_cached_lines:1 flip_wi
   errlog_two_sources:1 errlog_saturation:1 errlog_clear:1 tag_uncorrectable_containment_time:1
 TOP_TESTS_FLIP_MAINT_LARGE := random_stall_flips:32
 TOP_TESTS += $(TOP_TESTS_SNOOP_HM) $(TOP_TESTS_FLIP_MAINT)
+# Device memory bandwidth and bank backlog tests, both builds
+TOP_TESTS_DEVMEM := devmem_read_bandwidth:1 devmem_one_bank_backlog:1
+TOP_TESTS += $(TOP_TESTS_DEVMEM)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 
 # The plain Verilator build of the same testbench serves coverage runs.
