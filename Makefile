@@ -49,7 +49,7 @@ synth-%: SYNTH_DIR = $(BUILD_DIR)/synth/$*
 include $(sort $(wildcard dv/*/rules.mk))
 
 test:
-	python3 dv/run_tests.py --jobs $(JOBS) --known $(KNOWN_FAILURES) $(filter $(TESTS),$(TESTS_FIRST)) $(TESTS)
+	python3 dv/run_tests.py --jobs $(JOBS) --known $(KNOWN_FAILURES) $(if $(filter command line,$(origin TESTS)),--subset) $(filter $(TESTS),$(TESTS_FIRST)) $(TESTS)
 
 # PROTOCOL MODELS, outside CI
 include $(wildcard model/rules.mk)

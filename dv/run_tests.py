@@ -37,6 +37,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--known", default="")
+    parser.add_argument("--subset", action="store_true", help="a chosen list, so known failures outside it are not stale")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
@@ -46,7 +47,7 @@ def main():
     # A test named twice runs once, at its first place
     args.tests = list(dict.fromkeys(args.tests))
     known = read_known(args.known)
-    unknown_names = [name for name in known if name not in args.tests]
+    unknown_names = [] if args.subset else [name for name in known if name not in args.tests]
     passed, failed, known_failed = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for name, code, seconds, log_path in pool.map(run_one, args.tests):
