@@ -369,6 +369,28 @@ against the write and it can carry the old word. The bit change waits while
 a read of the word sits in the table read register, because that read can
 no longer be withdrawn.
 
+The unit is built from ``hdc_bias``, which holds the arbiter, the lookup
+pipeline and the waiters, ``hdc_bias_miss``, which holds the miss registers,
+the table reads and the cache writes, and ``hdc_bias_answer``, which holds
+the response registers of the clients. The cache RAM's pins are kept off
+long paths:
+
+- An entry is encoded where its word arrives, a table answer into its miss
+  register and the flip's new word into a register of its own. The bit
+  change therefore waits one cycle in Switch for the new word's check bits.
+- The RAM takes the index of the lookup in stage 1 when there is one, and
+  otherwise the index of the waiting write, so the address does not wait
+  for the write choice.
+- A written entry's valid bit is set one cycle late, and a lookup of the
+  entry in that cycle takes the pending bit.
+- A waiter gives way to any stage-2 lookup for its answer port, hit or
+  miss, so the choice of answer does not wait for the compare.
+- The matches of the miss registers and of the table read register with the
+  flipping word are registered. The word is fixed from the start of a flip,
+  long before the pin or the bit change.
+- The window and table-position sums use a parallel-prefix carry tree, and
+  the table write address is registered.
+
 ===========================================  ==================================
 Event                                        Timing
 ===========================================  ==================================
@@ -378,6 +400,24 @@ Table write presented after the bit change   1 cycle
 Hold released, done pulse                    Same cycle, at most 2 cycles after
                                              the last condition of Switch
 ===========================================  ==================================
+
+Registers, maintenance and error log
+------------------------------------
+
+The register block takes the APB address in the setup phase, so the decode
+runs from a register in the access phase and the transfer still has no wait
+state. The device memory limit and the maintenance limit are registered
+sums of their base and size registers, which software writes at least one
+transfer ahead of their use.
+
+A range command sets each bank's cursor from the registered base in the
+cycle after the start, and no command pass is chosen in that cycle. The
+range compares of the cursors and of the victim view are made in two halves
+of the line address.
+
+The error log forms the four results of a byte clear of each counter from
+its registers, and the register write only picks one of them, because the
+write decode comes late from the bus.
 
 Host memory engine
 ------------------
@@ -526,9 +566,12 @@ Flow control
   queue, and a RAM read starts only while the queue holds at most one event,
   so no event is lost.
 - Host data lands in one receive pool (32 entries, small 16), and one data
-  credit is returned for each entry freed. The pool tells the tracker's bank
-  where the data is, and the data moves to a bank line buffer only when the
-  tracker has GO, so a pool entry never waits for a bank.
+  credit is returned for each entry freed. The credit leaves in the cycle of
+  the bank's read and the entry is freed one cycle later, before the host
+  can spend the credit, so the release stays off the path of the bank
+  arbitration. The pool tells the tracker's bank where the data is, and the
+  data moves to a bank line buffer only when the tracker has GO, so a pool
+  entry never waits for a bank.
 - A miss, read or write, takes its bank line buffer only when its fill can
   be read. For a host-owned line that is when the tracker has GO and the
   pool's note. For a device line it is when the bias is known, and also

@@ -406,6 +406,13 @@ module tb_err_log;
           write_word(WORD_IRQ_ENABLE, {28'($urandom), bits});
           for (int c = 0; c < CLASSES; c++) model_enable[c] = bits[c];
         end
+        4: begin
+          // One byte of a counter cleared, the other kept
+          automatic int cls = $urandom_range(CLASSES - 1);
+          automatic logic [3:0] lanes = $urandom_range(1) ? 4'h1 : 4'h2;
+          write_word(WORD_COUNT + 5'(cls), $urandom, lanes);
+          model_count[cls] = model_count[cls] & (lanes[0] ? 32'hFF00 : 32'h00FF);
+        end
         default: ;
       endcase
       if ($urandom_range(3) == 0) begin

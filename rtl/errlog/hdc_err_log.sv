@@ -166,18 +166,37 @@ module hdc_err_log
   end
 
   // Counters, cleared per written byte, then the events of the cycle added
+  // The four results of a byte clear are formed from the registers alone, and the register write
+  // only picks one of them, because the write decode arrives late from the bus. A cleared low
+  // byte takes the tally with no carry, since a tally never exceeds one byte.
+  localparam int unsigned BYTE_W = 8;
+
   count_t [CLASSES-1:0] count_d;
 
   always_comb begin
     for (int cls = 0; cls < int'(CLASSES); cls++) begin
-      count_t kept;
-      logic [ERR_COUNT_W:0] sum;
-      kept = count_q[cls];
-      if (write && reg_word_i == WORD_COUNT_CORR + 5'(cls)) begin
-        kept = kept & ~byte_mask[ERR_COUNT_W-1:0];
-      end
-      sum = {1'b0, kept} + (ERR_COUNT_W + 1)'(tally_q[cls]);
-      count_d[cls] = sum[ERR_COUNT_W] ? '1 : sum[ERR_COUNT_W-1:0];
+      logic [ERR_COUNT_W:0] full_sum;
+      logic [BYTE_W:0] low_sum;
+      count_t kept_all;
+      count_t kept_high;
+      count_t kept_low;
+      count_t kept_none;
+      logic [1:0] clear_lane;
+
+      full_sum = {1'b0, count_q[cls]} + (ERR_COUNT_W + 1)'(tally_q[cls]);
+      low_sum = {1'b0, count_q[cls][BYTE_W-1:0]} + (BYTE_W + 1)'(tally_q[cls]);
+      kept_all = full_sum[ERR_COUNT_W] ? '1 : full_sum[ERR_COUNT_W-1:0];
+      kept_low = {(ERR_COUNT_W - BYTE_W)'(low_sum[BYTE_W]), low_sum[BYTE_W-1:0]};
+      kept_high = {count_q[cls][ERR_COUNT_W-1:BYTE_W], BYTE_W'(tally_q[cls])};
+      kept_none = count_t'(tally_q[cls]);
+
+      clear_lane = (write && reg_word_i == WORD_COUNT_CORR + 5'(cls)) ? reg_strb_i[1:0] : 2'b00;
+      unique case (clear_lane)
+        2'b00:   count_d[cls] = kept_all;
+        2'b01:   count_d[cls] = kept_high;
+        2'b10:   count_d[cls] = kept_low;
+        default: count_d[cls] = kept_none;
+      endcase
     end
   end
 
@@ -314,5 +333,6 @@ module hdc_err_log
   `HDC_ASSERT(overflow_needs_record_a, first_overflow_q |-> first_q.valid)
   `HDC_ASSERT(status_follows_events_a, (status_q & $past(status_set)) == $past(status_set))
   `HDC_ASSERT_INIT(sources_fit_a, SOURCES >= 1 && SOURCES < 64)
+  `HDC_ASSERT_INIT(count_two_bytes_a, ERR_COUNT_W == 2 * BYTE_W && TALLY_W <= BYTE_W)
 
 endmodule

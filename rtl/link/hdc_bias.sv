@@ -68,7 +68,6 @@ module hdc_bias
   // TABLE GEOMETRY
   localparam int unsigned WORD_BITS = 64;  // pages per table word
   localparam int unsigned BIT_W = $clog2(WORD_BITS);
-  localparam int unsigned GRANULE_W = $clog2(GRANULES);
   localparam int unsigned WORD_W = PAGE_ADDR_W - BIT_W;  // table word index
   localparam int unsigned ENTRIES = CFG.bias_entries;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
@@ -115,19 +114,10 @@ module hdc_bias
     bit_t bit_index;
   } waiter_state_t;
 
-  typedef struct packed {
-    logic valid;
-    word_idx_t word;
-    logic read_sent;
-    logic returned;  // the table read has come back
-    logic data_valid;
-    logic written;  // in the cache, or not to be written
-    word_t data;
-  } mshr_state_t;
-
   waiter_state_t   [WAITERS-1:0] waiter_q;
-  mshr_state_t     [  MSHRS-1:0] mshr_q;
   logic            [ENTRIES-1:0] entry_valid_q;
+  logic                          valid_set_q;  // a written entry becomes valid next cycle
+  index_t                        valid_set_index_q;
   lookup_count_t                 lookups_q;
   flip_cache_req_t               flip_cache;
   flip_cache_rsp_t               flip_cache_rsp;
@@ -219,8 +209,13 @@ module hdc_bias
     end
   end
 
-  assign s1_page_index = s1_q.page - csr_i.devmem_base;
-  assign s1_outside = (s1_q.page < csr_i.devmem_base) || (s1_q.page >= csr_i.devmem_limit);
+  logic [PAGE_ADDR_W:0] s1_from_base;
+  logic [PAGE_ADDR_W:0] s1_from_limit;
+
+  assign s1_from_base = page_offset(s1_q.page, csr_i.devmem_base);
+  assign s1_from_limit = page_offset(s1_q.page, csr_i.devmem_limit);
+  assign s1_page_index = s1_from_base[PAGE_ADDR_W-1:0];
+  assign s1_outside = !s1_from_base[PAGE_ADDR_W] || s1_from_limit[PAGE_ADDR_W];
   assign s1_word = s1_page_index[PAGE_ADDR_W-1:BIT_W];
   assign s1_index = s1_word[INDEX_W-1:0];
 
@@ -231,7 +226,7 @@ module hdc_bias
       .clk_i  (clk_i),
       .req_i  (s1_valid_q || cache_write),
       .we_i   (cache_write),
-      .addr_i (cache_write ? cache_write_index : s1_index),
+      .addr_i (s1_valid_q ? s1_index : cache_write_index),
       .wdata_i(cache_write_entry),
       .rdata_o(cache_rdata)
   );
@@ -281,7 +276,8 @@ module hdc_bias
         s2_page_q <= s1_q.page;
         s2_word_q <= s1_word;
         s2_bit_q <= s1_page_index[BIT_W-1:0];
-        s2_entry_valid_q <= entry_valid_q[s1_index];
+        s2_entry_valid_q <= entry_valid_q[s1_index] ||
+                            (valid_set_q && (valid_set_index_q == s1_index));
       end
     end
   end
@@ -307,39 +303,55 @@ module hdc_bias
   assign s2_miss = s2_valid_q && !s2_hit;
   assign s2_word_value = s2_pinned ? flip_cache.word : s2_entry.word;
 
-  // MISS HANDLING
-  logic          [MSHRS-1:0] mshr_match;
+  // MISS REGISTERS AND TABLE READS
+  logic          [MSHRS-1:0] mshr_referenced;
   logic                      mshr_matched;
   mshr_t                     mshr_match_index;
   mshr_t                     mshr_free_index;
   logic                      mshr_free_found;
-  logic                      mshr_alloc;
-  logic          [MSHRS-1:0] mshr_attach;
-  logic          [MSHRS-1:0] mshr_release;
+  logic          [MSHRS-1:0] mshr_valid;
+  logic          [MSHRS-1:0] mshr_data_valid;
+  word_t         [MSHRS-1:0] mshr_data;
   logic                      park;
   waiter_state_t             park_state;
   waiter_t                   park_waiter;
+  logic                      pinned_error;
 
-  always_comb begin
-    mshr_match = '0;
-    mshr_match_index = '0;
-    mshr_free_index = '0;
-    mshr_free_found = 1'b0;
-    for (int mshr = int'(MSHRS) - 1; mshr >= 0; mshr--) begin
-      if (mshr_q[mshr].valid && (mshr_q[mshr].word == s2_word_q)) begin
-        mshr_match[mshr] = 1'b1;
-        mshr_match_index = mshr_t'(mshr);
-      end
-      if (!mshr_q[mshr].valid) begin
-        mshr_free_index = mshr_t'(mshr);
-        mshr_free_found = 1'b1;
-      end
-    end
-  end
-
-  assign mshr_matched = |mshr_match;
-  assign mshr_alloc = s2_miss && !mshr_matched && mshr_free_found;
   assign park = s2_miss;
+  assign pinned_error = s2_valid_q && s2_entry_valid_q && s2_uncorrectable && pin_active &&
+                        (s2_index == pin_index);
+
+  hdc_bias_miss #(
+      .ENTRIES(ENTRIES),
+      .MSHRS  (MSHRS)
+  ) u_miss (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .table_base_i       (csr_i.bias_table_base),
+      .s1_valid_i         (s1_valid_q),
+      .s2_miss_i          (s2_miss),
+      .s2_word_i          (s2_word_q),
+      .pinned_error_i     (pinned_error),
+      .matched_o          (mshr_matched),
+      .match_index_o      (mshr_match_index),
+      .free_found_o       (mshr_free_found),
+      .free_index_o       (mshr_free_index),
+      .referenced_i       (mshr_referenced),
+      .valid_o            (mshr_valid),
+      .data_valid_o       (mshr_data_valid),
+      .data_o             (mshr_data),
+      .flip_cache_i       (flip_cache),
+      .update_write_o     (update_write),
+      .write_hold_o       (write_hold),
+      .cache_write_o      (cache_write),
+      .cache_write_index_o(cache_write_index),
+      .cache_write_entry_o(cache_write_entry),
+      .hbm_rd_valid_o     (hbm_rd_valid_o),
+      .hbm_rd_ready_i     (hbm_rd_ready_i),
+      .hbm_rd_o           (hbm_rd_o),
+      .hbm_rd_rsp_valid_i (hbm_rd_rsp_valid_i),
+      .hbm_rd_rsp_i       (hbm_rd_rsp_i)
+  );
 
   always_comb begin
     park_state = '0;
@@ -352,26 +364,23 @@ module hdc_bias
     park_state.bit_index = s2_bit_q;
   end
 
-  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : gen_attach
-    assign mshr_attach[mshr] = park && park_state.has_mshr && (park_state.mshr == mshr_t'(mshr));
-  end
-
   // WAITERS
   logic    [WAITERS-1:0] waiter_free;
   logic    [WAITERS-1:0] waiter_ready;
-  logic    [WAITERS-1:0] waiter_blocked;  // its answer port takes a hit this cycle
+  // A waiter gives way to any lookup in stage 2 for its answer port, hit or not, so the choice of
+  // answer does not wait for the entry's decode and compare
+  logic    [WAITERS-1:0] waiter_blocked;
   logic    [WAITERS-1:0] waiter_retry;
   logic                  waiter_answer;
   waiter_t               answer_waiter;
   logic                  replay_found;
-  logic    [  MSHRS-1:0] mshr_referenced;
 
   for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : gen_waiter_state
     assign waiter_free[waiter] = !waiter_q[waiter].valid;
-    assign waiter_blocked[waiter] = s2_hit && (waiter_q[waiter].client == s2_client_q) &&
+    assign waiter_blocked[waiter] = s2_valid_q && (waiter_q[waiter].client == s2_client_q) &&
         ((s2_client_q != LOOKUP_BANK) || (waiter_q[waiter].tag[TRK_IDX_W+:BANK_W] == s2_bank));
     assign waiter_ready[waiter] = waiter_q[waiter].valid && waiter_q[waiter].has_mshr &&
-                                  mshr_q[waiter_q[waiter].mshr].data_valid &&
+                                  mshr_data_valid[waiter_q[waiter].mshr] &&
                                   !waiter_blocked[waiter];
     assign waiter_retry[waiter] = waiter_q[waiter].valid && !waiter_q[waiter].has_mshr;
   end
@@ -423,179 +432,30 @@ module hdc_bias
     end
   end
 
-  // TABLE READS
-  logic                    rd_slot_valid_q;
-  hbm_rd_req_t             rd_slot_q;
-  logic        [MSHRS-1:0] read_want;
-  mshr_t                   read_mshr;
-  logic                    read_load;
-  mshr_t                   rsp_mshr;
-  word_t                   rsp_word;
-
-  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : gen_read_want
-    assign read_want[mshr] = mshr_q[mshr].valid && !mshr_q[mshr].read_sent &&
-        !((flip_cache.update || flip_cache.pin) && (mshr_q[mshr].word == flip_cache.word_index));
-  end
-
-  always_comb begin
-    read_mshr = '0;
-    for (int mshr = int'(MSHRS) - 1; mshr >= 0; mshr--) begin
-      if (read_want[mshr]) read_mshr = mshr_t'(mshr);
-    end
-  end
-
-  assign read_load = (|read_want) && (!rd_slot_valid_q || hbm_rd_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_slot_valid_q <= 1'b0;
-      rd_slot_q <= '0;
-    end else if (read_load) begin
-      rd_slot_valid_q <= 1'b1;
-      rd_slot_q.id <= hbm_local_id_t'(read_mshr);
-      rd_slot_q.addr <= csr_i.bias_table_base +
-                        line_addr_t'(mshr_q[read_mshr].word[WORD_W-1:GRANULE_W]);
-    end else if (hbm_rd_ready_i) begin
-      rd_slot_valid_q <= 1'b0;
-    end
-  end
-
-  assign hbm_rd_valid_o = rd_slot_valid_q;
-  assign hbm_rd_o = rd_slot_q;
-
-  assign rsp_mshr = mshr_t'(hbm_rd_rsp_i.id);
-  assign rsp_word = hbm_rd_rsp_i.data[
-      mshr_q[rsp_mshr].word[GRANULE_W-1:0]*GRANULE_BITS+:GRANULE_BITS];
-
-  // CACHE WRITES
-  // The flip's bit change and the repair of a pinned entry go ahead of fills. A fill into the
-  // pinned entry's index waits until the pin is released, and its lookups are answered from
-  // the miss register meanwhile. The bit change also waits while a table read of the word sits
-  // in the output register, because that read could not be recalled once the write is out.
-  logic        [  MSHRS-1:0] fill_pending;
-  mshr_t                     fill_mshr;
-  logic                      fill_hold;
-  logic                      fill_write;
-  entry_data_t               fill_data;
-  logic                      repair_q;  // pinned entry seen uncorrectable
-  logic                      read_of_flip_word;
-  logic                      flip_write_want;
-  logic                      flip_write;
-  entry_data_t               write_data;
-  logic        [CHECK_W-1:0] write_check;
-
-  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : gen_fill_pending
-    assign fill_pending[mshr] = mshr_q[mshr].valid && mshr_q[mshr].data_valid &&
-                                !mshr_q[mshr].written &&
-                                !(pin_active && (mshr_q[mshr].word[INDEX_W-1:0] == pin_index));
-  end
-
-  always_comb begin
-    fill_mshr = '0;
-    for (int mshr = int'(MSHRS) - 1; mshr >= 0; mshr--) begin
-      if (fill_pending[mshr]) fill_mshr = mshr_t'(mshr);
-    end
-  end
-
-  assign read_of_flip_word = rd_slot_valid_q &&
-                             (mshr_q[mshr_t'(rd_slot_q.id)].word == flip_cache.word_index);
-  assign flip_write_want = (flip_cache.update && !read_of_flip_word) || repair_q;
-  assign fill_hold = |fill_pending;
-  assign write_hold = fill_hold || flip_write_want;
-  assign flip_write = flip_write_want && !s1_valid_q;
-  assign fill_write = fill_hold && !flip_write_want && !s1_valid_q;
-  assign update_write = flip_write && flip_cache.update;
-  assign fill_data.tag = mshr_q[fill_mshr].word[WORD_W-1:INDEX_W];
-  assign fill_data.word = mshr_q[fill_mshr].data;
-  assign write_data.tag = flip_write_want ? flip_cache.word_index[WORD_W-1:INDEX_W] : fill_data.tag;
-  assign write_data.word = flip_write_want ? flip_cache.word : fill_data.word;
-
-  hdc_secded_enc #(
-      .DATA_W(ENTRY_DATA_W)
-  ) u_entry_encode (
-      .data_i (write_data),
-      .check_o(write_check)
-  );
-
-  assign cache_write = flip_write || fill_write;
-  assign cache_write_index = flip_write ? pin_index : mshr_q[fill_mshr].word[INDEX_W-1:0];
-  assign cache_write_entry.check = write_check;
-  assign cache_write_entry.data = write_data;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      repair_q <= 1'b0;
-    end else if (s2_valid_q && s2_entry_valid_q && s2_uncorrectable && pin_active &&
-                 (s2_index == pin_index)) begin
-      repair_q <= 1'b1;
-    end else if (flip_write || !flip_cache.pin) begin
-      repair_q <= 1'b0;
-    end
-  end
-
   logic unused_inputs;
   assign unused_inputs = ^{hbm_wr_rsp_i.id, csr_i.scrub_interval, csr_i.scrub_en};
 
-  // MISS REGISTERS
+  // FATAL TABLE ACCESSES
   logic fatal_read;
   logic fatal_write;
 
   assign fatal_read  = hbm_rd_rsp_valid_i && hbm_rd_rsp_i.poison;
   assign fatal_write = hbm_wr_rsp_valid_i && hbm_wr_rsp_i.error;
 
-  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : gen_mshr
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        mshr_q[mshr] <= '0;
-      end else begin
-        if (mshr_alloc && (mshr_free_index == mshr_t'(mshr))) begin
-          mshr_q[mshr].valid <= 1'b1;
-          mshr_q[mshr].word <= s2_word_q;
-          mshr_q[mshr].read_sent <= 1'b0;
-          mshr_q[mshr].returned <= 1'b0;
-          mshr_q[mshr].data_valid <= 1'b0;
-          mshr_q[mshr].written <= 1'b0;
-        end
-        if (read_load && (read_mshr == mshr_t'(mshr))) begin
-          mshr_q[mshr].read_sent <= 1'b1;
-        end
-        // A poisoned table word answers its waiters as device bias, which then run under
-        // containment, and never enters the cache. A word that a flip changed meanwhile keeps
-        // the new value.
-        if (hbm_rd_rsp_valid_i && (rsp_mshr == mshr_t'(mshr))) begin
-          mshr_q[mshr].returned <= 1'b1;
-          if (!mshr_q[mshr].data_valid) begin
-            mshr_q[mshr].data_valid <= 1'b1;
-            mshr_q[mshr].data <= hbm_rd_rsp_i.poison ? '1 : rsp_word;
-            mshr_q[mshr].written <= hbm_rd_rsp_i.poison;
-          end
-        end
-        if (fill_write && (fill_mshr == mshr_t'(mshr))) begin
-          mshr_q[mshr].written <= 1'b1;
-        end
-        // Bit change: a miss of the flipping word takes the new word and sends no table read.
-        // Its read may already be out, and it still waits for the answer to free the id.
-        if (update_write && mshr_q[mshr].valid && (mshr_q[mshr].word == flip_cache.word_index)) begin
-          mshr_q[mshr].data_valid <= 1'b1;
-          mshr_q[mshr].data <= flip_cache.word;
-          mshr_q[mshr].written <= 1'b1;
-          mshr_q[mshr].read_sent <= 1'b1;
-          if (!mshr_q[mshr].read_sent) begin
-            mshr_q[mshr].returned <= 1'b1;
-          end
-        end
-        if (mshr_release[mshr]) begin
-          mshr_q[mshr].valid <= 1'b0;
-        end
-      end
+  // CACHE VALID BITS
+  // A write sets its valid bit a cycle late, off the path of the write choice, and a read of the
+  // entry in that cycle takes the pending bit. No lookup can clear the entry in that cycle,
+  // since the write took the RAM from the read that would have found it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_set_q <= 1'b0;
+      valid_set_index_q <= '0;
+    end else begin
+      valid_set_q <= cache_write;
+      if (cache_write) valid_set_index_q <= cache_write_index;
     end
-
-    assign mshr_release[mshr] = mshr_q[mshr].valid && mshr_q[mshr].written &&
-                                mshr_q[mshr].returned && !mshr_referenced[mshr] &&
-                                !mshr_attach[mshr];
   end
 
-  // CACHE VALID BITS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;
@@ -604,86 +464,44 @@ module hdc_bias
           !(pin_active && (s2_index == pin_index))) begin
         entry_valid_q[s2_index] <= 1'b0;
       end
-      if (cache_write) begin
-        entry_valid_q[cache_write_index] <= 1'b1;
+      if (valid_set_q) begin
+        entry_valid_q[valid_set_index_q] <= 1'b1;
       end
     end
   end
 
-  // RESPONSES
-  logic           rsp_valid_q    [BANKS];
-  bias_rsp_t      rsp_q          [BANKS];
-  logic           hm_rsp_valid_q;
-  bias_rsp_t      hm_rsp_q;
-  logic           fetch_done_q;
-  word_t          fetch_word_q;
+  // ANSWERS
   lookup_client_e answer_client;
-  bank_id_t       answer_bank;
   word_t          answer_word;
-  bias_rsp_t      answer_rsp;
-  bias_rsp_t      hit_rsp;
-  logic           hit_bank;
-  logic           answer_to_bank;
+  logic           fetch_done;
+  word_t          fetch_word;
 
   assign answer_client = waiter_q[answer_waiter].client;
-  assign answer_bank = waiter_q[answer_waiter].tag[TRK_IDX_W+:BANK_W];
-  assign answer_word = mshr_q[waiter_q[answer_waiter].mshr].data;
-  assign answer_rsp.tag = waiter_q[answer_waiter].tag;
-  assign answer_rsp.bias = bias_e'(answer_word[waiter_q[answer_waiter].bit_index]);
-  assign hit_rsp.tag = s2_tag_q;
-  assign hit_rsp.bias = s2_outside_q ? BIAS_HOST : bias_e'(s2_word_value[s2_bit_q]);
-  assign hit_bank = s2_hit && (s2_client_q == LOOKUP_BANK);
-  assign answer_to_bank = waiter_answer && (answer_client == LOOKUP_BANK);
+  assign answer_word   = mshr_data[waiter_q[answer_waiter].mshr];
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_rsp
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rsp_valid_q[bank] <= 1'b0;
-        rsp_q[bank] <= '0;
-      end else begin
-        rsp_valid_q[bank] <= 1'b0;
-        if (hit_bank && (s2_bank == bank_id_t'(bank))) begin
-          rsp_valid_q[bank] <= 1'b1;
-          rsp_q[bank] <= hit_rsp;
-        end else if (answer_to_bank && (answer_bank == bank_id_t'(bank))) begin
-          rsp_valid_q[bank] <= 1'b1;
-          rsp_q[bank] <= answer_rsp;
-        end
-      end
-    end
-
-    assign bank_rsp_valid_o[bank] = rsp_valid_q[bank];
-    assign bank_rsp_o[bank] = rsp_q[bank];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hm_rsp_valid_q <= 1'b0;
-      hm_rsp_q <= '0;
-      fetch_done_q <= 1'b0;
-      fetch_word_q <= '0;
-    end else begin
-      hm_rsp_valid_q <= 1'b0;
-      fetch_done_q   <= 1'b0;
-      if (s2_hit && (s2_client_q == LOOKUP_HOST)) begin
-        hm_rsp_valid_q <= 1'b1;
-        hm_rsp_q <= hit_rsp;
-      end else if (waiter_answer && (answer_client == LOOKUP_HOST)) begin
-        hm_rsp_valid_q <= 1'b1;
-        hm_rsp_q <= answer_rsp;
-      end
-      if (s2_hit && (s2_client_q == LOOKUP_FLIP)) begin
-        fetch_done_q <= 1'b1;
-        fetch_word_q <= s2_word_value;
-      end else if (waiter_answer && (answer_client == LOOKUP_FLIP)) begin
-        fetch_done_q <= 1'b1;
-        fetch_word_q <= answer_word;
-      end
-    end
-  end
-
-  assign hm_rsp_valid_o = hm_rsp_valid_q;
-  assign hm_rsp_o = hm_rsp_q;
+  hdc_bias_answer #(
+      .BANKS(BANKS)
+  ) u_answer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hit_i           (s2_hit),
+      .hit_client_i    (s2_client_q),
+      .hit_tag_i       (s2_tag_q),
+      .hit_outside_i   (s2_outside_q),
+      .hit_word_i      (s2_word_value),
+      .hit_bit_i       (s2_bit_q),
+      .answer_i        (waiter_answer),
+      .answer_client_i (answer_client),
+      .answer_tag_i    (waiter_q[answer_waiter].tag),
+      .answer_word_i   (answer_word),
+      .answer_bit_i    (waiter_q[answer_waiter].bit_index),
+      .bank_rsp_valid_o(bank_rsp_valid_o),
+      .bank_rsp_o      (bank_rsp_o),
+      .hm_rsp_valid_o  (hm_rsp_valid_o),
+      .hm_rsp_o        (hm_rsp_o),
+      .fetch_done_o    (fetch_done),
+      .fetch_word_o    (fetch_word)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -740,12 +558,6 @@ module hdc_bias
 
   // CHECKS
 `ifndef SYNTHESIS
-  logic [MSHRS-1:0] mshr_busy;
-
-  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : gen_busy
-    assign mshr_busy[mshr] = mshr_q[mshr].valid;
-  end
-
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_checks
     `HDC_ASSERT_STABLE(req_stable_a, bank_req_valid_i[bank], bank_req_ready_o[bank],
                        bank_req_i[bank])
@@ -756,46 +568,38 @@ module hdc_bias
                       bank_req_valid_i[bank] && (bank_req_i[bank].page < csr_i.devmem_base))
   end
 
+  `HDC_ASSERT(
+      window_math_a,
+      s1_valid_q |-> ((s1_page_index == s1_q.page - csr_i.devmem_base) && (s1_outside == ((s1_q.page < csr_i.devmem_base) || (s1_q.page >= csr_i.devmem_limit)))))
   `HDC_ASSERT_NEVER(park_no_room_a, park && !(|waiter_free))
   `HDC_ASSERT(lookup_limit_a, 32'(lookups_q) <= WAITERS)
-  `HDC_ASSERT_NEVER(mshr_double_a, !$onehot0(mshr_match))
-  `HDC_ASSERT_NEVER(write_during_read_a, cache_write && s1_valid_q)
-  `HDC_ASSERT_NEVER(
-      read_rsp_unknown_a,
-      hbm_rd_rsp_valid_i && ((32'(hbm_rd_rsp_i.id) >= MSHRS) || !mshr_q[rsp_mshr].read_sent || mshr_q[rsp_mshr].returned))
   `HDC_ASSERT_NEVER(answer_without_data_a,
-                    waiter_answer && !mshr_q[waiter_q[answer_waiter].mshr].valid)
-  `HDC_ASSERT_STABLE(rd_stable_a, hbm_rd_valid_o, hbm_rd_ready_i, hbm_rd_o)
+                    waiter_answer && !mshr_valid[waiter_q[answer_waiter].mshr])
   `HDC_ASSERT_KNOWN(rsp_valid_known_a, {bank_rsp_valid_o, hm_rsp_valid_o, hbm_rd_valid_o, fatal_o})
   `HDC_ASSERT(fatal_held_a, fatal_q |=> fatal_q)
   `HDC_ASSERT_STABLE(hm_req_stable_a, hm_req_valid_i, hm_req_ready_o, hm_req_i)
-  `HDC_ASSERT_NEVER(
-      two_answers_a,
-      (s2_hit && waiter_answer && (s2_client_q == answer_client)) && ((s2_client_q != LOOKUP_BANK) || (s2_bank == answer_bank)))
 
   // Flip word while its table write is outstanding
-  `HDC_ASSERT_NEVER(
-      pinned_read_a,
-      (read_load || hbm_rd_valid_o) && pin_active && (mshr_q[read_load?read_mshr : mshr_t'(rd_slot_q.id)].word == flip_cache.word_index))
   `HDC_ASSERT_NEVER(pinned_miss_a, s2_miss && pin_active && (s2_word_q == flip_cache.word_index))
-  `HDC_ASSERT_NEVER(pinned_fill_a, fill_write && pin_active && (cache_write_index == pin_index))
-  `HDC_ASSERT_NEVER(pinned_drop_a, flip_cache.pin && !entry_valid_q[pin_index])
-  `HDC_ASSERT(new_bit_a,
-              (s2_hit && s2_pinned) |-> (hit_rsp.bias == bias_e'(flip_cache.word[s2_bit_q])))
+  `HDC_ASSERT_NEVER(
+      pinned_drop_a,
+      flip_cache.pin && !entry_valid_q[pin_index] && !(valid_set_q && (valid_set_index_q == pin_index)))
+  `HDC_ASSERT_NEVER(
+      set_meets_clear_a,
+      valid_set_q && s2_valid_q && s2_entry_valid_q && s2_uncorrectable && (s2_index == valid_set_index_q))
+  `HDC_ASSERT(
+      new_bit_a,
+      (s2_hit && s2_pinned) |-> ((s2_outside_q ? BIAS_HOST : bias_e'(s2_word_value[s2_bit_q])) == bias_e'(flip_cache.word[s2_bit_q])))
   `HDC_ASSERT_NEVER(
       fetch_outside_a,
       fetch_go && ((flip_cache.page < csr_i.devmem_base) || (flip_cache.page >= csr_i.devmem_limit)))
 
-  `HDC_COVER(all_reads_out_c, mshr_busy == '1)
   `HDC_COVER(replay_c, replay_go)
   `HDC_COVER(answer_with_hit_c, waiter_answer && s2_hit)
   `HDC_COVER(host_lookup_c, hm_req_valid_i && hm_req_ready_o)
-  `HDC_COVER(pinned_repair_c, flip_write && !update_write)
-  `HDC_COVER(change_waits_read_c, flip_cache.update && read_of_flip_word)
 `endif
 
-  `HDC_ASSERT_INIT(geometry_a,
-                   ENTRIES >= 2 && MSHRS >= 1 && MSHRS <= (1 << HBM_LOCAL_ID_W) && CHECK_W <= 8)
+  `HDC_ASSERT_INIT(geometry_a, ENTRIES >= 2 && CHECK_W <= 8)
 
   // FLIP QUEUE AND SEQUENCER
   logic      flip_head_valid;
@@ -848,8 +652,8 @@ module hdc_bias
   );
 
   assign flip_cache_rsp.fetch_accept = fetch_go;
-  assign flip_cache_rsp.fetch_done   = fetch_done_q;
-  assign flip_cache_rsp.fetch_word   = fetch_word_q;
+  assign flip_cache_rsp.fetch_done   = fetch_done;
+  assign flip_cache_rsp.fetch_word   = fetch_word;
   assign flip_cache_rsp.update_done  = update_write;
 
 endmodule

@@ -54,4 +54,44 @@ package hdc_flip_pkg;
     logic update_done;  // the cycle of the bit change
   } flip_cache_rsp_t;
 
+  // Sum of two numbers of up to SUM_W bits, with the carry out on top, through a parallel-prefix
+  // carry tree. A plain sum of this width comes out of synthesis as one ripple chain, too slow
+  // for a cycle that also compares or decodes the result. A difference a - b is
+  // lookahead_sum(a, ~b, 1), with the operands zero-extended, and its top bit is then set
+  // exactly when a >= b.
+  localparam int unsigned SUM_W = 48;
+
+  function automatic logic [SUM_W:0] lookahead_sum(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b,
+                                                   logic carry_in);
+    logic [SUM_W:0] generate_bits;
+    logic [SUM_W:0] propagate_bits;
+    logic [SUM_W:0] next_generate;
+    logic [SUM_W:0] next_propagate;
+    // Bit 0 stands for the carry in, so bit i + 1 of the tree is bit i of the operands
+    generate_bits  = {a & b, carry_in};
+    propagate_bits = {a ^ b, 1'b0};
+    for (int span = 1; span <= int'(SUM_W); span = span * 2) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int bit_index = span; bit_index <= int'(SUM_W); bit_index++) begin
+        next_generate[bit_index] = generate_bits[bit_index] ||
+            (propagate_bits[bit_index] && generate_bits[bit_index-span]);
+        next_propagate[bit_index] = propagate_bits[bit_index] && propagate_bits[bit_index-span];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    // generate_bits[i] is now the carry out of operand bit i - 1
+    return {generate_bits[SUM_W], (a ^ b) ^ generate_bits[SUM_W-1:0]};
+  endfunction
+
+  // Page number minus a base, with the top bit set when the page is at or above the base
+  function automatic logic [PAGE_ADDR_W:0] page_offset(page_addr_t page, page_addr_t base);
+    logic [SUM_W:0] sum;
+    page_addr_t base_inverted;
+    base_inverted = ~base;
+    sum = lookahead_sum(SUM_W'(page), SUM_W'(base_inverted), 1'b1);
+    return {sum[PAGE_ADDR_W], sum[PAGE_ADDR_W-1:0]};
+  endfunction
+
 endpackage

@@ -78,8 +78,13 @@ module hdc_flip_seq
   logic                                            snapshot;
 
   // WINDOW AND TABLE POSITION
-  assign in_window = (head_i.page >= csr_i.devmem_base) && (head_i.page < csr_i.devmem_limit);
-  assign head_index = head_i.page - csr_i.devmem_base;
+  logic        [      PAGE_ADDR_W:0]               head_from_base;
+  logic        [      PAGE_ADDR_W:0]               head_from_limit;
+
+  assign head_from_base = page_offset(head_i.page, csr_i.devmem_base);
+  assign head_from_limit = page_offset(head_i.page, csr_i.devmem_limit);
+  assign in_window = head_from_base[PAGE_ADDR_W] && !head_from_limit[PAGE_ADDR_W];
+  assign head_index = head_from_base[PAGE_ADDR_W-1:0];
 
   // STEP CONDITIONS
   assign settled = (settle_q == SETTLE_W'(SETTLE_CYCLES));
@@ -212,6 +217,22 @@ module hdc_flip_seq
     new_word[page_index_q[TABLE_BIT_W-1:0]] = cmd_q.to;
   end
 
+  // The table address is registered so that the sum stays off the device memory interface's
+  // input. The page is fixed from the start of the flip, long before the write goes out.
+  line_addr_t write_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_addr_q <= '0;
+    end else begin
+      write_addr_q <= line_addr_t'(lookahead_sum(
+          SUM_W'(csr_i.bias_table_base),
+          SUM_W'(page_index_q[PAGE_ADDR_W-1:TABLE_BIT_W+GRANULE_W]),
+          1'b0
+      ));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_q <= '0;
@@ -240,8 +261,7 @@ module hdc_flip_seq
 
   assign hbm_wr_valid_o = write_valid_q;
   assign hbm_wr_o.id = '0;
-  assign hbm_wr_o.addr = csr_i.bias_table_base +
-      line_addr_t'(page_index_q[PAGE_ADDR_W-1:TABLE_BIT_W+GRANULE_W]);
+  assign hbm_wr_o.addr = write_addr_q;
   assign hbm_wr_o.poison = 1'b0;
   assign hbm_wr_o.mask = line_mask_t'(8'hff) << {page_index_q[TABLE_BIT_W+:GRANULE_W], 3'd0};
   assign hbm_wr_o.data = {GRANULES{word_q}};
@@ -309,7 +329,13 @@ module hdc_flip_seq
   `HDC_ASSERT_STABLE(write_stable_a, hbm_wr_valid_o, hbm_wr_ready_i, hbm_wr_o)
   `HDC_ASSERT_NEVER(write_rsp_unasked_a, hbm_wr_rsp_valid_i && (!pin_q || write_valid_q))
   `HDC_ASSERT(pin_span_a, pin_q |-> (state_q == FLIP_SWITCH_WAIT))
+  `HDC_ASSERT(
+      head_math_a,
+      head_valid_i |-> ((head_index == head_i.page - csr_i.devmem_base) && (in_window == ((head_i.page >= csr_i.devmem_base) && (head_i.page < csr_i.devmem_limit)))))
   `HDC_ASSERT(write_after_change_a, hbm_wr_valid_o |-> pin_q)
+  `HDC_ASSERT(
+      write_addr_a,
+      hbm_wr_valid_o |-> (hbm_wr_o.addr == csr_i.bias_table_base + line_addr_t'(page_index_q[PAGE_ADDR_W-1:TABLE_BIT_W+GRANULE_W])))
   `HDC_ASSERT_KNOWN(outputs_known_a, {hold_valid_o, flip_pass_valid_o, hbm_wr_valid_o, done_o})
 
   `HDC_COVER(to_device_done_c, done_o && (cmd_q.to == BIAS_DEVICE))

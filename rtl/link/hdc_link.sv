@@ -128,18 +128,31 @@ module hdc_link
   logic rsp_send;
   logic data_send;
 
+  // Each count is stepped by a choice among values formed from the count alone, since the send
+  // comes late from the requesters' valids
+  function automatic host_credit_t credit_step(host_credit_t count, logic given, logic taken);
+    host_credit_t up;
+    host_credit_t down;
+    up   = count + host_credit_t'(1);
+    down = count - host_credit_t'(1);
+    unique case ({
+      given, taken
+    })
+      2'b10:   return up;
+      2'b01:   return down;
+      default: return count;
+    endcase
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_credits_q  <= '0;
       rsp_credits_q  <= '0;
       data_credits_q <= '0;
     end else begin
-      req_credits_q  <= req_credits_q + host_credit_t'(host_d2h_req_credit_i)
-                        - host_credit_t'(req_send);
-      rsp_credits_q  <= rsp_credits_q + host_credit_t'(host_d2h_rsp_credit_i)
-                        - host_credit_t'(rsp_send);
-      data_credits_q <= data_credits_q + host_credit_t'(host_d2h_data_credit_i)
-                        - host_credit_t'(data_send);
+      req_credits_q  <= credit_step(req_credits_q, host_d2h_req_credit_i, req_send);
+      rsp_credits_q  <= credit_step(rsp_credits_q, host_d2h_rsp_credit_i, rsp_send);
+      data_credits_q <= credit_step(data_credits_q, host_d2h_data_credit_i, data_send);
     end
   end
 
@@ -405,8 +418,38 @@ module hdc_link
     end
   end
 
-  assign pool_release_onehot = pool_rd_fire ?
-      (POOL_ENTRIES'(1) << pool_addr_t'(pool_rd_winner.entry)) : '0;
+  // The entry is freed a cycle after its read, off the path of the bank arbitration. Its credit
+  // goes back to the host in the read's cycle, and the host cannot use it before the entry is
+  // free again.
+  // The grant and every bank's entry are registered apart from the winner's mux, which also
+  // drives the pool RAM's address.
+  logic                   release_valid_q;
+  logic       [BANKS-1:0] release_grant_q;
+  pool_addr_t [BANKS-1:0] release_entries_q;
+  pool_addr_t             release_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q   <= 1'b0;
+      release_grant_q   <= '0;
+      release_entries_q <= '0;
+    end else begin
+      release_valid_q <= pool_rd_fire;
+      release_grant_q <= pool_rd_grant;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        release_entries_q[bank] <= pool_addr_t'(bank_pool_rd_i[bank].entry);
+      end
+    end
+  end
+
+  always_comb begin
+    release_entry = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (release_grant_q[bank]) release_entry = release_entry | release_entries_q[bank];
+    end
+  end
+
+  assign pool_release_onehot = release_valid_q ? (POOL_ENTRIES'(1) << release_entry) : '0;
 
   hdc_ram_1r1w #(
       .DEPTH(POOL_ENTRIES),
@@ -549,9 +592,11 @@ module hdc_link
   logic        rsp_credit_q;
   logic        data_credit_q;
 
-  assign snp_owed  = snp_owed_q + h2d_credit_t'(snoop_freed);
-  assign rsp_owed  = rsp_owed_q + h2d_credit_t'(rsp_freed);
-  assign data_owed = data_owed_q + h2d_credit_t'(data_freed);
+  // A slot freed in the cycle is handed on at once and the count stays, otherwise one owed credit
+  // goes out. The freed slot then only selects between values formed from the counts.
+  assign snp_owed  = snoop_freed ? snp_owed_q : snp_owed_q - h2d_credit_t'(snp_owed_q != '0);
+  assign rsp_owed  = rsp_freed ? rsp_owed_q : rsp_owed_q - h2d_credit_t'(rsp_owed_q != '0);
+  assign data_owed = data_freed ? data_owed_q : data_owed_q - h2d_credit_t'(data_owed_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -569,12 +614,12 @@ module hdc_link
       rsp_credit_q  <= 1'b0;
       data_credit_q <= 1'b0;
     end else begin
-      snp_credit_q  <= (snp_owed != '0);
-      rsp_credit_q  <= (rsp_owed != '0);
-      data_credit_q <= (data_owed != '0);
-      snp_owed_q    <= snp_owed - h2d_credit_t'(snp_owed != '0);
-      rsp_owed_q    <= rsp_owed - h2d_credit_t'(rsp_owed != '0);
-      data_owed_q   <= data_owed - h2d_credit_t'(data_owed != '0);
+      snp_credit_q  <= snoop_freed || (snp_owed_q != '0);
+      rsp_credit_q  <= rsp_freed || (rsp_owed_q != '0);
+      data_credit_q <= data_freed || (data_owed_q != '0);
+      snp_owed_q    <= snp_owed;
+      rsp_owed_q    <= rsp_owed;
+      data_owed_q   <= data_owed;
     end
   end
 
@@ -663,7 +708,7 @@ module hdc_link
   `HDC_ASSERT(
       data_credit_balance_a,
       !enabled_q || (32'(data_owed_q) + 32'(data_credit_q) + 32'(host_data_held_q) + 32'($countones
-      (~pool_free_q)) == POOL_ENTRIES))
+      (~pool_free_q)) - 32'(release_valid_q) == POOL_ENTRIES))
   `HDC_ASSERT(
       rsp_credit_balance_a,
       !enabled_q || (32'(rsp_owed_q) + 32'(rsp_credit_q) + 32'(host_rsp_held_q) == RSP_CREDITS))

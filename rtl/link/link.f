@@ -8,4 +8,6 @@ rtl/link/hdc_victim_buf.sv
 rtl/link/hdc_dmi.sv
 rtl/link/hdc_flip_queue.sv
 rtl/link/hdc_flip_seq.sv
+rtl/link/hdc_bias_miss.sv
+rtl/link/hdc_bias_answer.sv
 rtl/link/hdc_bias.sv

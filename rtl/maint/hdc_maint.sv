@@ -42,6 +42,7 @@ module hdc_maint
   localparam int unsigned CURSOR_W = LINE_ADDR_W + 1;
 
   localparam int unsigned SCRUB_OWED_W = 2;
+  localparam int unsigned CURSOR_LOW_W = CURSOR_W / 2;
 
   localparam way_idx_t LAST_WAY = way_idx_t'(WAYS - 1);
   localparam set_idx_t LAST_SET = set_idx_t'(SETS - 1);
@@ -50,6 +51,17 @@ module hdc_maint
   typedef logic [CURSOR_W-1:0] cursor_t;
   typedef logic [PAGE_LINE_W:0] page_cursor_t;  // top bit set once the page is walked
   typedef logic [BANK_BITS-1:0] bank_sel_t;
+
+  // Line order compared in two halves, so the carry chain is half as long as the address
+  function automatic logic cursor_below(cursor_t a, cursor_t b);
+    logic high_below;
+    logic high_equal;
+    logic low_below;
+    high_below = a[CURSOR_W-1:CURSOR_LOW_W] < b[CURSOR_W-1:CURSOR_LOW_W];
+    high_equal = a[CURSOR_W-1:CURSOR_LOW_W] == b[CURSOR_W-1:CURSOR_LOW_W];
+    low_below  = a[CURSOR_LOW_W-1:0] < b[CURSOR_LOW_W-1:0];
+    return high_below || (high_equal && low_below);
+  endfunction
 
   typedef enum logic [1:0] {
     PASS_COMMAND = 2'd0,
@@ -98,6 +110,19 @@ module hdc_maint
   assign start = start_i && !busy_q;
   assign flip_accept = flip_pass_valid_i && flip_pass_ready_o;
 
+  // RANGE SETUP
+  // The range cursors are set from the registered base in the cycle after the start, so the
+  // sum of the first row stays off the start's path. No command pass is chosen in that cycle.
+  logic setup_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_q <= 1'b0;
+    end else begin
+      setup_q <= start;
+    end
+  end
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     localparam bank_sel_t BANK_SEL = bank_sel_t'(bank);
 
@@ -136,12 +161,14 @@ module hdc_maint
     logic pick_scrub;
 
     assign cursor = {row_q, BANK_SEL};
-    assign command_left[bank] = busy_q && (whole_q ? whole_left_q : (cursor < {1'b0, limit_q}));
+    assign command_left[bank] = busy_q && (whole_q ? whole_left_q : (!setup_q && cursor_below(
+        cursor, {1'b0, limit_q}
+    )));
     assign flip_left[bank] = flip_active_q && !flip_line_q[PAGE_LINE_W];
 
     // The first line of the bank at or above the base
-    assign first_row = {1'b0, cmd_i.base[LINE_ADDR_W-1:BANK_BITS]} +
-        row_t'(int'(cmd_i.base[BANK_BITS-1:0]) > bank);
+    assign first_row = {1'b0, base_q[LINE_ADDR_W-1:BANK_BITS]} +
+        row_t'(int'(base_q[BANK_BITS-1:0]) > bank);
 
     // The next pass is chosen while the current one is in flight and shown
     // from the cycle of its done pulse, so the bank loses no cycle between
@@ -212,16 +239,23 @@ module hdc_maint
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         row_q <= '0;
-        whole_set_q <= '0;
-        whole_way_q <= '0;
-        whole_left_q <= 1'b0;
-      end else if (start) begin
+      end else if (setup_q) begin
         row_q <= first_row;
-        whole_set_q <= '0;
-        whole_way_q <= '0;
-        whole_left_q <= cmd_i.whole;
       end else if (load && pick_command) begin
         row_q <= row_q + row_t'(1);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        whole_set_q  <= '0;
+        whole_way_q  <= '0;
+        whole_left_q <= 1'b0;
+      end else if (start) begin
+        whole_set_q  <= '0;
+        whole_way_q  <= '0;
+        whole_left_q <= cmd_i.whole;
+      end else if (load && pick_command) begin
         whole_way_q <= (whole_way_q == LAST_WAY) ? '0 : whole_way_q + way_idx_t'(1);
         if (whole_way_q == LAST_WAY) begin
           whole_set_q <= whole_set_q + set_idx_t'(1);
@@ -320,8 +354,9 @@ module hdc_maint
       victim_hit_q <= '0;
     end else begin
       for (int entry = 0; entry < int'(VB_ENTRIES); entry++) begin
-        victim_hit_q[entry] <= vb_view_i[entry].valid && (whole_q ||
-            (vb_view_i[entry].addr >= base_q && vb_view_i[entry].addr < limit_q));
+        victim_hit_q[entry] <= vb_view_i[entry].valid &&
+            (whole_q || (!cursor_below({1'b0, vb_view_i[entry].addr}, {1'b0, base_q}) &&
+                         cursor_below({1'b0, vb_view_i[entry].addr}, {1'b0, limit_q})));
       end
     end
   end
@@ -332,7 +367,8 @@ module hdc_maint
   logic settled_q;
   logic finish;
 
-  assign passes_finished = busy_q && !(|command_left) && !(|command_outstanding) && !start_i;
+  assign passes_finished = busy_q && !setup_q && !(|command_left) && !(|command_outstanding) &&
+      !start_i;
   assign finish = passes_finished && settled_q && !(|victim_hit_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

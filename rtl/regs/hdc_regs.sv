@@ -130,6 +130,8 @@ module hdc_regs
   logic flip_to_q;
   logic fatal_q;
   page_addr_t devmem_limit_q;
+  line_addr_t maint_limit_q;
+  word_addr_t word_addr_q;
 
   // ACCESS DECODE
   logic access;
@@ -144,12 +146,23 @@ module hdc_regs
   word_t read_data;
 
   assign access = apb_psel_i && apb_penable_i;
-  assign write = access && apb_pwrite_i;
-  assign word_addr = apb_paddr_i[APB_ADDR_W-1:2];
+  assign write  = access && apb_pwrite_i;
+
+  // The address is taken in the setup phase, so the decode runs from a register in the access
+  // phase. The bus holds the address over both phases, and a transfer always has a setup phase.
+  // The register has no reset, because the bus may start a transfer while the block's own reset
+  // is still held.
+  always_ff @(posedge clk_i) begin
+    if (apb_psel_i && !apb_penable_i) begin
+      word_addr_q <= apb_paddr_i[APB_ADDR_W-1:2];
+    end
+  end
+
+  assign word_addr   = word_addr_q;
   assign elog_window = word_addr[WORD_ADDR_W-1:ELOG_WORD_W] == ELOG_WINDOW;
 
   // A start waiting in its register counts as busy
-  assign maint_busy = maint_busy_i || maint_start_q;
+  assign maint_busy  = maint_busy_i || maint_start_q;
 
   for (genvar lane = 0; lane < APB_DATA_W / 8; lane++) begin : gen_lane
     assign byte_mask[lane*8+:8] = {8{apb_pstrb_i[lane]}};
@@ -287,11 +300,41 @@ module hdc_regs
   assign devmem_base = {devmem_base_hi_q[15:0], devmem_base_lo_q[31:PAGE_OFFSET_W]};
   assign devmem_size = {devmem_size_hi_q[15:0], devmem_size_lo_q[31:PAGE_OFFSET_W]};
 
+  // Both limits are registered sums through a parallel-prefix carry tree, since a plain sum of
+  // this width comes out of synthesis as one ripple chain
+  localparam int unsigned SUM_W = LINE_ADDR_W;
+
+  function automatic logic [SUM_W-1:0] lookahead_sum(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b);
+    logic [SUM_W-1:0] generate_bits;
+    logic [SUM_W-1:0] propagate_bits;
+    logic [SUM_W-1:0] next_generate;
+    logic [SUM_W-1:0] next_propagate;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int span = 1; span < int'(SUM_W); span = span * 2) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int bit_index = span; bit_index < int'(SUM_W); bit_index++) begin
+        next_generate[bit_index] = generate_bits[bit_index] ||
+            (propagate_bits[bit_index] && generate_bits[bit_index-span]);
+        next_propagate[bit_index] = propagate_bits[bit_index] && propagate_bits[bit_index-span];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    // generate_bits[i] is now the carry out of bit i
+    return (a ^ b) ^ {generate_bits[SUM_W-2:0], 1'b0};
+  endfunction
+
+  logic [SUM_W-1:0] devmem_sum;
+
+  assign devmem_sum = lookahead_sum(SUM_W'(devmem_base), SUM_W'(devmem_size));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       devmem_limit_q <= '0;
     end else begin
-      devmem_limit_q <= devmem_base + devmem_size;
+      devmem_limit_q <= devmem_sum[PAGE_ADDR_W-1:0];
     end
   end
 
@@ -323,7 +366,21 @@ module hdc_regs
   assign maint_cmd_o.inval = maint_cmd_q[0];
   assign maint_cmd_o.whole = maint_cmd_q[1];
   assign maint_cmd_o.base = maint_base;
-  assign maint_cmd_o.limit = maint_base + maint_size;
+  assign maint_cmd_o.limit = maint_limit_q;
+
+  // The range registers are written at least one transfer ahead of the command, so the
+  // registered limit is current when the start leaves.
+  logic [SUM_W-1:0] maint_sum;
+
+  assign maint_sum = lookahead_sum(SUM_W'(maint_base), SUM_W'(maint_size));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_limit_q <= '0;
+    end else begin
+      maint_limit_q <= maint_sum[LINE_ADDR_W-1:0];
+    end
+  end
 
   // FLIP COMMAND
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -365,7 +422,7 @@ module hdc_regs
   // ERROR LOG WINDOW
   assign elog_sel_o = access && elog_window;
   assign elog_write_o = apb_pwrite_i;
-  assign elog_word_o = apb_paddr_i[ELOG_WORD_W+1:2];
+  assign elog_word_o = word_addr_q[ELOG_WORD_W-1:0];
   assign elog_wdata_o = apb_pwdata_i;
   assign elog_strb_o = apb_pstrb_i;
 
@@ -383,7 +440,7 @@ module hdc_regs
   assign irq_fatal_o = contain_o;
 
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0], control_q[31:1], devmem_base_lo_q[11:0],
+  assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0], devmem_sum[SUM_W-1:PAGE_ADDR_W], control_q[31:1], devmem_base_lo_q[11:0],
                            devmem_size_lo_q[11:0], devmem_base_hi_q[31:16], devmem_size_hi_q[31:16],
                            bias_table_base_lo_q[5:0], bias_table_base_hi_q[31:16],
                            maint_cmd_q[31:2], maint_base_lo_q[5:0], maint_base_hi_q[31:16],
@@ -398,11 +455,16 @@ module hdc_regs
                                ({apb_pwrite_i, apb_paddr_i, apb_pwdata_i, apb_pstrb_i}))
   `HDC_ASSERT(error_in_access_a, apb_pslverr_o |-> apb_pready_o)
   `HDC_ASSERT(fatal_sticky_a, $past(fatal_q) |-> fatal_q)
-  `HDC_ASSERT(contain_follows_fatal_a, contain_o == (fatal_q || fatal_i) && irq_fatal_o == contain_o)
+  `HDC_ASSERT(contain_follows_fatal_a,
+              contain_o == (fatal_q || fatal_i) && irq_fatal_o == contain_o)
   `HDC_ASSERT(start_when_idle_a, maint_start_o |-> !maint_busy_i)
   `HDC_ASSERT(push_when_room_a, flip_push_o |-> !flip_status_i.full)
   `HDC_ASSERT(elog_answer_known_a, elog_sel_o |-> !$isunknown({elog_rdata_i, elog_error_i}))
   `HDC_ASSERT(done_follows_finish_a, maint_done_i |=> maint_done_q)
+  `HDC_ASSERT(devmem_limit_sum_a, devmem_limit_q == $past(devmem_base + devmem_size))
+  `HDC_ASSERT(address_from_setup_a, access |-> (word_addr_q == apb_paddr_i[APB_ADDR_W-1:2]))
+  `HDC_ASSERT(maint_limit_current_a,
+              maint_start_o |-> (maint_cmd_o.limit == maint_base + maint_size))
   `HDC_ASSERT_INIT(
       build_fields_a,
       CFG.ways < 256 && CFG.banks < 16 && CFG.ports < 16 && CFG.sets < 65536 && CFG.host_trackers < 65536 && CFG.bias_entries < 65536)
