@@ -537,8 +537,30 @@ Flow control
   had no buffer to go to, and the block would hang.
 - A write lock on a hit takes its line buffer at stage 5, because it never
   waits on the host.
-- A device-memory fill takes its line buffer when its HBM read is issued.
-  Device fills are therefore limited to eight in flight per bank.
+- A device-memory read miss sends its HBM read without a line buffer, as
+  soon as the bias is known (and GO-E has come where ownership has to be
+  requested). It takes a buffer in the cycle its data is accepted, and the
+  data is written into it in the next cycle. Buffers are not held through
+  the HBM latency, and a bank can have a device-memory read in flight for
+  each of the 30 trackers that port traffic may use.
+- A partial write miss to device memory takes its buffer before its HBM
+  read, because the fill is merged under the write data there. It takes one
+  only while three or more are free, where every other tracker take needs
+  two. Write misses that wait for HBM therefore never hold more than six of
+  the eight buffers.
+- The device memory interface gives a bank its lines in arrival order, so
+  a read's data can wait at the head of the bank's return rows with the
+  fills of write misses queued behind it. We keep this from hanging with
+  the limit above. Every buffer that is not held by such a write miss is
+  freed by an install, write or scrub pass that needs nothing from HBM, so
+  at least two buffers become free and the read at the head takes one. The
+  fills behind it follow. Without the limit, seven write misses could hold
+  every buffer that a tracker may take while their fills wait behind the
+  read.
+- Each bank has 32 return rows in the device memory interface, one per
+  tracker, so the rows never bound a bank's device-memory reads. The bias
+  reader and the host memory engine have eight rows each. A bank that is
+  not ready for a line holds back only its own rows.
 - The ingress holds at most 64 line reads and 32 line writes per port, one
   per reorder or write slot.
 
@@ -560,7 +582,7 @@ Victim data                    16 x 577              4 x 577               1R1W
 Receive pool                   32 x 577              16 x 577              1R1W
 Host memory line buffer        64 x 649              16 x 649              1R1W
 Snoop data buffer              32 x 577              16 x 577              1R1W
-HBM return rows                80 x 521              32 x 521              1R1W
+HBM return rows                272 x 521             80 x 521              1R1W
 Bias cache                     1024 x 64 plus tag,   256 x 64 plus tag,    1
                                SECDED                SECDED
 =============================  ====================  ====================  =====
@@ -636,8 +658,10 @@ Forwarded line after its answer              2 cycles
   leaves ``vb_view_i``. The retire pulse is not used.
 - Pool data, write data and bias answers are matched by line buffer index or
   by tag, so they may come at any latency and in any order.
-- ``hbm_rsp_ready_o`` is tied to 1, because a fill's line buffer is reserved
-  when its HBM read is issued.
+- ``hbm_rsp_ready_o`` is high while two or more line buffers are free, or
+  while the line shown belongs to a write miss that already holds its
+  buffer. It depends on the ID of that line, which the device memory
+  interface holds stable until the handshake.
 - A poisoned bias table read still answers every lookup that waits on the
   word, and the word is not cached.
 - ``SNR_VICTIM`` and a park on a victim entry name the entry by its place in

@@ -361,8 +361,10 @@ void Env::drive() {
   // HBM read data, any due response, held until taken
   if (hbm_presented_ < 0 && !in_reset_ && !rng.chance(knobs.hbm_rsp_hold)) {
     std::vector<size_t> due;
-    for (size_t i = 0; i < hbm_q_.size(); i++)
+    for (size_t i = 0; i < hbm_q_.size(); i++) {
       if (hbm_q_[i].at <= cycle_) due.push_back(i);
+      if (knobs.hbm_in_order) break;
+    }
     if (!due.empty()) {
       size_t pick = due[rng.below(due.size())];
       hbm_current_ = hbm_q_[pick];
@@ -468,7 +470,11 @@ void Env::sample() {
     }
     // Line state after the install that the GO allows
     trk.installing = trk.go != kGoI && !trk.maint_own;
-    trk.awaiting_data = trk.installing && (trk.data_needed || !model->pending_only_full_writes(trk.host_addr));
+    // A RdOwnNoData for a full-line write reads nothing, even with reads of the line queued behind it
+    const auto* waiting = model->pending(trk.host_addr);
+    bool full_write_first = trk.host_op == kRdOwnNoData && waiting && !waiting->empty() &&
+                            ops_.at(waiting->front()).write && !ops_.at(waiting->front()).partial;
+    trk.awaiting_data = trk.installing && (trk.data_needed || !full_write_first);
     if (trk.installing) {
       unsigned state = kStateE;
       if (trk.host_op == kRdShared) state = trk.go == kGoS ? kStateS : kStateE;

@@ -32,6 +32,7 @@ struct Knobs {
   unsigned wdata_min = 1, wdata_max = 4;
   unsigned hbm_min = 8, hbm_max = 40;
   double hbm_rsp_hold = 0.0;  // chance a due HBM response is held back a cycle
+  bool hbm_in_order = false;  // HBM data in issue order, as the bank's return rows give it
   unsigned bias_min = 1, bias_max = 8;
   unsigned grant_min = 1, grant_max = 1;
   unsigned retire_min = 4, retire_max = 40;

@@ -699,6 +699,10 @@ bool test_maint_own(Env& env);
 bool test_scrub(Env& env);
 bool test_random_mix(Env& env);
 
+// DEVICE-MEMORY FILL TESTS
+bool test_fill_depth(Env& env);
+bool test_fill_reserve(Env& env);
+
 // ERROR INJECTION TESTS
 bool test_ecc_granule(Env& env);
 bool test_tag_ecc(Env& env);
@@ -740,6 +744,8 @@ int main(int argc, char** argv) {
       {"maint-own", test_maint_own},
       {"scrub", test_scrub},
       {"random-mix", test_random_mix},
+      {"fill-depth", test_fill_depth},
+      {"fill-reserve", test_fill_reserve},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

@@ -4,7 +4,8 @@ BANK_TB_DIR := $(BUILD_DIR)/bank_tb
 BANK_TB_LIB_PKGS := rtl/lib/hdc_secded_pkg.sv $(filter-out rtl/lib/hdc_secded_pkg.sv,$(sort $(wildcard rtl/lib/*_pkg.sv)))
 BANK_TB_LIB := $(filter-out %_pkg.sv,$(sort $(wildcard rtl/lib/*.sv)))
 BANK_TB_RTL := rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv $(BANK_TB_LIB_PKGS) $(BANK_TB_LIB)
-BANK_TB_CPP := dv/bank/bank_tests.cpp dv/bank/bank_ecc.cpp dv/bank/bank_pass_tests.cpp dv/bank/bank_env.cpp \
+BANK_TB_CPP := dv/bank/bank_tests.cpp dv/bank/bank_ecc.cpp dv/bank/bank_pass_tests.cpp dv/bank/bank_fill_tests.cpp \
+	dv/bank/bank_env.cpp \
 	dv/bank/bank_engines.cpp dv/bank/bank_model.cpp \
 	dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
 BANK_TB_DEPS := $(BANK_TB_RTL) rtl/lib/hdc_assert.svh rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
@@ -45,7 +46,7 @@ BANK_DIRECTED := miss-hit write evict noalloc two-writes stride install-race mer
 	data-ecc ecc-granule ecc-full-wait ecc-order tag-ecc reset selftest \
 	snoop-states write-snoop-same-line snoop-after-go snoop-no-go snoop-victim snoop-contain \
 	snoop-poison snoop-ecc snoop-dropped-lock self-snoop self-snoop-wait self-snoop-busy self-snoop-stream \
-	maint-line maint-way maint-own scrub
+	maint-line maint-way maint-own scrub fill-depth fill-reserve
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))

@@ -13,7 +13,10 @@ module tb_dmi;
   localparam int unsigned READER_HM = BANKS + 1;
   localparam int unsigned WRITERS = 3;  // victim, bias, host memory engine
   localparam int unsigned BLOCKED_CYCLES = 4000;
-  localparam int unsigned WATCHDOG = CYCLES + BLOCKED_CYCLES + 6000;
+  localparam int unsigned DEPTH_CYCLES = 2000;
+  localparam int unsigned BANK_ROWS = 32;  // one per tracker
+  localparam int unsigned OTHER_ROWS = 8;  // bias reader and host memory engine
+  localparam int unsigned WATCHDOG = CYCLES + BLOCKED_CYCLES + DEPTH_CYCLES + 6000;
 
   logic                         clk = 1'b0;
   logic                         rst_n = 1'b0;
@@ -252,12 +255,21 @@ module tb_dmi;
   longint unsigned longest_gap = 0;
   longint unsigned blocked_valid_cycles = 0;
 
+  // DIRECTED DEPTH
+  // One bank and the host memory engine issue reads without taking any line
+  bit depth = 0;
+  int depth_reader = BANKS - 1;
+  int unsigned open_reads[READERS];
+  int unsigned open_reads_max[READERS];
+
   function automatic bit issues(int reader);
+    if (depth) return reader == depth_reader || reader == int'(READER_HM);
     if (directed) return reader == blocked_reader || reader == streaming_reader;
     return traffic && $urandom_range(99) < request_rate;
   endfunction
 
   function automatic bit next_ready(int reader);
+    if (depth && (reader == depth_reader || reader == int'(READER_HM))) return 1'b0;
     if (directed && reader == blocked_reader) return 1'b0;
     if (directed && reader == streaming_reader) return 1'b1;
     return $urandom_range(99) < ready_rate;
@@ -290,6 +302,7 @@ module tb_dmi;
                   "read poison %0b, expected %0b", rsp[reader].poison, open.poison || open.error));
             read_local_busy[reader].delete(int'(rsp[reader].id));
             reads_by_id.delete(full_id);
+            open_reads[reader]--;
             reads_done++;
             if (directed && reader == streaming_reader &&
                 cycle - last_response_at[reader] > longest_gap) begin
@@ -331,6 +344,8 @@ module tb_dmi;
           open.answered = 0;
           check(!reads_by_id.exists(full_id), "testbench reused a read id");
           reads_by_id[full_id] = open;
+          open_reads[reader]++;
+          if (open_reads[reader] > open_reads_max[reader]) open_reads_max[reader] = open_reads[reader];
           rd_valid[reader] <= 1'b0;
         end else if (!rd_valid[reader] && issues(reader)) begin
           int local_id;
@@ -534,6 +549,19 @@ module tb_dmi;
           "the streaming bank waited %0d cycles for a response", longest_gap));
     directed = 0;
     repeat (600) @(posedge clk);
+
+    // A bank keeps a read in flight for every tracker, the engine for its rows only
+    for (int reader = 0; reader < int'(READERS); reader++) open_reads_max[reader] = open_reads[reader];
+    depth = 1;
+    repeat (DEPTH_CYCLES) @(posedge clk);
+    check(open_reads_max[depth_reader] == BANK_ROWS, $sformatf(
+          "bank %0d had %0d reads in flight, expected %0d", depth_reader,
+          open_reads_max[depth_reader], BANK_ROWS));
+    check(open_reads_max[READER_HM] == OTHER_ROWS, $sformatf(
+          "the host memory engine had %0d reads in flight, expected %0d",
+          open_reads_max[READER_HM], OTHER_ROWS));
+    depth = 0;
+    repeat (600) @(posedge clk);
     check(reads_by_id.num() == 0, $sformatf("%0d reads never answered", reads_by_id.num()));
     check(writes_by_id.num() == 0, $sformatf("%0d writes never answered", writes_by_id.num()));
     check(write_errors == write_errors_reported && write_errors > 0, $sformatf(
@@ -546,6 +574,8 @@ module tb_dmi;
              writes_done, write_errors, stalls_seen);
     $display("tb_dmi: bank %0d took %0d responses beside blocked bank %0d, longest gap %0d",
              streaming_reader, responses[streaming_reader], blocked_reader, longest_gap);
+    $display("tb_dmi: bank %0d had %0d reads in flight, the host memory engine %0d",
+             depth_reader, open_reads_max[depth_reader], open_reads_max[READER_HM]);
     $display("tb_dmi: %0d checks, %0d failures", checks, failures);
     if (failures != 0 || checks == 0) $error("tb_dmi: FAIL");
     else $display("tb_dmi: PASS");

@@ -505,6 +505,7 @@ module hdc_bank
   logic             old_done;
   logic             cancel;
   lb_idx_t          hbm_fill_lb;
+  logic             lb_spare;
   logic       [5:0] trk_count;
   trk_idx_t         view_idx;
   err_event_t       hbm_poison;
@@ -559,6 +560,7 @@ module hdc_bank
       .release_o        (release_o),
       .lb_free_valid_i  (lb_high_valid),
       .lb_free_i        (lb_high),
+      .lb_spare_i       (lb_spare),
       .lb_take_o        (lb_take_high),
       .d2h_req_valid_o  (d2h_req_valid_o),
       .d2h_req_ready_i  (d2h_req_ready_i),
@@ -576,6 +578,7 @@ module hdc_bank
       .hbm_rd_ready_i   (hbm_rd_ready_i),
       .hbm_rd_o         (hbm_rd_o),
       .hbm_rsp_valid_i  (hbm_rsp_valid_i),
+      .hbm_rsp_ready_o  (hbm_rsp_ready_o),
       .hbm_rsp_i        (hbm_rsp_i),
       .hbm_fill_lb_o    (hbm_fill_lb),
       .bias_req_valid_o (bias_req_valid_o),
@@ -591,9 +594,6 @@ module hdc_bank
       .busy_count_o     (trk_count),
       .hbm_poison_o     (hbm_poison)
   );
-
-  // The buffer of a fill is known before the read goes out, so fills are never refused
-  assign hbm_rsp_ready_o = 1'b1;
 
   // LINE BUFFERS
   logic             lb_release;
@@ -617,9 +617,10 @@ module hdc_bank
       .release_fix_i    (lb_release_fix),
       .release_fix_lb_i (lb_release_fix_lb),
       .free_count_o     (lb_free_count),
+      .free_spare_o     (lb_spare),
       .pool_valid_i     (pool_data_valid_i),
       .pool_i           (pool_data_i),
-      .hbm_valid_i      (hbm_rsp_valid_i),
+      .hbm_valid_i      (hbm_rsp_valid_i && hbm_rsp_ready_o),
       .hbm_lb_i         (hbm_fill_lb),
       .hbm_poison_i     (hbm_rsp_i.poison),
       .hbm_data_i       (hbm_rsp_i.data),

@@ -21,11 +21,12 @@ module hdc_line_buf
     input  logic    release_fix_i,  // rewrite of a scrubbed line
     input  lb_idx_t release_fix_lb_i,
     output logic [3:0] free_count_o,
+    output logic       free_spare_o,  // three or more free
 
     // Fills, merged under the bytes not yet written
     input logic          pool_valid_i,
     input pool_data_t    pool_i,
-    input logic          hbm_valid_i,
+    input logic          hbm_valid_i,   // lands the cycle after, so it may name a buffer taken now
     input lb_idx_t       hbm_lb_i,
     input logic          hbm_poison_i,
     input line_data_t    hbm_data_i,
@@ -82,6 +83,34 @@ module hdc_line_buf
       end
     end
     free_high_valid_o = (free_count_o >= 4'd2);
+    free_spare_o = (free_count_o >= 4'd3);
+  end
+
+  // HBM FILL REGISTER
+  // The line from the device memory interface is merged a cycle after it is
+  // taken, so that it reaches no buffer write enable straight from the port.
+  // A device read takes its buffer in the cycle of that handshake.
+  logic       hbm_valid_q;
+  lb_idx_t    hbm_lb_q;
+  logic       hbm_poison_q;
+  line_data_t hbm_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hbm_valid_q  <= 1'b0;
+      hbm_lb_q     <= '0;
+      hbm_poison_q <= 1'b0;
+    end else begin
+      hbm_valid_q <= hbm_valid_i;
+      if (hbm_valid_i) begin
+        hbm_lb_q     <= hbm_lb_i;
+        hbm_poison_q <= hbm_poison_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hbm_valid_i) hbm_data_q <= hbm_data_i;
   end
 
   // STATE AND MERGE
@@ -91,9 +120,12 @@ module hdc_line_buf
     logic       fill_poison;
     logic       write_valid;
     logic       take;
+    logic       freed;
 
     assign take = (take_low_i && free_low_o == lb_idx_t'(lb)) ||
                   (take_high_i && free_high_o == lb_idx_t'(lb));
+    assign freed = (release_i && release_lb_i == lb_idx_t'(lb)) ||
+                   (release_fix_i && release_fix_lb_i == lb_idx_t'(lb));
 
     always_comb begin
       fill_valid  = 1'b0;
@@ -103,10 +135,10 @@ module hdc_line_buf
         fill_valid  = 1'b1;
         fill_data   = pool_i.data;
         fill_poison = pool_i.poison;
-      end else if (hbm_valid_i && hbm_lb_i == lb_idx_t'(lb)) begin
+      end else if (hbm_valid_q && hbm_lb_q == lb_idx_t'(lb)) begin
         fill_valid  = 1'b1;
-        fill_data   = hbm_data_i;
-        fill_poison = hbm_poison_i;
+        fill_data   = hbm_data_q;
+        fill_poison = hbm_poison_q;
       end else if (old_valid_i && old_lb_i == lb_idx_t'(lb)) begin
         fill_valid  = 1'b1;
         fill_data   = old_data_i;
@@ -119,21 +151,27 @@ module hdc_line_buf
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         busy_q[lb] <= 1'b0;
+      end else if (take) begin
+        busy_q[lb] <= 1'b1;
+      end else if (freed) begin
+        busy_q[lb] <= 1'b0;
+      end
+    end
+
+    // A buffer is cleared when it is freed rather than when it is taken,
+    // because the take of an HBM line is decided late, from its tracker
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         mask_q[lb] <= '0;
         write_poison_q[lb] <= 1'b0;
         fill_poison_q[lb] <= 1'b0;
         bad_q[lb] <= '0;
-      end else if (take) begin
-        busy_q[lb] <= 1'b1;
+      end else if (freed) begin
         mask_q[lb] <= '0;
         write_poison_q[lb] <= 1'b0;
         fill_poison_q[lb] <= 1'b0;
         bad_q[lb] <= '0;
       end else begin
-        if ((release_i && release_lb_i == lb_idx_t'(lb)) ||
-            (release_fix_i && release_fix_lb_i == lb_idx_t'(lb))) begin
-          busy_q[lb] <= 1'b0;
-        end
         if (write_valid) begin
           mask_q[lb] <= mask_q[lb] | wdata_i.mask;
           write_poison_q[lb] <= write_poison_q[lb] | wdata_i.poison;
@@ -161,6 +199,9 @@ module hdc_line_buf
 
     // A full-line write replaces a poisoned fill; a partial one keeps it
     assign final_poison[lb] = write_poison_q[lb] || (fill_poison_q[lb] && !(&mask_q[lb]));
+
+    `HDC_ASSERT_NEVER(free_clear_a, !busy_q[lb] && ((mask_q[lb] != '0) || write_poison_q[lb] ||
+                                                  fill_poison_q[lb] || (bad_q[lb] != '0)))
   end
 
   // READ PORTS
@@ -184,7 +225,10 @@ module hdc_line_buf
   `HDC_ASSERT_NEVER(release_twice_a, release_i && release_fix_i && release_lb_i == release_fix_lb_i)
   `HDC_ASSERT_NEVER(write_free_a, wdata_valid_i && !busy_q[wdata_i.lb])
   `HDC_ASSERT_NEVER(pool_free_a, pool_valid_i && !busy_q[pool_i.lb])
-  `HDC_ASSERT_NEVER(hbm_free_a, hbm_valid_i && !busy_q[hbm_lb_i])
+  `HDC_ASSERT_NEVER(hbm_free_a, hbm_valid_q && !busy_q[hbm_lb_q])
+  `HDC_ASSERT_NEVER(hbm_untaken_a, hbm_valid_i && !busy_q[hbm_lb_i] &&
+                                   !(take_high_i && hbm_lb_i == free_high_o))
+  `HDC_ASSERT_NEVER(hbm_pool_same_a, hbm_valid_q && pool_valid_i && pool_i.lb == hbm_lb_q)
   `HDC_ASSERT(count_a, free_count_o == 4'(LINE_BUFFERS - $countones(busy_q)))
 
 endmodule

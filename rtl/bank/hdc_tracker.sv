@@ -27,6 +27,7 @@ module hdc_tracker
     // Line buffer events
     input logic    lb_take_i,
     input lb_idx_t lb_take_idx_i,
+    input logic    lb_spare_i,  // three buffers free
     input logic    fill_done_i,
     input logic    wdata_done_i,
     input logic    old_done_i,
@@ -136,17 +137,20 @@ module hdc_tracker
 
   assign d2h_req_o = busy_q && needs_go && !d2h_sent_q;
   assign bias_req_o = busy_q && bias_wait_q && !bias_sent_q;
-  assign hbm_req_o = busy_q && hbm_fill && has_lb_q && !hbm_sent_q &&
+  assign hbm_req_o = busy_q && hbm_fill && (has_lb_q || !is_write) && !hbm_sent_q &&
                      ((kind_q == TRK_FILL_HBM) || go_q);
   assign pull_req_o = busy_q && is_write && has_lb_q && !old_wait_q && !pull_sent_q;
   assign pool_req_o = busy_q && host_fill && go_q && note_q && has_lb_q && !pool_sent_q;
   assign pool_entry_o = note_entry_q;
   // A miss, write or read, takes its line buffer only once its fill can be
   // read. A buffer held across the host round trip could wait for data that
-  // waits in a full receive pool for a buffer.
+  // waits in a full receive pool for a buffer. A device read takes its buffer
+  // with the HBM data instead. A write that waits for HBM data leaves a
+  // buffer for it, because that data can be queued ahead of its own fill.
   assign lb_req_o = busy_q && !has_lb_q &&
                     ((host_fill && go_q && note_q) ||
-                     (device_fill && ((kind_q == TRK_FILL_HBM) || go_q)));
+                     (device_fill && is_write && (full_write || lb_spare_i) &&
+                      ((kind_q == TRK_FILL_HBM) || go_q)));
   assign pass_req_o = busy_q && !bias_wait_q && !pass_issued_q && go_ready && fill_ready &&
                       (!is_write || wdata_q);
 
@@ -296,7 +300,8 @@ module hdc_tracker
   `HDC_ASSERT_NEVER(go_idle_a, go_i && !busy_q)
   `HDC_ASSERT_NEVER(go_twice_a, go_i && go_q)
   `HDC_ASSERT_NEVER(note_twice_a, note_i && note_q)
-  `HDC_ASSERT_NEVER(fill_no_lb_a, fill_done_i && !has_lb_q)
+  `HDC_ASSERT_NEVER(fill_no_lb_a, fill_done_i && !has_lb_q && !lb_take_i)
+  `HDC_ASSERT_NEVER(read_fill_early_lb_a, busy_q && hbm_fill && !is_write && has_lb_q && !fill_q)
   `HDC_ASSERT_NEVER(wdata_read_a, wdata_done_i && !is_write)
   `HDC_ASSERT_NEVER(pass_twice_a, pass_take_i && pass_issued_q)
   `HDC_ASSERT_NEVER(unlock_other_a, unlock_i && !(busy_q && kind_q == TRK_SELF_SNOOP))

@@ -66,6 +66,7 @@ module hdc_tracker_slice
     // Line buffers
     input  logic    lb_free_valid_i,
     input  lb_idx_t lb_free_i,
+    input  logic    lb_spare_i,
     output logic    lb_take_o,
 
     // Host link
@@ -93,6 +94,7 @@ module hdc_tracker_slice
     input  logic        hbm_rd_ready_i,
     output hbm_rd_req_t hbm_rd_o,
     input  logic        hbm_rsp_valid_i,
+    output logic        hbm_rsp_ready_o,
     // verilator lint_off UNUSEDSIGNAL
     // The data goes to the line buffers
     input  hbm_rd_rsp_t hbm_rsp_i,
@@ -161,6 +163,9 @@ module hdc_tracker_slice
   trk_idx_t go_idx;
   logic bias_valid;
   trk_idx_t bias_idx;
+  trk_idx_t hbm_rsp_idx;
+  logic hbm_fill;
+  logic hbm_lb_take;
 
   // TRACKERS
   assign go_valid = h2d_rsp_valid_i && (h2d_rsp_i.op inside {H2D_GO_I, H2D_GO_S, H2D_GO_E, H2D_GO_M});
@@ -175,7 +180,7 @@ module hdc_tracker_slice
 
     assign fill_done = (pool_data_valid_i && busy[trk] && has_lb[trk] &&
                         view[trk].lb == pool_data_i.lb) ||
-                       (hbm_rsp_valid_i && hbm_rsp_i.id == hbm_local_id_t'(trk));
+                       (hbm_fill && hbm_rsp_i.id == hbm_local_id_t'(trk));
     assign wdata_done = wdata_valid_i && busy[trk] && has_lb[trk] && view[trk].is_write &&
                         view[trk].lb == wdata_i.lb;
 
@@ -193,8 +198,10 @@ module hdc_tracker_slice
         .note_entry_i  (rx_note_i.entry),
         .bias_i        (bias_valid && bias_idx == IDX),
         .bias_value_i  (bias_rsp_i.bias),
-        .lb_take_i     (lb_take_o && lb_pick == IDX),
+        .lb_take_i     ((lb_take_o && !hbm_lb_take && lb_pick == IDX) ||
+                        (hbm_lb_take && hbm_rsp_idx == IDX)),
         .lb_take_idx_i (lb_free_i),
+        .lb_spare_i    (lb_spare_i),
         .fill_done_i   (fill_done),
         .wdata_done_i  (wdata_done),
         .old_done_i    (old_done_i && old_done_idx_i == IDX),
@@ -283,14 +290,26 @@ module hdc_tracker_slice
   end
 
   // POISONED FILLS
-  // The host link logs poisoned H2D data itself, so only HBM fills are logged here
+  // The host link logs poisoned H2D data itself, so only HBM fills are logged
+  // here. The event is registered, because whether the line is taken now
+  // depends on its tracker.
+  err_event_t hbm_poison;
+
   always_comb begin
-    hbm_poison_o = '0;
-    hbm_poison_o.valid = hbm_rsp_valid_i && hbm_rsp_i.poison;
-    hbm_poison_o.cls = ERR_POISON_IN;
-    hbm_poison_o.src = ESRC_HBM;
-    hbm_poison_o.unit = 4'(BANK);
-    hbm_poison_o.addr = view[hbm_rsp_i.id[TRK_IDX_W-1:0]].req.addr;
+    hbm_poison = '0;
+    hbm_poison.valid = hbm_fill && hbm_rsp_i.poison;
+    hbm_poison.cls = ERR_POISON_IN;
+    hbm_poison.src = ESRC_HBM;
+    hbm_poison.unit = 4'(BANK);
+    hbm_poison.addr = view[hbm_rsp_i.id[TRK_IDX_W-1:0]].req.addr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hbm_poison_o <= '0;
+    end else begin
+      hbm_poison_o <= hbm_poison;
+    end
   end
 
   // LOOKUP
@@ -323,7 +342,7 @@ module hdc_tracker_slice
 
   // LINE BUFFER REQUESTS
   assign lb_pick = rotate_pick(lb_req, lb_next_q);
-  assign lb_take_o = (|lb_req) && lb_free_valid_i;
+  assign lb_take_o = ((|lb_req) || hbm_lb_take) && lb_free_valid_i;
 
   // OUTPUT CHANNELS
   // Each channel has one output register; a tracker counts as sent once its
@@ -409,7 +428,7 @@ module hdc_tracker_slice
         pool_rd_valid_o <= 1'b0;
       end
 
-      if (lb_take_o) begin
+      if (lb_take_o && !hbm_lb_take) begin
         lb_next_q <= lb_pick + trk_idx_t'(1);
       end
       if (pass_take_i) begin
@@ -418,8 +437,19 @@ module hdc_tracker_slice
     end
   end
 
-  // The fill of a device-memory read goes to the buffer of its tracker
-  assign hbm_fill_lb_o = view[hbm_rsp_i.id[TRK_IDX_W-1:0]].lb;
+  // HBM FILLS
+  // A device read takes a buffer only when its line is accepted, ahead of the
+  // trackers' takes, and needs two free as they do. A write miss holds its
+  // buffer already. The bank's lines leave their return rows in arrival
+  // order, so a read at the head may wait for a buffer with the fills of
+  // write misses queued behind it. Those write misses take their buffers only
+  // with three free, so they never hold more than six. Every other buffer is
+  // freed by a pass that needs nothing from HBM, and then the read gets one.
+  assign hbm_rsp_idx = hbm_rsp_i.id[TRK_IDX_W-1:0];
+  assign hbm_rsp_ready_o = lb_free_valid_i || (hbm_rsp_valid_i && has_lb[hbm_rsp_idx]);
+  assign hbm_fill = hbm_rsp_valid_i && hbm_rsp_ready_o;
+  assign hbm_lb_take = hbm_rsp_valid_i && !has_lb[hbm_rsp_idx] && lb_free_valid_i;
+  assign hbm_fill_lb_o = has_lb[hbm_rsp_idx] ? view[hbm_rsp_idx].lb : lb_free_i;
 
   // CHECKS
   for (genvar first = 0; first < TRACKERS; first++) begin : gen_one_writer
@@ -436,7 +466,8 @@ module hdc_tracker_slice
       go_valid && (h2d_rsp_i.tag[REQ_TAG_W-1] != TAG_SRC_TRACKER || h2d_rsp_i.tag[TRK_ID_W-1:TRK_IDX_W] != BANK_ID))
   `HDC_ASSERT_NEVER(
       hbm_rsp_foreign_a,
-      hbm_rsp_valid_i && (int'(hbm_rsp_i.id) >= TRACKERS || !has_lb[hbm_rsp_i.id[TRK_IDX_W-1:0]]))
+      hbm_rsp_valid_i && (int'(hbm_rsp_i.id) >= TRACKERS || !busy[hbm_rsp_idx]))
+  `HDC_ASSERT_STABLE(hbm_rsp_stable_a, hbm_rsp_valid_i, hbm_rsp_ready_o, hbm_rsp_i)
   `HDC_ASSERT_STABLE(d2h_stable_a, d2h_req_valid_o, d2h_req_ready_i, d2h_req_o)
   `HDC_ASSERT_STABLE(bias_stable_a, bias_req_valid_o, bias_req_ready_i, bias_req_o)
   `HDC_ASSERT_STABLE(hbm_stable_a, hbm_rd_valid_o, hbm_rd_ready_i, hbm_rd_o)
@@ -444,5 +475,17 @@ module hdc_tracker_slice
   `HDC_ASSERT_STABLE(pool_stable_a, pool_rd_valid_o, pool_rd_ready_i, pool_rd_o)
   `HDC_ASSERT(busy_count_a, int'(busy_count_o) <= TRACKERS)
   `HDC_ASSERT_NEVER(unlock_idle_a, unlock_valid_i && !busy[unlock_i])
+
+`ifndef SYNTHESIS
+  // Write misses that fill from HBM leave a buffer for the read fills
+  trk_mask_t write_fill_lb;
+
+  for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_write_fill
+    assign write_fill_lb[trk] = busy[trk] && has_lb[trk] && view[trk].is_write &&
+        view[trk].req.partial && (view[trk].kind inside {TRK_FILL_HBM, TRK_OWN_DEVICE});
+  end
+
+  `HDC_ASSERT(write_fill_reserve_a, $countones(write_fill_lb) <= LINE_BUFFERS - 2)
+`endif
 
 endmodule

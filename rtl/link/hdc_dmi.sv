@@ -97,14 +97,18 @@ module hdc_dmi
   localparam int unsigned A_DEPTH = 2;  // AR and AW queues
   localparam int unsigned A_COUNT_W = $clog2(A_DEPTH + 1);
 
-  // Return rows per reader, which bound its reads in flight
-  localparam int unsigned RETURN_SLOTS = 8;
-  localparam int unsigned SLOT_W = $clog2(RETURN_SLOTS);
-  localparam int unsigned CREDIT_W = $clog2(RETURN_SLOTS + 1);
-  localparam int unsigned RETURN_ROWS = READERS * RETURN_SLOTS;
+  // Return rows per reader, which bound its reads in flight. A bank gets one
+  // row per tracker, so its device-memory fills are bounded by its trackers.
+  localparam int unsigned BANK_SLOTS = 1 << TRK_IDX_W;
+  localparam int unsigned RETURN_SLOTS = 8;  // bias and host memory engine
+  localparam int unsigned SLOT_W = $clog2(BANK_SLOTS);
+  localparam int unsigned CREDIT_W = $clog2(BANK_SLOTS + 1);
+  localparam int unsigned BANK_ROWS = BANKS * BANK_SLOTS;
+  localparam int unsigned RETURN_ROWS = BANK_ROWS + 2 * RETURN_SLOTS;
   localparam int unsigned ROW_W = $clog2(RETURN_ROWS);
   localparam int unsigned READER_W = $clog2(READERS);
-  // Three entries let one reader take a line every cycle behind the RAM read
+  // Three entries let one reader take a line every cycle behind the registered
+  // pick and the RAM read, since the pick counts the line taken in its cycle
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -125,6 +129,15 @@ module hdc_dmi
 
   function automatic hbm_id_t axi_id(hbm_client_e client, hbm_local_id_t local_id);
     return {client, local_id};
+  endfunction
+
+  // Rows of the banks first, then those of the bias reader and the engine
+  function automatic int unsigned reader_slots(int unsigned reader);
+    return (reader < BANKS) ? BANK_SLOTS : RETURN_SLOTS;
+  endfunction
+
+  function automatic int unsigned reader_base(int unsigned reader);
+    return (reader < BANKS) ? reader * BANK_SLOTS : BANK_ROWS + (reader - BANKS) * RETURN_SLOTS;
   endfunction
 
   // READ ADDRESS
@@ -316,10 +329,13 @@ module hdc_dmi
   end
 
   // READ RETURN
-  // Each reader owns RETURN_SLOTS rows of one return RAM and may have a read
-  // outstanding only for a row it holds, so R is never stalled and a reader
-  // that is not ready backs up into its own rows alone. A row is given back
-  // when the reader takes the line.
+  // Each reader owns rows of one return RAM (BANK_SLOTS for a bank,
+  // RETURN_SLOTS for the others) and may have a read outstanding only for a
+  // row it holds, so R is never stalled and a reader that is not ready backs
+  // up into its own rows alone. A row is given back when the reader takes the
+  // line. Lines leave a reader's rows in arrival order. A bank can hold back
+  // its head line while it waits for a line buffer, and its write misses
+  // leave buffers free for that line, so it always moves.
   logic        [ READERS-1:0][CREDIT_W-1:0] credits_q;
   logic        [ READERS-1:0][  SLOT_W-1:0] tail_q;
   logic        [ READERS-1:0][  SLOT_W-1:0] head_q;
@@ -330,12 +346,17 @@ module hdc_dmi
   logic        [ READERS-1:0]               out_take;
   hbm_rd_rsp_t [ READERS-1:0]               out_rsp;
 
-  // R beat, registered before it is written
+  // R beat, registered before it is written, with its row chosen on the way
+  // in so that the address of the wide RAM comes from flops
   logic                                     r_valid_q;
-  logic        [READER_W-1:0]               r_reader_q;
+  logic        [ READERS-1:0]               r_write_q;
+  logic        [   ROW_W-1:0]               r_row_q;
   hbm_rd_rsp_t                              r_rsp_q;
   hbm_client_e                              r_client;
   logic        [READER_W-1:0]               r_reader;
+  logic        [ READERS-1:0]               r_select;
+  logic        [ READERS-1:0][   ROW_W-1:0] r_row_of;
+  logic        [   ROW_W-1:0]               r_row;
   hbm_rd_rsp_t                              r_rsp;
   logic                                     r_take;
 
@@ -359,13 +380,22 @@ module hdc_dmi
   assign r_rsp.poison = (|hbm_ruser_i) || hbm_rresp_i[1];
   assign r_rsp.data   = hbm_rdata_i;
 
+  always_comb begin
+    r_row = '0;
+    for (int unsigned reader = 0; reader < READERS; reader++) begin
+      r_row = r_row | r_row_of[reader];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_valid_q  <= 1'b0;
-      r_reader_q <= '0;
+      r_valid_q <= 1'b0;
+      r_write_q <= '0;
+      r_row_q   <= '0;
     end else begin
       r_valid_q <= r_take;
-      if (r_take) r_reader_q <= r_reader;
+      r_write_q <= r_take ? r_select : '0;
+      if (r_take) r_row_q <= r_row;
     end
   end
 
@@ -374,27 +404,34 @@ module hdc_dmi
   end
 
   // RETURN RAM READ
-  // A reader is picked when it has a stored line and its output queue has
-  // room for that line beside the one already being read.
+  // The pick is registered before it addresses the RAM, whose address fans
+  // out to every macro. A reader is picked when it has a stored line and its
+  // output queue has room for that line beside the two already on their way,
+  // counting the line it hands over in this cycle.
   logic        [ READERS-1:0]                  pick_request;
   logic        [ READERS-1:0]                  pick;
   logic                                        read_any;
+  logic                                        pick_valid_q;
+  logic        [ READERS-1:0]                  pick_reader_q;
+  logic        [   ROW_W-1:0]                  pick_row_q;
   logic                                        read_valid_q;
   logic        [ READERS-1:0]                  read_reader_q;
-  logic        [ READERS-1:0][     SLOT_W-1:0] pick_head;
-  logic        [  SLOT_W-1:0]                  read_slot;
-  logic        [READER_W-1:0]                  read_reader;
+  logic        [ READERS-1:0][      ROW_W-1:0] pick_row;
+  logic        [   ROW_W-1:0]                  read_row;
   logic        [ READERS-1:0][OUT_COUNT_W-1:0] out_count;
   hbm_rd_rsp_t                                 ram_rdata;
 
   for (genvar reader = 0; reader < READERS; reader++) begin : gen_pick
-    logic [OUT_COUNT_W:0] out_claimed;
+    logic [OUT_COUNT_W+1:0] out_claimed;
 
-    assign out_claimed = (OUT_COUNT_W + 1)'(out_count[reader]) +
-        (OUT_COUNT_W + 1)'(read_valid_q && read_reader_q[reader]);
+    assign out_claimed = (OUT_COUNT_W + 2)'(out_count[reader]) +
+        (OUT_COUNT_W + 2)'(read_valid_q && read_reader_q[reader]) +
+        (OUT_COUNT_W + 2)'(pick_valid_q && pick_reader_q[reader]);
     assign pick_request[reader] = (stored_q[reader] != '0) &&
-        (out_claimed < (OUT_COUNT_W + 1)'(OUT_DEPTH));
-    assign pick_head[reader] = pick[reader] ? head_q[reader] : '0;
+        (out_claimed < (OUT_COUNT_W + 2)'(OUT_DEPTH) + (OUT_COUNT_W + 2)'(out_take[reader]));
+    // Every reader's rows start on a multiple of its row count
+    assign pick_row[reader] = pick[reader] ?
+        (ROW_W'(reader_base(reader)) | ROW_W'(head_q[reader])) : '0;
   end
 
   hdc_rr_arb #(
@@ -410,21 +447,25 @@ module hdc_dmi
   assign read_any = |pick_request;
 
   always_comb begin
-    read_slot   = '0;
-    read_reader = '0;
+    read_row = '0;
     for (int unsigned reader = 0; reader < READERS; reader++) begin
-      read_slot = read_slot | pick_head[reader];
-      if (pick[reader]) read_reader = read_reader | READER_W'(reader);
+      read_row = read_row | pick_row[reader];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pick_valid_q  <= 1'b0;
+      pick_reader_q <= '0;
+      pick_row_q    <= '0;
       read_valid_q  <= 1'b0;
       read_reader_q <= '0;
     end else begin
-      read_valid_q  <= read_any;
-      read_reader_q <= pick;
+      pick_valid_q  <= read_any;
+      pick_reader_q <= pick;
+      if (read_any) pick_row_q <= read_row;
+      read_valid_q  <= pick_valid_q;
+      read_reader_q <= pick_reader_q;
     end
   end
 
@@ -435,27 +476,35 @@ module hdc_dmi
       // The reset terms keep a random start state, seen at the first edge of reset before
       // the flops clear, from reaching outside the rows.
       .clk_i  (clk_i),
-      .re_i   (read_any && rst_ni),
-      .raddr_i(ROW_W'({read_reader, read_slot})),
+      .re_i   (pick_valid_q && rst_ni),
+      .raddr_i(pick_row_q),
       .rdata_o(ram_rdata),
       .we_i   (r_valid_q && rst_ni),
-      .waddr_i(ROW_W'({r_reader_q, tail_q[r_reader_q]})),
+      .waddr_i(r_row_q),
       .wdata_i(r_rsp_q)
   );
 
   // PER-READER STATE AND OUTPUT QUEUES
   for (genvar reader = 0; reader < READERS; reader++) begin : gen_return
-    logic write_here;
-    logic read_here;
-    logic issued_here;
+    localparam logic [SLOT_W-1:0] SLOT_MASK = SLOT_W'(reader_slots(reader) - 1);
+    logic              write_here;
+    logic              read_here;
+    logic              issued_here;
+    logic [SLOT_W-1:0] tail_next;
 
-    assign write_here  = r_valid_q && (r_reader_q == READER_W'(reader));
+    assign write_here  = r_write_q[reader];
     assign read_here   = read_any && pick[reader];
     assign issued_here = rd_accept[reader];
 
+    // A beat taken now lands behind the one written now
+    assign tail_next = write_here ? ((tail_q[reader] + 1'b1) & SLOT_MASK) : tail_q[reader];
+    assign r_select[reader] = (r_reader == READER_W'(reader));
+    assign r_row_of[reader] = r_select[reader] ?
+        (ROW_W'(reader_base(reader)) | ROW_W'(tail_next)) : '0;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        credits_q[reader] <= CREDIT_W'(RETURN_SLOTS);
+        credits_q[reader] <= CREDIT_W'(reader_slots(reader));
         tail_q[reader]    <= '0;
         head_q[reader]    <= '0;
         stored_q[reader]  <= '0;
@@ -465,8 +514,8 @@ module hdc_dmi
         end else if (out_take[reader] && !issued_here) begin
           credits_q[reader] <= credits_q[reader] + 1'b1;
         end
-        if (write_here) tail_q[reader] <= tail_q[reader] + 1'b1;
-        if (read_here) head_q[reader] <= head_q[reader] + 1'b1;
+        tail_q[reader] <= tail_next;
+        if (read_here) head_q[reader] <= (head_q[reader] + 1'b1) & SLOT_MASK;
         if (write_here && !read_here) begin
           stored_q[reader] <= stored_q[reader] + 1'b1;
         end else if (read_here && !write_here) begin
@@ -620,18 +669,23 @@ module hdc_dmi
     end
 
     assign rows_held = (CREDIT_W + 3)'(credits_q[reader]) + (CREDIT_W + 3)'(outstanding_q) +
-        (CREDIT_W + 3)'(r_valid_q && (r_reader_q == READER_W'(reader))) +
+        (CREDIT_W + 3)'(r_write_q[reader]) +
         (CREDIT_W + 3)'(stored_q[reader]) +
+        (CREDIT_W + 3)'(pick_valid_q && pick_reader_q[reader]) +
         (CREDIT_W + 3)'(read_valid_q && read_reader_q[reader]) +
         (CREDIT_W + 3)'(out_count[reader]);
 
-    `HDC_ASSERT(return_rows_a, rows_held == (CREDIT_W + 3)'(RETURN_SLOTS))
+    `HDC_ASSERT(return_rows_a, rows_held == (CREDIT_W + 3)'(reader_slots(reader)))
     `HDC_ASSERT_NEVER(out_overflow_a, read_valid_q && read_reader_q[reader] && !out_room[reader])
     `HDC_ASSERT_NEVER(return_without_row_a, rd_accept[reader] && credits_q[reader] == '0)
     `HDC_COVER(reader_out_of_rows_c, rd_request[reader] && !return_room[reader])
+    if (reader < BANKS) begin : gen_bank_cover
+      `HDC_COVER(bank_past_eight_reads_c, outstanding_q > (CREDIT_W + 1)'(RETURN_SLOTS))
+    end
   end
 
   `HDC_ASSERT(return_one_pick_a, $onehot0(pick))
+  `HDC_ASSERT(return_one_write_a, $onehot0(r_write_q) && (r_valid_q == (|r_write_q)))
   `HDC_COVER(return_passes_stalled_c, (|(out_valid & ~out_ready)) && read_any)
   `HDC_COVER(poison_in_c, hbm_rvalid_i && (|hbm_ruser_i))
 `endif
