@@ -52,6 +52,7 @@ Env::Env(const Options& options)
       if (t->write)
         for (uint64_t line : lines_of(*t))
           if (--axi_write_lines_[line] == 0) axi_write_lines_.erase(line);
+      if (!t->write && read_done_hook_) read_done_hook_(*t);
     };
     m.may_issue = [this, p](const AxiTxn& t) { return may_issue(p, t); };
   }
@@ -570,18 +571,72 @@ bool Env::drain() {
   const std::set<uint64_t> lines = model.touched();
   std::set<uint64_t> sets;
   for (uint64_t line : lines) sets.insert(build.set_of(line));
-  uint64_t stride = build.sets();
-  unsigned port = 0;
-  unsigned id = 0;
-  for (unsigned k = 0; k < 2 * build.ways; k++) {
-    for (uint64_t set : sets) {
-      uint64_t line = (kDrainBase >> kLineShift) + set + k * stride;
-      read(port, id, line << kLineShift, 0, kLarge ? 6 : 5, kIncr, 0xf);
-      port = (port + 1) % kPorts;
-      id = (id + 1) % 16;
+  chk.info("drain: %zu touched lines in %zu sets", lines.size(), sets.size());
+
+  // EVICTION READS
+  // A set's next read is queued from the completion of its previous one, once
+  // the model has checked it, so the sets run side by side with no barrier
+  // between rounds. A set keeps its port, and each port cycles through its IDs.
+  struct Chain {
+    uint64_t set;
+    unsigned port;
+    unsigned reads;
+    AxiTxnPtr open;
+  };
+  std::vector<Chain> chains;
+  for (uint64_t set : sets) chains.push_back({set, unsigned(chains.size() % kPorts), 0, nullptr});
+  const uint64_t stride = build.sets();
+  const unsigned per_set = 2 * build.ways;
+  const uint64_t limit = 100000 + 64 * sets.size();  // from the queueing of a read to its completion
+  std::array<unsigned, kPorts> next_id{};
+  std::map<const AxiTxn*, size_t> chain_of;
+  size_t finished = 0;
+  auto issue = [&](size_t n) {
+    Chain& c = chains[n];
+    uint64_t line = (kDrainBase >> kLineShift) + c.set + c.reads * stride;
+    unsigned id = next_id[c.port];
+    next_id[c.port] = (id + 1) % 16;
+    c.open = read(c.port, id, line << kLineShift, 0, kLarge ? 6 : 5, kIncr, 0xf);
+    c.reads++;
+    chain_of[c.open.get()] = n;
+  };
+
+  // The next read is queued inside the port's edge, so the port drives it in that cycle
+  read_done_hook_ = [&](const AxiTxn& t) {
+    auto it = chain_of.find(&t);
+    if (it == chain_of.end()) return;
+    size_t n = it->second;
+    chain_of.erase(it);
+    chains[n].open = nullptr;
+    if (chains[n].reads < per_set)
+      issue(n);
+    else
+      finished++;
+  };
+  struct HookGuard {
+    std::function<void(const AxiTxn&)>& hook;
+    ~HookGuard() { hook = nullptr; }
+  } guard{read_done_hook_};
+
+  for (size_t n = 0; n < chains.size(); n++) issue(n);
+  while (finished < chains.size()) {
+    if (chk.stop()) return false;
+    for (const Chain& c : chains) {
+      if (!c.open || chk.cycle - c.open->t_queued < limit) continue;
+      chk.error("timed out after %llu cycles waiting for eviction read %u of set %llu", (unsigned long long)limit, c.reads,
+                (unsigned long long)c.set);
+      return false;
     }
-    if (!quiesce(100000 + 64 * sets.size())) return false;
+    if (chk.cycle >= opt.max_cycles) {
+      chk.error("timed out at %llu cycles waiting for the drain's eviction reads", (unsigned long long)opt.max_cycles);
+      return false;
+    }
+    step();
   }
+  read_done_hook_ = nullptr;
+  if (!quiesce(limit)) return false;
+
+  // WRITE-BACKS AND IMAGES
   cycles(200);
   if (!quiesce()) return false;
   double snoop_rate = host.knobs.snoop_rate;

@@ -126,6 +126,7 @@ class Env {
   std::map<uint64_t, std::map<const AxiTxn*, std::pair<unsigned, bool>>> line_users_;
   std::map<const AxiTxn*, std::vector<uint64_t>> reserved_;
   std::map<uint64_t, unsigned> axi_write_lines_;  // accelerator writes in flight per line
+  std::function<void(const AxiTxn&)> read_done_hook_;  // the drain's next read of a set
   std::vector<AxiSlaveOut> port_in_;
   LinkIn link_in_;
   HbmIn hbm_in_;
