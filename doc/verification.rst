@@ -454,6 +454,21 @@ Every bank test checks, besides its own checks:
      - The common checks above
      - All the above
      - Passes
+   * - ``bank-fill-depth-{large,small}``
+     - Device-bias read misses to distinct sets until every tracker that
+       may take one is busy, with HBM answers held back, then host misses
+     - 30 HBM reads in flight at once, the host misses complete while the
+       fills wait, every fill's data and poison
+     - Device memory fill
+     - Passes
+   * - ``bank-fill-reserve-{large,small}``
+     - Partial write misses and read misses to device memory mixed so that
+       read fills reach the head of the bank's return order while write
+       misses hold line buffers, HBM data returned in issue order
+     - Every access completes, at most six line buffers held by write
+       misses, every datum
+     - Device memory fill, the line-buffer reserve
+     - Passes
    * - ``bank-selftest-{large,small}``
      - Six faults planted in the environment's own agents (corrupt host
        fill, corrupt HBM fill, corrupt write data, lost write-back, corrupt
@@ -519,7 +534,8 @@ and two sources can report in one cycle.
      - One 64-byte beat per transaction, ID mapping and routing, read data
        and poison, write errors reported, every WUSER bit set under
        containment, the streaming reader never waiting four times the
-       longest latency behind the stalled one
+       longest latency behind the stalled one, 32 reads in flight for one
+       bank reader and 8 for the host memory engine
      - Device memory, HP-X-03, HP-X-08
      - Passes
    * - ``link_bias_{large,small}``
@@ -912,6 +928,22 @@ line with the value and the target.
      - The same with two or four ports reading the same lines
      - Share printed (FIGURE), no target
      - First review row 11
+     - Passes
+   * - ``top_devmem_read_bandwidth_{large,small}``
+     - Four ports (two in the small build) stream full-line reads of new
+       device-bias lines, 80 pending per port, HBM latency 100 cycles with
+       no jitter, 2,000 cycles of warm-up and a 6,000-cycle window
+     - Every datum, no host request, one HBM fill per read, data moved in
+       the window. Bandwidth, share of the ports' peak and most HBM reads
+       in flight printed (FIGURE), no target
+     - Device memory fill
+     - Passes
+   * - ``top_devmem_one_bank_backlog_{large,small}``
+     - Bank 0 takes hits of cached lines, then also a pile of misses in its
+       own sets, while the other banks stream misses at a fixed depth
+     - Every datum, every bank completes reads while bank 0 is backlogged.
+       Per-bank rates printed (FIGURE), no target
+     - Device memory return paths
      - Passes
    * - ``top_selftest``
      - The harness models without the design: AXI loopback, planted faults
