@@ -138,6 +138,39 @@ poison events have their own two-entry queue, and the write line buffer
 takes no W beat while that queue could not hold one more event, so no event
 is lost.
 
+Port ingress
+------------
+
+The first line of a read burst is issued in the cycle of its AR handshake,
+straight from the AR fields, and the read data of an idle port bypasses the
+reorder buffer into the R register. Everything else that the ingress keeps
+is updated a cycle or more behind the handshakes, so the logic that sees the
+AXI pins stays short:
+
+- A read's slot state (busy, line, plan and ID) is written a cycle after
+  issue. In that cycle the write-after-read check compares the staged line
+  as well, and the reorder slot of the next read is chosen a cycle ahead.
+  The busy bitmap on the port output shows the read from its issue on.
+- The read burst register moves past an issued line in the next cycle, so
+  the AR pins reach only the start of a burst. The lines of every burst
+  (its span for the ordering checks) are known from the second cycle after
+  its handshake. Until then a check against that burst compares only the
+  page, and in the handshake cycle only the low eight bits of the page.
+- The reorder buffer picks a buffered line that heads its ID with a
+  round-robin arbiter that does not look at the fill of the same cycle. A
+  bypassed line leaves the ID order a cycle late. The output queue behind
+  the buffer holds three lines, so one line per cycle leaves without R ready
+  in the pick.
+- The write line buffer keeps the heads of its gather and issue orders in
+  registers. The buffer row of the line being gathered is written with
+  every W beat, and the line can be issued from the cycle after its last
+  beat. A write completion reaches its burst's count a cycle late and the
+  burst's done flag is registered, which delays B by two cycles.
+- Reads and writes take turns for the line operation output. A write does
+  not wait for the ordering checks of a read in the same cycle, only for its
+  turn, and it goes ahead when the read failed its checks in the previous
+  cycle. A read that has just become ready can lose one cycle to it.
+
 Pipeline rules
 --------------
 

@@ -3,24 +3,24 @@
 module hdc_ingress_b_equiv
   import hdc_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                entry_take_i,
-    input axi_id_t             entry_id_i,
-    input logic                line_open_i,
-    input logic [4:0]          line_open_entry_i,
-    input logic                line_open_last_i,
-    input logic                line_done_i,
-    input logic [4:0]          line_done_entry_i,
-    input logic                bready_i
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          entry_take_i,
+    input axi_id_t       entry_id_i,
+    input logic          line_open_i,
+    input logic    [4:0] line_open_entry_i,
+    input logic          line_open_last_i,
+    input logic          line_done_i,
+    input logic    [4:0] line_done_entry_i,
+    input logic          bready_i
 );
 
-  logic          gold_free, mutant_free;
-  logic [4:0]    gold_entry, mutant_entry;
-  logic [31:0]   gold_busy, mutant_busy;
-  logic          gold_bvalid, mutant_bvalid;
-  axi_id_t       gold_bid, mutant_bid;
-  logic [1:0]    gold_bresp, mutant_bresp;
+  logic gold_free, mutant_free;
+  logic [4:0] gold_entry, mutant_entry;
+  logic [31:0] gold_busy, mutant_busy;
+  logic gold_bvalid, mutant_bvalid;
+  axi_id_t gold_bid, mutant_bid;
+  logic [1:0] gold_bresp, mutant_bresp;
 
   hdc_ingress_b #(
       .BURSTS(32),
@@ -92,10 +92,13 @@ module hdc_ingress_b_equiv
       assert (u_gold.u_arb.priority_q == u_mutant.u_arb.priority_q);
       assert (u_gold.u_order.head_q == u_mutant.u_order.head_q);
       assert (u_gold.u_order.member_q == u_mutant.u_order.member_q);
-      assert (u_gold.u_order.busy_q == u_mutant.u_order.busy_q);
+      assert (u_gold.done_q == u_mutant.done_q);
+      assert (u_gold.push_q == u_mutant.push_q);
+      assert (u_gold.push_id_q == u_mutant.push_id_q);
+      assert (u_gold.push_entry_q == u_mutant.push_entry_q);
       for (int entry = 0; entry < 32; entry++) begin
         assert (u_gold.open_q[entry] == u_mutant.open_q[entry]);
-        assert (u_gold.u_order.next_q[entry] == u_mutant.u_order.next_q[entry]);
+        assert (u_gold.u_order.prev_q[entry] == u_mutant.u_order.prev_q[entry]);
         assert (u_gold.u_order.entry_id_q[entry] == u_mutant.u_order.entry_id_q[entry]);
         assert (!u_gold.busy_q[entry] || u_gold.split_q[entry] == u_mutant.split_q[entry]);
       end

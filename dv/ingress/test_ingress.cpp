@@ -649,6 +649,33 @@ int test_latency(Bench& bench) {
            (unsigned long long)(beats / kPorts), (unsigned long long)(last - first + 1), rate);
     bench.chk.check(rate >= 0.9, "streaming %s reached %.2f beats per cycle per port", write ? "writes" : "reads", rate);
   }
+
+  // Lines of one ID that wait in the reorder buffer behind a stalled R leave
+  // at one line per cycle once R is free
+  bench.r_frozen = true;
+  std::vector<AxiTxnPtr> parked;
+  for (unsigned i = 0; i < 32; i++) {
+    auto burst = std::make_shared<AxiTxn>();
+    burst->addr = region_base(0) + 8192 + i * 64;
+    burst->size = __builtin_ctz(kBusBytes);
+    burst->len = 64 / kBusBytes - 1;
+    burst->id = 3;
+    parked.push_back(burst);
+    bench.masters[0]->push(burst);
+  }
+  for (unsigned i = 0; i < 300; i++) bench.cycle();
+  bench.r_frozen = false;
+  bench.run_until_idle(10000);
+  uint64_t first = ~uint64_t(0), last = 0, beats = 0;
+  for (auto& burst : parked) {
+    first = std::min(first, burst->t_first);
+    last = std::max(last, burst->t_done);
+    beats += burst->beat_count();
+  }
+  double drain = double(beats) / double(last - first + 1);
+  printf("buffered reads of one ID: %llu beats in %llu cycles, %.2f beats per cycle\n", (unsigned long long)beats,
+         (unsigned long long)(last - first + 1), drain);
+  bench.chk.check(drain >= 0.9, "buffered reads of one ID left at %.2f beats per cycle", drain);
   return finish(bench, "ingress_latency");
 }
 
@@ -694,9 +721,9 @@ int test_ecc(Bench& bench) {
     bool error_poisoned = txn->addr == base || txn->addr == base + 4 * 64 || txn->addr == base + 5 * 64;
     if (txn->write || !error_poisoned) bench.model.on_done(txn, false);
   };
-  // Three lines fill the R register and the output queue, so the lines read
-  // after them wait in the buffer rows
-  for (unsigned i = 0; i < 3; i++) {
+  // Four lines fill the R register and the three-line output queue, so the
+  // lines read after them wait in the buffer rows
+  for (unsigned i = 0; i < 4; i++) {
     auto txn = std::make_shared<AxiTxn>();
     txn->addr = base + (lines + i) * 64;
     txn->size = __builtin_ctz(kBusBytes);

@@ -106,27 +106,29 @@ module hdc_ingress
   logic       rd_take;
   logic       rd_held;
   line_span_t rd_span;
+  logic       rd_span_wide;
 
   hdc_ingress_ar u_ar (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .enable_i   (enable_i),
-      .arvalid_i  (arvalid_i),
-      .arready_o  (arready_o),
-      .arid_i     (arid_i),
-      .araddr_i   (araddr_i),
-      .arlen_i    (arlen_i),
-      .arsize_i   (arsize_i),
-      .arburst_i  (arburst_i),
-      .arcache_i  (arcache_i[3:2]),
-      .op_valid_o (rd_valid),
-      .op_line_o  (rd_line),
-      .op_id_o    (rd_id),
-      .op_alloc_o (rd_alloc),
-      .op_plan_o  (rd_plan),
-      .op_take_i  (rd_take),
-      .held_o     (rd_held),
-      .held_span_o(rd_span)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (enable_i),
+      .arvalid_i       (arvalid_i),
+      .arready_o       (arready_o),
+      .arid_i          (arid_i),
+      .araddr_i        (araddr_i),
+      .arlen_i         (arlen_i),
+      .arsize_i        (arsize_i),
+      .arburst_i       (arburst_i),
+      .arcache_i       (arcache_i[3:2]),
+      .op_valid_o      (rd_valid),
+      .op_line_o       (rd_line),
+      .op_id_o         (rd_id),
+      .op_alloc_o      (rd_alloc),
+      .op_plan_o       (rd_plan),
+      .op_take_i       (rd_take),
+      .held_o          (rd_held),
+      .held_span_o     (rd_span),
+      .held_span_wide_o(rd_span_wide)
   );
 
   // WRITE SPLIT
@@ -142,36 +144,38 @@ module hdc_ingress
   logic                     split_valid;
   logic       [BURST_W-1:0] split_entry;
   line_span_t               split_span;
+  logic                     split_span_wide;
   logic                     aw_accept;
-  line_span_t               accept_span;
+  page_addr_t               accept_page;
 
   hdc_ingress_aw #(
       .BURSTS(BURSTS)
   ) u_aw (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (enable_i),
-      .awvalid_i    (awvalid_i),
-      .awready_o    (awready_o),
-      .awid_i       (awid_i),
-      .awaddr_i     (awaddr_i),
-      .awlen_i      (awlen_i),
-      .awsize_i     (awsize_i),
-      .awburst_i    (awburst_i),
-      .entry_free_i (entry_free),
-      .entry_i      (entry),
-      .entry_take_o (entry_take),
-      .op_valid_o   (open_valid),
-      .op_line_o    (open_line),
-      .op_id_o      (open_id),
-      .op_entry_o   (open_entry),
-      .op_plan_o    (open_plan),
-      .op_take_i    (open_take),
-      .split_valid_o(split_valid),
-      .split_entry_o(split_entry),
-      .split_span_o (split_span),
-      .accept_o     (aw_accept),
-      .accept_span_o(accept_span)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (enable_i),
+      .awvalid_i        (awvalid_i),
+      .awready_o        (awready_o),
+      .awid_i           (awid_i),
+      .awaddr_i         (awaddr_i),
+      .awlen_i          (awlen_i),
+      .awsize_i         (awsize_i),
+      .awburst_i        (awburst_i),
+      .entry_free_i     (entry_free),
+      .entry_i          (entry),
+      .entry_take_o     (entry_take),
+      .op_valid_o       (open_valid),
+      .op_line_o        (open_line),
+      .op_id_o          (open_id),
+      .op_entry_o       (open_entry),
+      .op_plan_o        (open_plan),
+      .op_take_i        (open_take),
+      .split_valid_o    (split_valid),
+      .split_entry_o    (split_entry),
+      .split_span_o     (split_span),
+      .split_span_wide_o(split_span_wide),
+      .accept_o         (aw_accept),
+      .accept_page_o    (accept_page)
   );
 
   // WRITE LINE BUFFER
@@ -330,17 +334,33 @@ module hdc_ingress
   end
 
   // A read waits for older writes of its line, including lines of a burst
-  // still being split and of a burst accepted in this cycle.
-  assign raw_span_hit = (split_valid && older[split_entry] && span_hit(
+  // still being split. The lines of a write burst are known from the second
+  // cycle after its handshake, and before that the read waits for any write
+  // burst of its page, so such a read loses a cycle or two. Against a burst
+  // accepted in the same cycle only the low page bits are compared, which
+  // can hold a read of another page for one cycle.
+  localparam int unsigned NEAR_PAGE_W = 8;
+
+  page_addr_t rd_page;
+  page_addr_t issue_page;
+  logic       split_line_hit;
+  logic       held_line_hit;
+
+  assign rd_page = rd_line[LINE_ADDR_W-1:PAGE_LINES_W];
+  assign issue_page = issue_line[LINE_ADDR_W-1:PAGE_LINES_W];
+  assign split_line_hit = split_span_wide ? (split_span.page == rd_page) : span_hit(
       split_span, rd_line
-  )) || (!rd_held && aw_accept && span_hit(
-      accept_span, rd_line
-  ));
+  );
+  assign raw_span_hit = (split_valid && older[split_entry] && split_line_hit) ||
+                        (!rd_held && aw_accept && (accept_page[NEAR_PAGE_W-1:0] == rd_page[NEAR_PAGE_W-1:0]));
 
   // A write waits for issued reads of its line and for an older read burst
   // that can still touch the line. Issued reads are always older, because a
   // younger read would still be waiting for this write.
-  assign war_span_hit = rd_held && !older_q[issue_entry] && span_hit(rd_span, issue_line);
+  assign held_line_hit = rd_span_wide ? (rd_span.page == issue_page) : span_hit(
+      rd_span, issue_line
+  );
+  assign war_span_hit = rd_held && !older_q[issue_entry] && held_line_hit;
 
   // FLIP HOLD
   // The page is compared at the line operation about to issue, so a burst accepted before
@@ -356,7 +376,13 @@ module hdc_ingress
 
   // LINE OPERATION OUTPUT
   // Reads and writes take turns when both are ready. A spare register keeps
-  // the upstream ready free of the crossbar's ready.
+  // the upstream ready free of the crossbar's ready. The write side looks at
+  // no read check of this cycle, so that its take starts from flops: it goes
+  // when it has the turn, when no read is offered, or when the offered read
+  // failed its checks in the previous cycle. The last case lets a write go
+  // ahead of a read that waits for it. A read that has just become ready can
+  // lose one cycle to it.
+  logic      rd_blocked_q;
   logic      up_ready;
   logic      prefer_write_q;
   logic      push;
@@ -368,8 +394,8 @@ module hdc_ingress
   logic      out_load;
 
   assign up_ready = !spare_valid_q;
-  assign rd_take  = up_ready && rd_ready && (!wr_ready || !prefer_write_q);
-  assign wr_take  = up_ready && wr_ready && !rd_take;
+  assign wr_take  = up_ready && wr_ready && (prefer_write_q || !rd_valid || rd_blocked_q);
+  assign rd_take  = up_ready && rd_ready && !wr_take;
   assign push     = rd_take || wr_take;
 
   always_comb begin
@@ -398,9 +424,12 @@ module hdc_ingress
       out_valid_q    <= 1'b0;
       spare_valid_q  <= 1'b0;
       prefer_write_q <= 1'b0;
+      rd_blocked_q   <= 1'b0;
       out_q          <= '0;
       spare_q        <= '0;
     end else begin
+      // The payload registers load without the late push strobe, which only
+      // reaches the valid bits
       if (out_load) begin
         if (spare_valid_q) begin
           out_valid_q   <= 1'b1;
@@ -408,17 +437,16 @@ module hdc_ingress
           spare_valid_q <= 1'b0;
         end else begin
           out_valid_q <= push;
-          if (push) begin
-            out_q <= push_req;
-          end
+          out_q       <= push_req;
         end
-      end else if (push) begin
-        spare_valid_q <= 1'b1;
+      end else if (!spare_valid_q) begin
+        spare_valid_q <= push;
         spare_q       <= push_req;
       end
       if (rd_valid && issue_valid && push) begin
         prefer_write_q <= rd_take;
       end
+      rd_blocked_q <= rd_valid && !rd_ready;
     end
   end
 
@@ -427,9 +455,25 @@ module hdc_ingress
 
   // ISSUED OPERATIONS
   // A slot is busy from its issue until the bank has performed it: read data back in the
-  // reorder buffer, or the write completion back from the bank.
+  // reorder buffer, or the write completion back from the bank. A read's bit is set from
+  // a register a cycle after its issue, and the output shows it from the issue on.
   logic [RD_SLOTS-1:0] rd_busy_q;
   logic [WR_SLOTS-1:0] wr_busy_q;
+  logic                rd_issued_q;
+  logic [   ROB_W-1:0] rd_issued_slot_q;
+  logic [RD_SLOTS-1:0] rd_issued;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_issued_q      <= 1'b0;
+      rd_issued_slot_q <= '0;
+    end else begin
+      rd_issued_q      <= rd_take;
+      rd_issued_slot_q <= rob_slot;
+    end
+  end
+
+  assign rd_issued = rd_issued_q ? (RD_SLOTS'(1) << rd_issued_slot_q) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,8 +483,8 @@ module hdc_ingress
       if (read_fill) begin
         rd_busy_q[rsp_i.slot[ROB_W-1:0]] <= 1'b0;
       end
-      if (rd_take) begin
-        rd_busy_q[rob_slot] <= 1'b1;
+      if (rd_issued_q) begin
+        rd_busy_q[rd_issued_slot_q] <= 1'b1;
       end
       if (write_done) begin
         wr_busy_q[rsp_i.slot[WLB_W-1:0]] <= 1'b0;
@@ -451,7 +495,7 @@ module hdc_ingress
     end
   end
 
-  assign rd_busy_o = rd_busy_q;
+  assign rd_busy_o = rd_busy_q | rd_issued;
   assign wr_busy_o = wr_busy_q;
 
   // ERROR EVENTS
@@ -576,7 +620,8 @@ module hdc_ingress
   `HDC_ASSERT(one_side_a, !(rd_take && wr_take))
   `HDC_ASSERT(push_room_a, push |-> !spare_valid_q)
   `HDC_COVER(raw_wait_c, rd_valid && rob_free && (raw_slot_hit || raw_span_hit))
-  `HDC_COVER(raw_same_cycle_c, ar_accept && aw_accept && span_hit(accept_span, rd_line))
+  `HDC_COVER(raw_same_cycle_c,
+             ar_accept && aw_accept && (accept_page == rd_line[LINE_ADDR_W-1:PAGE_LINES_W]))
   `HDC_COVER(war_wait_c, issue_valid && war_hit)
   `HDC_COVER(war_span_wait_c, issue_valid && war_span_hit)
   `HDC_COVER(spare_used_c, spare_valid_q)
@@ -585,8 +630,9 @@ module hdc_ingress
   `HDC_ASSERT(hold_write_a,
               (wr_take && hold_valid_i) |-> (issue_line[LINE_ADDR_W-1:PAGE_LINES_W] != hold_page_i))
   `HDC_ASSERT(rd_busy_fill_a, read_fill |-> rd_busy_q[rsp_i.slot[ROB_W-1:0]])
+  `HDC_ASSERT(rd_fill_issued_a, read_fill |-> !(rd_issued[rsp_i.slot[ROB_W-1:0]]))
   `HDC_ASSERT(wr_busy_done_a, write_done |-> wr_busy_q[rsp_i.slot[WLB_W-1:0]])
-  `HDC_ASSERT(rd_busy_take_a, rd_take |-> !rd_busy_q[rob_slot])
+  `HDC_ASSERT(rd_busy_take_a, rd_take |-> !rd_busy_o[rob_slot])
   `HDC_ASSERT(wr_busy_take_a, wr_take |-> !wr_busy_q[issue_slot])
   `HDC_ASSERT_NEVER(
       poison_dropped_a,

@@ -29,16 +29,24 @@ module hdc_ingress_ar
 
     // A burst accepted in an earlier cycle and the lines it can touch
     output logic       held_o,
-    output line_span_t held_span_o
+    output line_span_t held_span_o,
+    output logic       held_span_wide_o  // lines not yet known, whole page
 );
 
   burst_t     burst_q;
   burst_t     burst_d;
   logic       burst_valid_q;
   logic       burst_valid_d;
-  burst_t     current;
+  logic       advance_q;  // the line of burst_q that was up is issued
+  logic       advance_d;
+  burst_t     start;
+  burst_t     held;
   line_span_t span_q;
-  line_step_t step;
+  burst_t     base_rest;
+  line_addr_t held_line;
+  beat_plan_t held_plan;
+  line_addr_t start_line;
+  beat_plan_t start_plan;
   logic       accept;
 
   assign arready_o = enable_i && !burst_valid_q;
@@ -46,34 +54,40 @@ module hdc_ingress_ar
 
   // CURRENT BURST
   // ARCACHE[3:2] both clear asks for no allocation
-  always_comb begin
-    if (burst_valid_q) begin
-      current = burst_q;
-    end else begin
-      current = burst_start(arid_i, araddr_i, arlen_i, arsize_i, arburst_i, |arcache_i[3:2]);
-    end
-  end
+  assign start = burst_start(arid_i, araddr_i, arlen_i, arsize_i, arburst_i, |arcache_i[3:2]);
 
-  assign step = line_step(current);
+  // The burst register moves past an issued line in the cycle after the
+  // issue, so the take strobe only reaches a flag and the valid bit, and the
+  // AR pins reach only the start of a burst. A held burst is stepped twice in
+  // a cycle, from flops.
+  assign base_rest = line_step(burst_q).rest;
+  assign held = advance_q ? base_rest : burst_q;
+  assign held_line = line_step(held).line;
+  assign held_plan = line_step(held).plan;
+  assign start_line = line_step(start).line;
+  assign start_plan = line_step(start).plan;
 
   assign op_valid_o = burst_valid_q || accept;
-  assign op_line_o = step.line;
-  assign op_id_o = current.id;
-  assign op_alloc_o = current.alloc;
-  assign op_plan_o = step.plan;
+  assign op_line_o = burst_valid_q ? held_line : start_line;
+  assign op_id_o = burst_valid_q ? burst_q.id : start.id;
+  assign op_alloc_o = burst_valid_q ? burst_q.alloc : start.alloc;
+  assign op_plan_o = burst_valid_q ? held_plan : start_plan;
 
   // BURST REGISTER
   always_comb begin
     burst_d = burst_q;
     burst_valid_d = burst_valid_q;
-    if (op_valid_o) begin
+    advance_d = advance_q;
+    if (burst_valid_q) begin
+      burst_d   = held;
+      advance_d = op_take_i;
       if (op_take_i) begin
-        burst_d = step.rest;
-        burst_valid_d = !step.plan.last;
-      end else begin
-        burst_d = current;
-        burst_valid_d = 1'b1;
+        burst_valid_d = !held_plan.last;
       end
+    end else if (accept) begin
+      burst_d = start;
+      advance_d = op_take_i;
+      burst_valid_d = !op_take_i || !start_plan.last;
     end
   end
 
@@ -81,22 +95,54 @@ module hdc_ingress_ar
     if (!rst_ni) begin
       burst_valid_q <= 1'b0;
       burst_q <= '0;
-      span_q <= '0;
+      advance_q <= 1'b0;
     end else begin
       burst_valid_q <= burst_valid_d;
       burst_q <= burst_d;
+      advance_q <= advance_d;
+    end
+  end
+
+  // LINES TOUCHED
+  // Worked out in the cycle after the handshake from a copy of the AR
+  // fields, with the whole page standing in until then
+  logic        span_wide_q;
+  addr_t       span_addr_q;
+  logic  [7:0] span_len_q;
+  logic  [2:0] span_size_q;
+  logic  [1:0] span_burst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_wide_q <= 1'b0;
+      span_q <= '0;
+    end else begin
+      span_wide_q <= accept;
       if (accept) begin
-        span_q <= line_span(araddr_i, arlen_i, arsize_i, arburst_i);
+        span_q.page <= araddr_i[ADDR_W-1:PAGE_OFFSET_W];
+      end else if (span_wide_q) begin
+        span_q <= line_span(span_addr_q, span_len_q, span_size_q, span_burst_q);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      span_addr_q  <= araddr_i;
+      span_len_q   <= arlen_i;
+      span_size_q  <= arsize_i;
+      span_burst_q <= arburst_i;
     end
   end
 
   assign held_o = burst_valid_q;
   assign held_span_o = span_q;
+  assign held_span_wide_o = span_wide_q;
 
   // CHECKS
   `HDC_ASSERT(take_valid_a, op_take_i |-> op_valid_o)
-  `HDC_COVER(ar_multi_line_c, burst_valid_q && op_take_i && !step.plan.last)
+  `HDC_ASSERT(advance_not_last_a, (burst_valid_q && advance_q) |-> !line_step(burst_q).plan.last)
+  `HDC_COVER(ar_multi_line_c, burst_valid_q && op_take_i && !held_plan.last)
   `HDC_COVER(ar_held_first_c, accept && !op_take_i)
 
 endmodule

@@ -9,7 +9,7 @@ module hdc_ingress_b
     parameter int unsigned BURSTS = 32,
     parameter int unsigned LINES = 32,  // line writes in flight
     localparam int unsigned BURST_W = $clog2(BURSTS),
-    localparam int unsigned COUNT_W = $clog2(LINES + 1)
+    localparam int unsigned COUNT_W = $clog2(LINES + 2)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -89,48 +89,87 @@ module hdc_ingress_b
     assign done[entry] = busy_q[entry] && split_q[entry] && (open_q[entry] == '0);
 
     `HDC_ASSERT(count_low_a, closed |-> (open_q[entry] != '0) || opened)
-    `HDC_ASSERT(count_high_a, opened |-> (open_q[entry] != COUNT_W'(LINES)))
+    // A completion is counted a cycle after its slot frees, so the count can
+    // pass the slot count by one
+    `HDC_ASSERT(count_high_a, opened |-> (open_q[entry] <= COUNT_W'(LINES)))
     `HDC_ASSERT(open_busy_a, opened |-> busy_q[entry])
     `HDC_ASSERT(split_once_a, opened |-> !split_q[entry])
   end
 
   // ORDER PER ID
+  // A burst joins its ID's list a cycle after its AW handshake, long before
+  // its first line can complete.
+  logic                  push_q;
+  axi_id_t               push_id_q;
+  logic    [BURST_W-1:0] push_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= entry_take_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    push_id_q    <= entry_id_i;
+    push_entry_q <= entry_o;
+  end
+
   hdc_order_list #(
       .ENTRIES(BURSTS),
       .IDS    (1 << AXI_ID_W)
   ) u_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (entry_take_i),
-      .push_id_i   (entry_id_i),
-      .push_entry_i(entry_o),
-      .pop_i       (b_pick),
-      .pop_entry_i (grant_entry),
-      .head_o      (head),
-      .entry_id_o  (entry_id)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (push_q),
+      .push_id_i      (push_id_q),
+      .push_entry_i   (push_entry_q),
+      .pop_i          (b_pick),
+      .pop_entry_i    (grant_entry),
+      .pop_onehot_i   (grant),
+      .alt_pop_i      (1'b0),
+      .alt_pop_entry_i('0),
+      .head_o         (head),
+      .entry_id_o     (entry_id)
   );
 
   // B CHANNEL
-  assign ready  = done & head;
+  // The done bits are registered, so B goes out a cycle after the last line
+  // completes. A picked entry is no longer busy, which masks its stale bit.
+  logic [BURSTS-1:0] done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else begin
+      done_q <= done;
+    end
+  end
+
+  assign ready  = done_q & head & busy_q;
   assign b_load = !bvalid_q || bready_i;
   assign b_pick = b_load && (|ready);
 
-  hdc_rr_arb #(
+  hdc_ingress_arb #(
       .N(BURSTS)
   ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (ready),
-      .gnt_o    (grant),
-      .advance_i(b_pick)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ready),
+      .gnt_o      (grant),
+      .gnt_index_o(grant_entry),
+      .advance_i  (b_pick)
   );
 
+
+  // ID of the granted entry, selected by the one-hot grant
+  axi_id_t grant_id;
+
   always_comb begin
-    grant_entry = '0;
+    grant_id = '0;
     for (int entry = 0; entry < int'(BURSTS); entry++) begin
-      if (grant[entry]) begin
-        grant_entry = BURST_W'(entry);
-      end
+      grant_id = grant_id | (grant[entry] ? entry_id[entry] : '0);
     end
   end
 
@@ -144,7 +183,7 @@ module hdc_ingress_b
         bvalid_q <= |ready;
       end
       if (b_pick) begin
-        bid_q <= entry_id[grant_entry];
+        bid_q <= grant_id;
       end
       for (int entry = 0; entry < int'(BURSTS); entry++) begin
         if (entry_take_i && (entry_o == BURST_W'(entry))) begin
@@ -165,6 +204,7 @@ module hdc_ingress_b
   `HDC_ASSERT(take_free_a, entry_take_i |-> entry_free_o)
   `HDC_ASSERT(grant_onehot_a, $onehot0(grant))
   `HDC_ASSERT(grant_ready_a, (grant & ~ready) == '0)
+  `HDC_ASSERT(pick_pushed_a, b_pick |-> !(push_q && (grant_entry == push_entry_q)))
   `HDC_ASSERT(done_closed_a, line_done_i |-> busy_q[line_done_entry_i])
   `HDC_ASSERT_STABLE(b_stable_a, bvalid_o, bready_i, {bid_o, bresp_o})
   `HDC_COVER(b_stall_c, bvalid_o && !bready_i && (|ready))

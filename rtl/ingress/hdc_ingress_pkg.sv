@@ -61,25 +61,29 @@ package hdc_ingress_pkg;
     return line_offset_t'((7'd1 << size) - 7'd1);
   endfunction
 
+  // Bytes of a WRAP region less one. A WRAP burst has 2, 4, 8 or 16 beats, so
+  // the region size is a power of two and needs no adder.
+  function automatic page_offset_t wrap_region_mask(logic [7:0] len, logic [2:0] size);
+    return page_offset_t'({4'd0, len} << size) | page_offset_t'(size_mask(size));
+  endfunction
+
   // BURST START
   function automatic burst_t burst_start(axi_id_t id, addr_t addr, logic [7:0] len,
                                          logic [2:0] size, logic [1:0] burst, logic alloc);
-    burst_t       start;
-    page_offset_t region_bytes;
+    burst_t start;
     start.id = id;
     start.addr = addr;
     start.size = size;
     start.burst = axi_burst_e'(burst);
     start.beats_m1 = len;
     start.alloc = alloc;
-    region_bytes = page_offset_t'(({4'd0, len} + 12'd1) << size);
     if (burst == BURST_WRAP) begin
-      start.region_mask = region_bytes - page_offset_t'(1);
+      start.region_mask = wrap_region_mask(len, size);
     end else begin
       start.region_mask = '1;
     end
     // Such a burst covers its whole region, so it wraps back into the line it started in
-    start.revisit = (burst == BURST_WRAP) && (region_bytes > page_offset_t'(LINE_BYTES)) &&
+    start.revisit = (burst == BURST_WRAP) && (start.region_mask[PAGE_OFFSET_W-1:LINE_OFFSET_W] != '0) &&
         (addr[LINE_OFFSET_W-1:0] != '0);
     start.first = 1'b1;
     return start;
@@ -87,17 +91,19 @@ package hdc_ingress_pkg;
 
   // ONE LINE OPERATION
   function automatic line_step_t line_step(burst_t burst);
-    line_step_t         step;
-    line_offset_t       offset;
-    line_offset_t       aligned;
-    logic         [6:0] room;
-    logic               small_wrap;
-    page_offset_t       next_in_page;
+    line_step_t   step;
+    line_offset_t offset;
+    line_offset_t room_m1;
+    logic         small_wrap;
+    logic         ends_here;
+    page_offset_t next_in_page;
 
+    // Beats from the first one to the line end, less one. The first beat is
+    // aligned to its size, so this needs a shift but no subtraction.
     offset = burst.addr[LINE_OFFSET_W-1:0];
-    aligned = offset & ~size_mask(burst.size);
-    room = (7'd64 - {1'b0, aligned}) >> burst.size;
+    room_m1 = ~(offset | size_mask(burst.size)) >> burst.size;
     small_wrap = (burst.burst == BURST_WRAP) && (burst.region_mask[PAGE_OFFSET_W-1:LINE_OFFSET_W] == '0);
+    ends_here = (burst.burst == BURST_FIXED) || small_wrap || (burst.beats_m1 <= beat_count_t'(room_m1));
 
     step.line = burst.addr[ADDR_W-1:LINE_OFFSET_W];
     step.plan.offset = offset;
@@ -111,18 +117,20 @@ package hdc_ingress_pkg;
       step.plan.wrap_mask = '1;
     end
 
-    if ((burst.burst == BURST_FIXED) || small_wrap || ({1'b0, burst.beats_m1} < {2'b0, room})) begin
+    if (ends_here) begin
       step.plan.beats_m1 = burst.beats_m1;
     end else begin
-      step.plan.beats_m1 = beat_count_t'(room - 7'd1);
+      step.plan.beats_m1 = beat_count_t'(room_m1);
     end
-    step.plan.last = (burst.beats_m1 == step.plan.beats_m1);
+    step.plan.last = ends_here;
     step.plan.revisit_head = burst.revisit && burst.first;
     step.plan.revisit_tail = burst.revisit && !burst.first && step.plan.last;
 
-    // Next line start; a WRAP region folds back to its base
+    // Next line start; a WRAP region folds back to its base. The count is
+    // only used when this line is not the last, and then the line took the
+    // room to its end.
     step.rest = burst;
-    step.rest.beats_m1 = burst.beats_m1 - step.plan.beats_m1 - 8'd1;
+    step.rest.beats_m1 = burst.beats_m1 + {2'b11, ~room_m1};
     step.rest.first = 1'b0;
     if (burst.burst != BURST_FIXED) begin
       next_in_page = {
@@ -142,7 +150,7 @@ package hdc_ingress_pkg;
     logic [PAGE_OFFSET_W:0] incr_end;
     span.page = addr[ADDR_W-1:PAGE_OFFSET_W];
     span.low = addr[PAGE_OFFSET_W-1:LINE_OFFSET_W];
-    region_mask = page_offset_t'(({4'd0, len} + 12'd1) << size) - page_offset_t'(1);
+    region_mask = wrap_region_mask(len, size);
     incr_end = {1'b0, addr[PAGE_OFFSET_W-1:0] & ~{6'd0, size_mask(size)}} +
         (({5'd0, len} + 13'd1) << size) - 13'd1;
     unique case (burst)

@@ -16,64 +16,57 @@ module hdc_order_list #(
     input logic [   ID_W-1:0] push_id_i,
     input logic [ENTRY_W-1:0] push_entry_i,
 
-    // Remove a head entry
+    // Remove head entries, of different IDs when both pop
     input logic               pop_i,
     input logic [ENTRY_W-1:0] pop_entry_i,
+    input logic [ENTRIES-1:0] pop_onehot_i,    // pop_entry_i decoded, for the heads
+    input logic               alt_pop_i,
+    input logic [ENTRY_W-1:0] alt_pop_entry_i,
 
     output logic [ENTRIES-1:0] head_o,     // entry is the oldest of its ID
     output logic [   ID_W-1:0] entry_id_o[ENTRIES]
 );
 
-  logic [ENTRY_W-1:0] next_q        [ENTRIES];
+  // Each entry points back at the one before it. A pop then finds its
+  // successor by comparing the popped index with every back pointer, which
+  // is shorter than reading the popped entry's ID and forward link.
+  logic [ENTRY_W-1:0] prev_q        [ENTRIES];
   logic [   ID_W-1:0] entry_id_q    [ENTRIES];
   logic [ENTRIES-1:0] head_q;
-  logic [ENTRIES-1:0] head_d;
   logic [ENTRIES-1:0] member_q;
-  logic [ENTRIES-1:0] member_d;
   logic [ENTRY_W-1:0] tail_q        [    IDS];
-  logic [    IDS-1:0] busy_q;
-  logic [    IDS-1:0] busy_d;
 
-  logic [   ID_W-1:0] pop_id;
-  logic               pop_is_tail;
+  logic [ENTRIES-1:0] pop_onehot;
+  logic [ENTRIES-1:0] push_onehot;
+  logic [ENTRIES-1:0] successor;
+  logic [ENTRY_W-1:0] push_tail;
   logic               push_to_empty;
 
-  assign pop_id = entry_id_q[pop_entry_i];
-  assign pop_is_tail = (tail_q[pop_id] == pop_entry_i);
-  assign push_to_empty = !busy_q[push_id_i] || (pop_i && pop_is_tail && (pop_id == push_id_i));
+  assign pop_onehot  = (pop_i ? pop_onehot_i : '0) | (alt_pop_i ? (ENTRIES'(1) << alt_pop_entry_i) : '0);
+  assign push_onehot = push_i ? (ENTRIES'(1) << push_entry_i) : '0;
 
-  // HEADS AND MEMBERSHIP
-  always_comb begin
-    head_d   = head_q;
-    member_d = member_q;
-    busy_d   = busy_q;
-    if (pop_i) begin
-      head_d[pop_entry_i]   = 1'b0;
-      member_d[pop_entry_i] = 1'b0;
-      if (pop_is_tail) begin
-        busy_d[pop_id] = 1'b0;
-      end else begin
-        head_d[next_q[pop_entry_i]] = 1'b1;
-      end
-    end
-    if (push_i) begin
-      member_d[push_entry_i] = 1'b1;
-      busy_d[push_id_i] = 1'b1;
-      if (push_to_empty) begin
-        head_d[push_entry_i] = 1'b1;
-      end
-    end
+  // SUCCESSOR OF A POP
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_successor
+    assign successor[entry] = member_q[entry] && !head_q[entry]
+        && ((pop_i && (prev_q[entry] == pop_entry_i))
+         || (alt_pop_i && (prev_q[entry] == alt_pop_entry_i)));
   end
 
+  // EMPTY LIST
+  // The tail of an ID stays valid while its entry is a member of that ID; a
+  // tail popped in this cycle leaves the list empty.
+  assign push_tail = tail_q[push_id_i];
+  assign push_to_empty = !member_q[push_tail] || (entry_id_q[push_tail] != push_id_i)
+      || (pop_i && (pop_entry_i == push_tail)) || (alt_pop_i && (alt_pop_entry_i == push_tail));
+
+  // HEADS AND MEMBERSHIP
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q   <= '0;
       member_q <= '0;
-      busy_q   <= '0;
     end else begin
-      head_q   <= head_d;
-      member_q <= member_d;
-      busy_q   <= busy_d;
+      head_q   <= (head_q & ~pop_onehot) | successor | (push_to_empty ? push_onehot : '0);
+      member_q <= (member_q & ~pop_onehot) | push_onehot;
     end
   end
 
@@ -81,7 +74,7 @@ module hdc_order_list #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int entry = 0; entry < int'(ENTRIES); entry++) begin
-        next_q[entry] <= '0;
+        prev_q[entry] <= '0;
         entry_id_q[entry] <= '0;
       end
       for (int id = 0; id < int'(IDS); id++) begin
@@ -89,10 +82,8 @@ module hdc_order_list #(
       end
     end else if (push_i) begin
       entry_id_q[push_entry_i] <= push_id_i;
+      prev_q[push_entry_i] <= push_tail;
       tail_q[push_id_i] <= push_entry_i;
-      if (!push_to_empty) begin
-        next_q[tail_q[push_id_i]] <= push_entry_i;
-      end
     end
   end
 
@@ -103,9 +94,18 @@ module hdc_order_list #(
 
   // CHECKS
   `HDC_ASSERT(pop_head_a, pop_i |-> head_q[pop_entry_i])
+  `HDC_ASSERT(pop_onehot_a, pop_i |-> (pop_onehot_i == (ENTRIES'(1) << pop_entry_i)))
+  `HDC_ASSERT(alt_pop_head_a, alt_pop_i |-> head_q[alt_pop_entry_i])
+  `HDC_ASSERT(two_pops_a,
+              (pop_i && alt_pop_i) |-> (entry_id_q[pop_entry_i] != entry_id_q[alt_pop_entry_i]))
   `HDC_ASSERT(push_free_a, push_i |-> !member_q[push_entry_i])
   `HDC_ASSERT(head_member_a, (head_q & ~member_q) == '0)
-  `HDC_ASSERT(one_head_per_id_a, $countones(head_q) == $countones(busy_q))
+  `HDC_ASSERT(one_successor_a, !(pop_i && alt_pop_i) |-> $onehot0(successor))
+  `HDC_ASSERT(successor_same_id_a, (pop_i && !alt_pop_i && (successor != '0)) |-> (entry_id_q[$clog2
+                                   (successor)] == entry_id_q[pop_entry_i]))
+  `HDC_ASSERT(alt_successor_same_id_a,
+              (alt_pop_i && !pop_i && (successor != '0)) |-> (entry_id_q[$clog2(successor)
+              ] == entry_id_q[alt_pop_entry_i]))
   `HDC_ASSERT_INIT(shape_a, ENTRIES >= 2 && IDS >= 2)
 
 endmodule

@@ -50,7 +50,10 @@ module hdc_rob
   localparam int unsigned BUS_BYTES = DATA_W / 8;
   localparam int unsigned CHUNKS = LINE_BYTES / BUS_BYTES;
   localparam int unsigned CHUNK_LSB = $clog2(BUS_BYTES);
-  localparam int unsigned QUEUE_DEPTH = 2;
+  // The pick counts no line leaving the queue in its own cycle, which keeps R
+  // ready out of the pick. One entry more than the buffer read latency
+  // keeps a line per cycle.
+  localparam int unsigned QUEUE_DEPTH = 3;
 
   // Poison is the 65th data bit of granule 0's code
   typedef struct packed {
@@ -77,46 +80,112 @@ module hdc_rob
   logic       [ SLOTS-1:0] ready;
   logic       [ SLOTS-1:0] grant;
   logic       [SLOT_W-1:0] pick_slot;
+  logic       [SLOT_W-1:0] pick_slot_q;
   logic                    pick;
   logic                    bypass;
   logic       [ SLOTS-1:0] check_match;
 
+  // OPEN STAGE
+  // A read's slot state is written a cycle after its open, off the late open
+  // strobe. The slot counts as taken from the open on, and the
+  // write-after-read check looks at the staged line meanwhile.
+  logic                    stage_valid_q;
+  logic       [SLOT_W-1:0] stage_slot_q;
+  line_addr_t              stage_line_q;
+  axi_id_t                 stage_id_q;
+  beat_plan_t              stage_plan_q;
+  logic       [ SLOTS-1:0] stage_onehot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= open_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_slot_q <= slot_o;
+    stage_line_q <= open_line_i;
+    stage_id_q   <= open_id_i;
+    stage_plan_q <= open_plan_i;
+  end
+
+  assign stage_onehot = stage_valid_q ? (SLOTS'(1) << stage_slot_q) : '0;
+
+  // FREE SLOT
+  // The slot for the next open is chosen a cycle ahead from the busy flops,
+  // leaving out the staged slot and the slot being opened, so the open sees
+  // a register. A slot freed in this cycle is offered from the next one.
+  logic [SLOT_W-1:0] free_slot_q;
+  logic              free_valid_q;
+  logic [ SLOTS-1:0] held_busy;
+  logic [ SLOTS-1:0] taken_busy;
+  logic [SLOT_W-1:0] first_free;
+  logic [SLOT_W-1:0] second_free;
+
+  assign held_busy  = busy_q | stage_onehot;
+  assign taken_busy = held_busy | (SLOTS'(1) << free_slot_q);
+
   always_comb begin
-    slot_o = '0;
+    first_free  = '0;
+    second_free = '0;
     for (int slot = int'(SLOTS) - 1; slot >= 0; slot--) begin
-      if (!busy_q[slot]) begin
-        slot_o = SLOT_W'(slot);
+      if (!held_busy[slot]) begin
+        first_free = SLOT_W'(slot);
+      end
+      if (!taken_busy[slot]) begin
+        second_free = SLOT_W'(slot);
       end
     end
   end
-  assign slot_free_o = !(&busy_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_slot_q  <= '0;
+      free_valid_q <= 1'b1;
+    end else if (open_i) begin
+      free_slot_q  <= second_free;
+      free_valid_q <= !(&taken_busy);
+    end else begin
+      free_slot_q  <= first_free;
+      free_valid_q <= !(&held_busy);
+    end
+  end
+
+  assign slot_o = free_slot_q;
+  assign slot_free_o = free_valid_q;
 
   always_comb begin
     for (int slot = 0; slot < int'(SLOTS); slot++) begin
       check_match[slot] = busy_q[slot] && !filled_q[slot] && (line_q[slot] == check_line_i);
     end
   end
-  assign check_hit_o = |check_match;
+  assign check_hit_o = (|check_match) || (stage_valid_q && (stage_line_q == check_line_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < int'(SLOTS); slot++) begin
+        line_q[slot] <= '0;
+        plan_q[slot] <= '0;
+      end
+    end else if (stage_valid_q) begin
+      line_q[stage_slot_q] <= stage_line_q;
+      plan_q[stage_slot_q] <= stage_plan_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q   <= '0;
       filled_q <= '0;
-      for (int slot = 0; slot < int'(SLOTS); slot++) begin
-        line_q[slot] <= '0;
-        plan_q[slot] <= '0;
-      end
     end else begin
-      if (open_i) begin
-        line_q[slot_o] <= open_line_i;
-        plan_q[slot_o] <= open_plan_i;
-      end
       for (int slot = 0; slot < int'(SLOTS); slot++) begin
-        if (open_i && (slot_o == SLOT_W'(slot))) begin
+        if (stage_onehot[slot]) begin
           busy_q[slot]   <= 1'b1;
           filled_q[slot] <= 1'b0;
         end else begin
-          if ((pick && (pick_slot == SLOT_W'(slot))) || (bypass && (fill_slot_i == SLOT_W'(slot)))) begin
+          if ((pick && grant[slot]) || (bypass && (fill_slot_i == SLOT_W'(slot)))) begin
             busy_q[slot] <= 1'b0;
           end
           if (fill_i && (fill_slot_i == SLOT_W'(slot))) begin
@@ -128,19 +197,39 @@ module hdc_rob
   end
 
   // ORDER PER ID
+  // A bypassed line leaves its list a cycle late, off a register, because the
+  // fill slot already drives the buffer and the slot state. Until then it
+  // stays head of its ID but is no longer busy, so it is never picked, and
+  // the line behind it waits in the buffer at most one cycle longer.
+  logic              bypass_pop_q;
+  logic [SLOT_W-1:0] bypass_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_pop_q  <= 1'b0;
+      bypass_slot_q <= '0;
+    end else begin
+      bypass_pop_q  <= bypass;
+      bypass_slot_q <= fill_slot_i;
+    end
+  end
+
   hdc_order_list #(
       .ENTRIES(SLOTS),
       .IDS    (1 << AXI_ID_W)
   ) u_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (open_i),
-      .push_id_i   (open_id_i),
-      .push_entry_i(slot_o),
-      .pop_i       (pick || bypass),
-      .pop_entry_i (bypass ? fill_slot_i : pick_slot),
-      .head_o      (head),
-      .entry_id_o  (entry_id)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (stage_valid_q),
+      .push_id_i      (stage_id_q),
+      .push_entry_i   (stage_slot_q),
+      .pop_i          (pick),
+      .pop_entry_i    (pick_slot),
+      .pop_onehot_i   (grant),
+      .alt_pop_i      (bypass_pop_q),
+      .alt_pop_entry_i(bypass_slot_q),
+      .head_o         (head),
+      .entry_id_o     (entry_id)
   );
 
   // BUFFER
@@ -156,6 +245,18 @@ module hdc_rob
       .check_o (fill_entry.check)
   );
 
+  // The read address is encoded from the grant apart from the pick index,
+  // which gives the macro pins a net of their own, off the index that every
+  // slot compares.
+  logic [SLOT_W-1:0] read_slot;
+
+  always_comb begin
+    read_slot = '0;
+    for (int slot = 0; slot < int'(SLOTS); slot++) begin
+      read_slot = read_slot | (grant[slot] ? SLOT_W'(slot) : '0);
+    end
+  end
+
   // Bypassed lines are written too; the slot is free by then and the row is dead
   hdc_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -163,7 +264,7 @@ module hdc_rob
   ) u_buffer (
       .clk_i  (clk_i),
       .re_i   (pick),
-      .raddr_i(pick_slot),
+      .raddr_i(read_slot),
       .rdata_o(read_entry),
       .we_i   (fill_i),
       .waddr_i(fill_slot_i),
@@ -183,39 +284,33 @@ module hdc_rob
   logic                                     read_valid_q;
 
   // PICK
-  // The oldest line of an ID leaves straight from the fill when R is idle.
+  // The oldest line of an ID leaves straight from the fill when R is idle and
+  // no buffered line is picked in the same cycle. The pick does not look at
+  // the fill, so the arbiter and the order list start from flops.
   logic                                     r_idle;
   logic                                     credit;
 
   assign ready  = filled_q & head & busy_q;
   assign r_idle = !queue_valid && !read_valid_q && !beat_busy_q && r_load;
-  assign bypass = fill_i && head[fill_slot_i] && r_idle;
-  assign credit = (int'(queue_count) + int'(read_valid_q) - int'(queue_pop)) < int'(QUEUE_DEPTH);
-  assign pick   = (|ready) && credit && !bypass;
+  assign credit = (int'(queue_count) + int'(read_valid_q)) < int'(QUEUE_DEPTH);
+  assign pick   = (|ready) && credit;
+  assign bypass = fill_i && head[fill_slot_i] && r_idle && !pick;
 
-  hdc_rr_arb #(
+  hdc_ingress_arb #(
       .N(SLOTS)
   ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (ready),
-      .gnt_o    (grant),
-      .advance_i(pick)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ready),
+      .gnt_o      (grant),
+      .gnt_index_o(pick_slot),
+      .advance_i  (pick)
   );
 
-  always_comb begin
-    pick_slot = '0;
-    for (int slot = 0; slot < int'(SLOTS); slot++) begin
-      if (grant[slot]) begin
-        pick_slot = SLOT_W'(slot);
-      end
-    end
-  end
 
   // READ AND CORRECTION
-  axi_id_t                                           read_id_q;
-  beat_plan_t                                        read_plan_q;
-  line_addr_t                                        read_line_q;
+  axi_id_t                                           read_id;
+  beat_plan_t                                        read_plan;
   line_data_t                                        fixed_data;
   logic       [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] syndrome;
   logic       [GRANULES-1:0]                         corrected;
@@ -232,13 +327,15 @@ module hdc_rob
     end
   end
 
+  // The slot's ID, plan and line are read in the cycle after the pick, next
+  // to the buffer data. A freed slot is written again two cycles after its
+  // pick at the earliest, through the open stage.
   always_ff @(posedge clk_i) begin
-    if (pick) begin
-      read_id_q   <= entry_id[pick_slot];
-      read_plan_q <= plan_q[pick_slot];
-      read_line_q <= line_q[pick_slot];
-    end
+    pick_slot_q <= pick_slot;
   end
+
+  assign read_id   = entry_id[pick_slot_q];
+  assign read_plan = plan_q[pick_slot_q];
 
   hdc_line_pecc_dec u_decode (
       .data_i         (read_entry.data),
@@ -251,8 +348,8 @@ module hdc_rob
       .uncorrectable_o(bad)
   );
 
-  assign read_line.id = read_id_q;
-  assign read_line.plan = read_plan_q;
+  assign read_line.id = read_id;
+  assign read_line.plan = read_plan;
   assign read_line.poison = stored_poison || (|bad);
   assign read_line.data = fixed_data;
 
@@ -383,7 +480,7 @@ module hdc_rob
       err_q.cls <= (|bad) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
       err_q.src <= ESRC_ROB;
       err_q.unit <= 4'(PORT);
-      err_q.addr <= read_line_q;
+      err_q.addr <= line_q[pick_slot_q];
       err_q.syndrome <= '0;
       for (int granule = int'(GRANULES) - 1; granule >= 0; granule--) begin
         if (corrected[granule] || bad[granule]) begin
@@ -397,7 +494,9 @@ module hdc_rob
 
   // CHECKS
   `HDC_ASSERT(open_free_a, open_i |-> slot_free_o)
+  `HDC_ASSERT(free_slot_a, free_valid_q |-> !held_busy[free_slot_q])
   `HDC_ASSERT(fill_pending_a, fill_i |-> (busy_q[fill_slot_i] && !filled_q[fill_slot_i]))
+  `HDC_ASSERT(fill_staged_a, fill_i |-> !(stage_valid_q && (fill_slot_i == stage_slot_q)))
   `HDC_ASSERT(queue_room_a, read_valid_q |-> queue_ready)
   `HDC_ASSERT(grant_onehot_a, $onehot0(grant))
   `HDC_ASSERT(grant_ready_a, (grant & ~ready) == '0)

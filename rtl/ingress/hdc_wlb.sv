@@ -120,15 +120,62 @@ module hdc_wlb
   // GATHER ORDER
   // Slots enter the ring at allocation, leave the gather pointer when their
   // line is complete and the issue pointer when the line operation is sent.
-  ring_t             ring_q       [SLOTS];
-  logic  [PTR_W-1:0] open_ptr_q;
-  logic  [PTR_W-1:0] gather_ptr_q;
-  logic  [PTR_W-1:0] issue_ptr_q;
-  ring_t             gather_head;
-  logic              gather_ready;
+  ring_t              ring_q                                                         [SLOTS];
+  logic  [ PTR_W-1:0] open_ptr_q;
+  logic  [ PTR_W-1:0] gather_ptr_q;
+  logic  [ PTR_W-1:0] issue_ptr_q;
+  ring_t              gather_head;
+  logic               gather_ready;
+  logic               line_write;
+  logic               written_q;
+  logic  [SLOT_W-1:0] written_slot_q;
+  logic               written_partial_q;
+  logic               written_late_poison_q;  // the tail of a WRAP revisit, poisoned
+  logic  [ PTR_W-1:0] written_ptr_q;
 
-  assign gather_head  = ring_q[gather_ptr_q[SLOT_W-1:0]];
-  assign gather_ready = (gather_ptr_q != open_ptr_q);
+  logic               gather_ready_q;
+
+  assign gather_ready = gather_ready_q;
+
+  // GATHER HEAD
+  // The ring entry at the gather pointer is kept in a register, loaded from
+  // the entry behind it when a line completes, or from the open when the
+  // ring runs empty. An entry opened in this cycle is not in the ring yet.
+  ring_t             gather_head_q;
+  ring_t             open_ring;
+  logic  [PTR_W-1:0] gather_next_ptr;
+
+  assign open_ring = '{slot: free_slot, plan: open_plan_i};
+  assign gather_next_ptr = gather_ptr_q + PTR_W'(1);
+
+  logic gather_ready_d;
+
+  assign gather_ready_d = ((line_write ? gather_next_ptr : gather_ptr_q) !=
+                           (open_take_o ? open_ptr_q + PTR_W'(1) : open_ptr_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_ready_q <= 1'b0;
+    end else begin
+      gather_ready_q <= gather_ready_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_head_q <= '0;
+    end else if (line_write) begin
+      if (gather_next_ptr == open_ptr_q) begin
+        gather_head_q <= open_ring;
+      end else begin
+        gather_head_q <= ring_q[gather_next_ptr[SLOT_W-1:0]];
+      end
+    end else if (!gather_ready) begin
+      gather_head_q <= open_ring;
+    end
+  end
+
+  assign gather_head = gather_head_q;
 
   // W BEAT REGISTER
   logic              w_valid_q;
@@ -202,8 +249,23 @@ module hdc_wlb
     end
   end
 
+  // The gather register and the head slot's buffer row load whenever a beat
+  // waits for an open line, used or not. A beat that is not used is merged
+  // again in the next cycle with the same result, so the row holds the whole
+  // line once its last beat is in. The load strobe has a register of its own,
+  // which keeps the use strobe off the wide register and the buffer macros.
+  logic gather_load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_load_q <= 1'b0;
+    end else begin
+      gather_load_q <= (wready_o ? wvalid_i : w_valid_q) && gather_ready_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (w_use) begin
+    if (gather_load_q) begin
       acc_data_q   <= merged_data;
       acc_mask_q   <= merged_mask;
       acc_poison_q <= merged_poison;
@@ -225,7 +287,6 @@ module hdc_wlb
 
   // BUFFER WRITE
   entry_t write_entry;
-  logic   line_write;
 
   assign line_write = w_use && line_end;
   assign write_entry.data = merged_data;
@@ -260,7 +321,7 @@ module hdc_wlb
       .re_i   (pull_take),
       .raddr_i(pull_slot),
       .rdata_o(read_entry),
-      .we_i   (line_write),
+      .we_i   (gather_load_q),
       .waddr_i(gather_head.slot),
       .wdata_i(write_entry)
   );
@@ -270,7 +331,49 @@ module hdc_wlb
   logic              open_go;
 
   assign open_go = open_take_o;
-  assign issue_head = ring_q[issue_ptr_q[SLOT_W-1:0]].slot;
+
+  // ISSUE HEAD
+  // Like the gather head, the line at the issue pointer sits in a register,
+  // so that the ordering checks start from flops.
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    line_addr_t         line;
+    axi_id_t            id;
+    logic [BURST_W-1:0] entry;
+  } issue_t;
+
+  issue_t              issue_head_q;
+  issue_t              issue_open;
+  issue_t              issue_next;
+  logic   [ PTR_W-1:0] issue_next_ptr;
+  logic   [SLOT_W-1:0] issue_next_slot;
+
+  assign issue_open = '{slot: free_slot, line: open_line_i, id: open_id_i, entry: open_entry_i};
+  assign issue_next_ptr = issue_ptr_q + PTR_W'(1);
+  assign issue_next_slot = ring_q[issue_next_ptr[SLOT_W-1:0]].slot;
+
+  always_comb begin
+    if (issue_next_ptr == open_ptr_q) begin
+      issue_next = issue_open;
+    end else begin
+      issue_next.slot  = issue_next_slot;
+      issue_next.line  = line_q[issue_next_slot];
+      issue_next.id    = id_q[issue_next_slot];
+      issue_next.entry = entry_q[issue_next_slot];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_head_q <= '0;
+    end else if (issue_take_i) begin
+      issue_head_q <= issue_next;
+    end else if (issue_ptr_q == open_ptr_q) begin
+      issue_head_q <= issue_open;
+    end
+  end
+
+  assign issue_head = issue_head_q.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,13 +404,37 @@ module hdc_wlb
         end
       end
       if (line_write) begin
-        partial_q[gather_head.slot] <= !(&merged_mask);
         gather_ptr_q <= gather_ptr_q + PTR_W'(1);
+      end
+      if (written_q) begin
+        partial_q[written_slot_q] <= written_partial_q;
       end
       if (issue_take_i) begin
         issue_ptr_q <= issue_ptr_q + PTR_W'(1);
       end
     end
+  end
+
+  // WRITTEN LINES
+  // The slot table learns of a gathered line a cycle after the buffer write,
+  // to keep the line strobe's load small. The line becomes issuable in that
+  // same cycle, through its own pointer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q     <= 1'b0;
+      written_ptr_q <= '0;
+    end else begin
+      written_q <= line_write;
+      if (written_q) begin
+        written_ptr_q <= written_ptr_q + PTR_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    written_slot_q        <= gather_head.slot;
+    written_partial_q     <= !(&merged_mask);
+    written_late_poison_q <= gather_head.plan.revisit_tail && merged_poison;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,24 +454,37 @@ module hdc_wlb
       for (int slot = 0; slot < int'(SLOTS); slot++) begin
         if (open_go && (free_slot == SLOT_W'(slot))) begin
           late_poison_q[slot] <= 1'b0;
-        end else if (line_write && gather_head.plan.revisit_tail && merged_poison &&
-                     (revisit_slot_q == SLOT_W'(slot))) begin
+        end else if (written_q && written_late_poison_q && (revisit_slot_q == SLOT_W'(slot))) begin
           late_poison_q[slot] <= 1'b1;
         end
       end
     end
   end
 
-  assign issue_valid_o = (issue_ptr_q != gather_ptr_q) &&
+  assign issue_valid_o = (issue_ptr_q != written_ptr_q) &&
                          !(revisit_open_q && (issue_head == revisit_slot_q));
   assign issue_slot_o = issue_head;
-  assign issue_line_o = line_q[issue_head];
-  assign issue_id_o = id_q[issue_head];
+  assign issue_line_o = issue_head_q.line;
+  assign issue_id_o = issue_head_q.id;
   assign issue_partial_o = partial_q[issue_head];
-  assign issue_entry_o = entry_q[issue_head];
+  assign issue_entry_o = issue_head_q.entry;
 
-  assign line_done_o = done_i;
-  assign line_done_entry_o = entry_q[done_slot_i];
+  // Completions reach the burst counts a cycle late, which only delays B
+  logic               line_done_q;
+  logic [BURST_W-1:0] line_done_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_done_q       <= 1'b0;
+      line_done_entry_q <= '0;
+    end else begin
+      line_done_q       <= done_i;
+      line_done_entry_q <= entry_q[done_slot_i];
+    end
+  end
+
+  assign line_done_o = line_done_q;
+  assign line_done_entry_o = line_done_entry_q;
 
   // PULL DATA
   // The read lands a cycle after the pull, then is corrected into the output queue.
@@ -366,24 +506,22 @@ module hdc_wlb
   logic       [$clog2(OUT_DEPTH+1)-1:0]                         out_count;
   logic                                                         out_pop;
 
+  // The pull's fields are sampled in every cycle, so the late pull strobe
+  // only has to reach the valid bit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
       read_late_poison_q <= 1'b0;
     end else begin
       read_valid_q <= pull_take;
-      if (pull_take) begin
-        read_late_poison_q <= late_poison_q[pull_slot];
-      end
+      read_late_poison_q <= late_poison_q[pull_slot];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pull_take) begin
-      read_bank_q <= pull_i.bank;
-      read_lb_q   <= pull_i.lb;
-      read_line_q <= line_q[pull_slot];
-    end
+    read_bank_q <= pull_i.bank;
+    read_lb_q   <= pull_i.lb;
+    read_line_q <= line_q[pull_slot];
   end
 
   hdc_line_ecc_dec u_data_decode (
@@ -480,6 +618,17 @@ module hdc_wlb
   // CHECKS
   `HDC_ASSERT(open_room_a, open_go |-> ((open_ptr_q - issue_ptr_q) < PTR_W'(SLOTS)))
   `HDC_ASSERT(gather_order_a, (open_ptr_q - gather_ptr_q) <= (open_ptr_q - issue_ptr_q))
+  `HDC_ASSERT(written_order_a, (open_ptr_q - written_ptr_q) <= (open_ptr_q - issue_ptr_q))
+  `HDC_ASSERT(written_lag_a, (gather_ptr_q - written_ptr_q) == PTR_W'(written_q))
+  `HDC_ASSERT(gather_load_a, gather_load_q == (w_valid_q && gather_ready_q))
+  `HDC_ASSERT(gather_ready_a, gather_ready_q == (gather_ptr_q != open_ptr_q))
+  `HDC_ASSERT(idle_first_beat_a, !gather_ready_q |-> (beat_q == '0))
+  `HDC_ASSERT(gather_head_a, gather_ready |-> (gather_head_q == ring_q[gather_ptr_q[SLOT_W-1:0]]))
+  `HDC_ASSERT(issue_head_a, (issue_ptr_q != open_ptr_q) |-> (issue_head_q == issue_t
+                            '{slot: ring_q[issue_ptr_q[SLOT_W-1:0]].slot,
+                            line: line_q[ring_q[issue_ptr_q[SLOT_W-1:0]].slot],
+                            id: id_q[ring_q[issue_ptr_q[SLOT_W-1:0]].slot],
+                            entry: entry_q[ring_q[issue_ptr_q[SLOT_W-1:0]].slot]}))
   `HDC_ASSERT(done_busy_a, done_i |-> busy_q[done_slot_i])
   `HDC_ASSERT(take_valid_a, issue_take_i |-> issue_valid_o)
   `HDC_ASSERT(out_room_a, read_valid_q |-> out_ready)
