@@ -223,7 +223,8 @@ Snoop engine
 
 The snoop engine keeps one table entry per snoop credit (32, small 16). A
 snoop holds its entry from arrival until its response and any data have been
-taken by the link. The link holds an H2D snoop for one cycle, as it does an
+taken by the link. The entry for the next snoop is picked a cycle ahead, the
+lowest free one. The link holds an H2D snoop for one cycle, as it does an
 H2D response, and the engine writes it into the table in the next cycle, so
 a snoop reaches its bank at least two cycles after a GO of the same cycle
 reaches it. The bank needs one (HP-E-14).
@@ -231,16 +232,18 @@ reaches it. The bank needs one (HP-E-14).
 =============  ============================================  =====================================
 Entry state    Meaning                                       Left on
 =============  ============================================  =====================================
-Issue          Waits for the issue register of its bank      Loaded into the register
-Bank           Presented to the bank or in its pipeline      The bank's answer
+Issue          Waits for the issue queue of its bank         Loaded into the queue
+Bank           In the issue queue or the bank's pipeline     The bank's answer
 Parked         Waits for a release of its tracker            ``release_valid`` of that tracker
 Victim         Waits for the victim buffer's issue register  Loaded into the register
 Victim buffer  Looked up in the victim buffer                The victim buffer's answer
 Answered       Response and data on their way out            Both taken by the link
 =============  ============================================  =====================================
 
-- Every bank has its own issue register, loaded by a round-robin pick over
-  the entries in Issue for that bank, so each bank takes one snoop a cycle.
+- Every bank has its own two-place issue queue, loaded by a round-robin pick
+  over the entries in Issue for that bank, so each bank takes one snoop a
+  cycle. The bank's ready only moves the queue, and the pick looks at the
+  queue's registered room.
   A parked entry holds nothing in the bank and is never picked, so it does
   not delay snoops of other lines.
 - A WAIT answer and a release of the named tracker in the same cycle send the
@@ -262,9 +265,11 @@ limit of a bank that sees only snoops.
 
 A line waits for its D2H data credit in the buffer, where its code protects
 it. The link raises the snoop data ready whenever it holds a data credit and
-it is the snoop side's turn, without looking at the snoop valid, and the
-engine reads a line only while that ready is high and no other line is on
-its way out. The line then leaves through a one-entry queue. The decode
+it is the snoop side's turn, without looking at the snoop valid. The next
+line to send is picked into a register by a round-robin over the lines in
+the buffer, and the engine reads it only while that ready is high and no
+other line is on its way out. The line then leaves through a one-entry
+queue. The decode
 corrects a single-bit error and poisons the line on an uncorrectable one,
 and both are reported on ``err_o`` (ESRC_SNOOP, with the line address).
 Containment poisons the line as it enters the queue. The link poisons it
@@ -272,11 +277,15 @@ again when it is first presented, in case the credit was taken in between.
 One line leaves every three cycles, which is ample for forwarded snoops.
 
 The response and the line of two different snoops can be taken in one
-cycle. The engine counts finished snoops and pulses ``snp_free_o`` once a
-cycle while the count is not zero. The link returns one snoop credit per
-pulse.
+cycle. The engine registers the finished snoops, counts them, and pulses
+``snp_free_o`` once a cycle while the count is not zero. The link returns one
+snoop credit per pulse. A credit thus comes back at least two cycles after
+its entry is free, and the entry pick has seen the entry by then.
 
-The victim buffer serves a snoop in two stages. Stage A looks the entry up.
+The victim buffer serves a snoop in two stages. The entry's line address and
+kind are compared as the snoop enters stage A, and its state is checked in
+stage A. An entry that matched then and is still valid holds the same
+victim, because an entry stays empty for a cycle between two victims.
 A dirty victim of host memory that has neither forwarded its line nor sent
 it as EVICT data forwards it (RspIFwdM, or RspVFwdV for SnpCur). Every other
 entry, and an entry whose line address differs from the snoop's, answers
@@ -286,6 +295,11 @@ SnpData and SnpInv mark the entry forwarded in that cycle (HP-T-05). Stage B
 presents the response, and for a forward the line and its poison straight
 from the decode. A later WritePull of a forwarded entry is a host error and
 is asserted against.
+
+The victim buffer's DirtyEvict and CleanEvict requests wait for the link in
+a two-place queue, loaded by a round-robin pick over the entries that still
+have to send one. The link's ready only moves the queue, and one request a
+cycle can still leave.
 
 Bias and flips
 --------------
@@ -388,11 +402,17 @@ handshake, and the tracker index is the access's bias lookup tag, its
 self-snoop tracker and its HBM local ID. Reads take the lowest free tracker
 and writes the highest, so a read and a write can be accepted in one cycle.
 Reads may hold at most three quarters of the trackers. When a read and a
-write arrive with one tracker free, the write gets it.
+write arrive with one tracker free, the write gets it. Both picks are kept in
+registers, made a cycle ahead for every outcome of the two handshakes, so the
+request ports see only flops. A retired tracker can be picked from the second
+cycle after its completion handshake.
 
 Each tracker steps through the following states. Every outgoing channel has
 its own round-robin pick among the trackers that ask for it and its own
-output register, so one access per cycle can move on each channel.
+output register, so one access per cycle can move on each channel. The picked
+completion and the picked HBM write wait in a register of their own for the
+line buffer's read port, and HBM write responses are registered before they
+reach the trackers.
 
 =============  ===============================================================
 Step           Tracker waits for
@@ -414,18 +434,22 @@ Line order
 ~~~~~~~~~~
 
 The engine orders host accesses per line in handshake order. Each line keeps
-a chain of its accesses. A new access compares its line with the trackers
-that hold the youngest access of a line (each has a tail flag) and waits on
-the one that matches. A read and a write of one line accepted in one cycle are chained with
-the write first. An access starts only when the one ahead of it is
-performed, a read when its line is in the line buffer and a write when HBM
-has answered it. Completions are not part of the chain, so a held read
-completion never delays a write of its line. A tail that is performed in the
-acceptance cycle is not linked to, because its wake-up pulse would be
-missed. Accesses to different lines never wait for each other.
+a chain of its accesses. A new access is linked in the cycle after its
+handshake, while it still waits. It compares its line with the trackers that
+hold the youngest access of a line (each has a tail flag) and waits on the
+one that matches, and that tracker gives up its flag at the end of the cycle.
+Accesses accepted in the same cycle are left out of the comparison, and a
+read and a write of one line accepted in one cycle are chained with the write
+first. An access starts only when the one ahead of it is performed, a read
+when its line is in the line buffer and a write when HBM has answered it.
+Completions are not part of the chain, so a held read completion never
+delays a write of its line. An access ahead that is performed in the linking
+cycle is not waited for, because its wake-up pulse comes before the link.
+Accesses to different lines never wait for each other.
 
-The bias lookup is sent at acceptance, in parallel with the wait for the
-line. The lookup result is used whenever the access starts, which BI-T-07
+The device memory window is checked in the linking cycle, and the bias lookup
+is sent from the cycle after, in parallel with the wait for the line. The
+lookup result is used whenever the access starts, which BI-T-07
 allows, because the flip sequencer snapshots ``rd_busy_o`` and
 ``wr_busy_o`` at the bit change and waits for every access in the snapshot.
 
@@ -464,8 +488,12 @@ byte mask and poison bit under one SECDED code of 65 data bits.
 
 The single write port is shared by host writes at acceptance and by fills.
 A fill owns the port unless a host write was held for it in the last
-contention, so neither waits more than one cycle. The read port serves a
-merge first, and completions and HBM writes take turns for the rest. Every
+contention, so neither waits more than one cycle. The fill gives that turn up
+whether or not the host write is taken, so the fill never waits for the host
+handshake. A merge enters the fill stage like any fill and reads the host
+bytes from there in the next cycle. The read port serves that read first, and
+completions and HBM writes take turns for the rest, so the port is settled
+from flops. Every
 read is decoded in the next cycle by one shared decoder. A single-bit error
 is corrected and logged as correctable. An uncorrectable error poisons the
 line and is logged as uncorrectable. A mask that cannot be trusted is

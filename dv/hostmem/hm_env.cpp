@@ -443,6 +443,12 @@ void Env::sample() {
   bool rd_take = rd_presenting_ && rd_ready;
   bool wr_take = wr_presenting_ && wr_ready;
   if (rd_take && wr_take && accesses[rd_cur_].line == accesses[wr_cur_].line) same_cycle_pairs++;
+  std::vector<uint64_t> taken_now;
+  if (rd_take) taken_now.push_back(accesses[rd_cur_].line);
+  if (wr_take) taken_now.push_back(accesses[wr_cur_].line);
+  for (uint64_t line : taken_now)
+    if (std::find(taken_last_.begin(), taken_last_.end(), line) != taken_last_.end()) next_cycle_same_line++;
+  taken_last_ = taken_now;
   if (wr_take) {
     accept(accesses[wr_cur_]);
     wr_presenting_ = false;
@@ -697,9 +703,10 @@ void Env::final_check() {
                 hdc::hex(have.data).c_str(), hdc::hex(want.data).c_str());
     lines++;
   }
-  chk.info("%llu reads and %llu writes completed, %u lines compared, %llu merges, %llu same-cycle pairs",
+  chk.info("%llu reads and %llu writes completed, %u lines compared, %llu merges, %llu same-cycle pairs, "
+           "%llu lines taken again in the next cycle",
            (unsigned long long)reads_done, (unsigned long long)writes_done, lines, (unsigned long long)merges_seen,
-           (unsigned long long)same_cycle_pairs);
+           (unsigned long long)same_cycle_pairs, (unsigned long long)next_cycle_same_line);
 }
 
 }  // namespace hm_tb

@@ -177,6 +177,7 @@ class Env {
 
   // COUNTERS FOR TESTS
   uint64_t same_cycle_pairs = 0;
+  uint64_t next_cycle_same_line = 0;  // a line taken in the cycle after a handshake of the same line
   uint64_t write_cpl_while_read_held = 0;
   uint64_t merges_seen = 0;
   uint64_t reads_done = 0, writes_done = 0;
@@ -215,6 +216,7 @@ class Env {
   // host side
   std::deque<uint64_t> rd_q_, wr_q_;
   bool rd_presenting_ = false, wr_presenting_ = false;
+  std::vector<uint64_t> taken_last_;  // lines taken in the last cycle
   uint64_t rd_cur_ = 0, wr_cur_ = 0;
   std::map<unsigned, uint64_t> rd_tags_, wr_tags_;  // tag to access in flight
   bool rd_cpl_seen_ = false;

@@ -128,7 +128,21 @@ void test_order(Env& env) {
     else
       env.write_random(line, env.rng.chance(0.3), env.rng.chance(0.1));
   }
+  // Runs on one line into an idle engine, so that an access is taken while the one ahead of
+  // it is still being linked into the line's chain
+  for (unsigned run = 0; run < 4; run++) {
+    uint64_t line = (run % 2) ? world.device_line(0, 5 + run) : world.host_line(0, 5 + run);
+    env.drain();
+    for (unsigned round = 0; round < 12; round++) {
+      if (round % 2 == 1)
+        env.write_random(line, env.rng.chance(0.3), false);
+      else
+        env.read(line);
+    }
+  }
   env.final_check();
+  env.chk.check(env.next_cycle_same_line >= 16, "%llu lines taken in the cycle after the same line, expected 16",
+                (unsigned long long)env.next_cycle_same_line);
 }
 
 void test_pair(Env& env) {

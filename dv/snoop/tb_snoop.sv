@@ -177,6 +177,8 @@ module tb_snoop;
   int unsigned errors_expected[2];
   int unsigned errors_seen[2];
   int unsigned flips_seen[5];
+  logic contain_low[256];  // containment held low through the snoop's life so far
+  logic contain_high[256];  // containment held high through the snoop's life so far
 
   // Parking, by slot: tracker and answer cycle, and whether a release has come since
   int park_trk[SLOTS];
@@ -285,6 +287,15 @@ module tb_snoop;
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
+      // The engine may take containment at any point of a snoop's life, so its data poison
+      // is only fixed by containment that stayed the same from the snoop's issue to its data.
+      for (int tag = 0; tag < 256; tag++) begin
+        if (snoops[tag].live) begin
+          contain_low[tag] &= !contain;
+          contain_high[tag] &= contain;
+        end
+      end
+
       // HOST SIDE: RESPONSES AND DATA
       if (rsp_valid && rsp_ready) begin
         int tag;
@@ -334,8 +345,14 @@ module tb_snoop;
             end
           end
           check(seen == snoops[tag].data, $sformatf("snoop data of tag %0d differs", tag));
-          check(data.poison == (want_poison || contain), $sformatf(
-                "snoop data poison %0b, expected %0b", data.poison, want_poison || contain));
+          if (contain_low[tag] || contain_high[tag]) begin
+            check(data.poison == (want_poison || contain_high[tag]), $sformatf(
+                  "snoop data poison %0b, expected %0b", data.poison,
+                  want_poison || contain_high[tag]));
+          end else begin
+            check(data.poison || !want_poison, $sformatf(
+                  "snoop data of a poisoned line lost its poison while containment changed"));
+          end
           snoops[tag].data_seen = 1;
         end
       end
@@ -622,6 +639,8 @@ module tb_snoop;
           item.flip_granule = 0;
           item.released = 0;
           snoops[tag] = item;
+          contain_low[tag] = !contain;
+          contain_high[tag] = contain;
           lines[line].snooped = 1;
           host_credits--;
           snoops_sent++;

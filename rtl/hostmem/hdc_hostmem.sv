@@ -103,7 +103,6 @@ module hdc_hostmem
   trk_vec_t                  locked_q;
   trk_vec_t                  error_q;
   trk_vec_t                  log_q;  // HBM write error not yet logged
-  count_t                    free_count_q;
   count_t                    read_count_q;
   line_addr_t [TRACKERS-1:0] addr_view;
 
@@ -138,7 +137,8 @@ module hdc_hostmem
 
   // ACCEPT
   // Reads take the lowest free tracker and writes the highest, so both can be accepted in
-  // one cycle. A read leaves the last free tracker to a write presented with it.
+  // one cycle. A read leaves the last free tracker to a write presented with it. Both picks
+  // are made a cycle ahead, so the handshake sees only flops.
   logic     rd_accept;
   logic     wr_accept;
   slot_t    rd_slot;
@@ -146,45 +146,143 @@ module hdc_hostmem
   logic     lb_host_block;
   logic     poison_room;
   logic     wr_open;
+  logic     rd_open;
   trk_vec_t live_tail;
   trk_vec_t rd_tail_hit;
   trk_vec_t wr_tail_hit;
   logic     same_line;
+  trk_vec_t free_left;
+  trk_vec_t rd_pick_q;  // lowest free tracker, one-hot
+  trk_vec_t wr_pick_q;  // highest free tracker, one-hot
+  logic     pick_shared;  // one tracker left for both
+  trk_vec_t rd_pick_next                                [4];
+  trk_vec_t wr_pick_next                                [4];
 
-  always_comb begin
-    rd_slot = '0;
-    wr_slot = '0;
-    for (int trk = int'(TRACKERS) - 1; trk >= 0; trk--) begin
-      if (!busy_q[trk]) rd_slot = slot_t'(trk);
-    end
-    for (int trk = 0; trk < int'(TRACKERS); trk++) begin
-      if (!busy_q[trk]) wr_slot = slot_t'(trk);
+  // Prefix OR in log steps rather than a carry chain
+  function automatic trk_vec_t lowest_of(trk_vec_t vector);
+    trk_vec_t below;
+    below = vector << 1;
+    for (int unsigned step = 1; step < TRACKERS; step = step * 2) below = below | (below << step);
+    return vector & ~below;
+  endfunction
+
+  function automatic trk_vec_t highest_of(trk_vec_t vector);
+    trk_vec_t reversed;
+    trk_vec_t first;
+    trk_vec_t result;
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) reversed[trk] = vector[TRACKERS-1-trk];
+    first = lowest_of(reversed);
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) result[trk] = first[TRACKERS-1-trk];
+    return result;
+  endfunction
+
+  // Next picks for each outcome of the two handshakes, so that only the final choice waits
+  // for them. Index bit 0 is a read taken, bit 1 a write taken. A tracker that retires is
+  // picked from the cycle after next, so the completion handshakes stay off this path.
+  assign free_left = ~busy_q & ~rd_pick_q & ~wr_pick_q;
+
+  for (genvar taken = 0; taken < 4; taken++) begin : gen_pick_next
+    trk_vec_t free_then;
+
+    assign free_then = (free_left | rd_pick_q | wr_pick_q) &
+                       ~((taken & 1) != 0 ? rd_pick_q : '0) & ~((taken & 2) != 0 ? wr_pick_q : '0);
+    assign rd_pick_next[taken] = lowest_of(free_then);
+    assign wr_pick_next[taken] = highest_of(free_then);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pick_q <= trk_vec_t'(1);
+      wr_pick_q <= trk_vec_t'(1) << (TRACKERS - 1);
+    end else begin
+      rd_pick_q <= rd_pick_next[{wr_accept, rd_accept}];
+      wr_pick_q <= wr_pick_next[{wr_accept, rd_accept}];
     end
   end
 
-  assign wr_open = enable_i && (free_count_q != '0) && !lb_host_block && poison_room;
+  assign rd_slot = slot_of(rd_pick_q);
+  assign wr_slot = slot_of(wr_pick_q);
+
+  assign pick_shared = (rd_pick_q == wr_pick_q);
+  assign wr_open = enable_i && (|wr_pick_q) && !lb_host_block && poison_room;
   assign wr_req_ready_o = wr_open;
   assign wr_accept = wr_req_valid_i && wr_open;
-  assign rd_req_ready_o = enable_i && (read_count_q < count_t'(READ_LIMIT)) &&
-      ((free_count_q > count_t'(1)) || ((free_count_q == count_t'(1)) && !wr_accept));
+  assign rd_open = enable_i && (read_count_q < count_t'(READ_LIMIT)) && (|rd_pick_q);
+  assign rd_req_ready_o = rd_open && !(pick_shared && wr_accept);
   assign rd_accept = rd_req_valid_i && rd_req_ready_o;
 
-  assign rd_alloc = rd_accept ? (trk_vec_t'(1) << rd_slot) : '0;
-  assign wr_alloc = wr_accept ? (trk_vec_t'(1) << wr_slot) : '0;
+  // Only a tracker that both picks share looks at the write handshake
+  assign rd_alloc = (rd_req_valid_i && rd_open) ? (rd_pick_q & ~wr_alloc) : '0;
+  assign wr_alloc = wr_accept ? wr_pick_q : '0;
 
   // LINE ORDER
   // Each line keeps a chain of its accesses in handshake order, and an access starts only
-  // when the one ahead of it is performed. A tail that is performed in this cycle is not
-  // linked to, because its wake-up would be missed.
-  always_comb begin
-    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-      live_tail[trk]   = busy_q[trk] && tail_q[trk] && !done_q[trk] && !performing[trk];
-      rd_tail_hit[trk] = live_tail[trk] && (addr_q[trk] == rd_req_i.addr);
-      wr_tail_hit[trk] = live_tail[trk] && (addr_q[trk] == wr_req_i.addr);
+  // when the one ahead of it is performed. A new access is linked in the cycle after its
+  // handshake, while it still waits: its line is looked up among the tails then, and the
+  // tail it finds gives up its mark at the end of that cycle. Accesses taken in the same
+  // cycle are left out of the lookup, and a read taken with a write of its line is ordered
+  // behind the write. An access ahead that is performed in the linking cycle is not waited
+  // for, because its wake-up passes before the link is made.
+  trk_vec_t   link_rd_new_q;  // accepted last cycle, link still open
+  trk_vec_t   link_wr_new_q;
+  logic       link_rd_valid_q;
+  logic       link_wr_valid_q;
+  logic       link_same_q;  // read and write of one line
+  line_addr_t link_rd_addr_q;
+  line_addr_t link_wr_addr_q;
+  logic       rd_devmem;
+  logic       wr_devmem;
+  trk_vec_t   link_rd_hit;
+  trk_vec_t   link_wr_hit;
+  trk_vec_t   link_rd_ahead;
+  trk_vec_t   link_wr_ahead;
+  logic       link_rd_wait;
+  logic       link_wr_wait;
+  slot_t      link_rd_on;
+  slot_t      link_wr_on;
+
+  assign same_line = (rd_req_i.addr == wr_req_i.addr);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_rd_new_q   <= '0;
+      link_wr_new_q   <= '0;
+      link_rd_valid_q <= 1'b0;
+      link_wr_valid_q <= 1'b0;
+      link_same_q     <= 1'b0;
+      link_rd_addr_q  <= '0;
+      link_wr_addr_q  <= '0;
+    end else begin
+      link_rd_new_q   <= rd_alloc;
+      link_wr_new_q   <= wr_alloc;
+      link_rd_valid_q <= rd_accept;
+      link_wr_valid_q <= wr_accept;
+      link_same_q     <= same_line;
+      link_rd_addr_q  <= rd_req_i.addr;
+      link_wr_addr_q  <= wr_req_i.addr;
     end
   end
 
-  assign same_line   = (rd_req_i.addr == wr_req_i.addr);
+  always_comb begin
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      live_tail[trk] = busy_q[trk] && tail_q[trk] && !done_q[trk] && !link_rd_new_q[trk] &&
+          !link_wr_new_q[trk];
+      rd_tail_hit[trk] = live_tail[trk] && (addr_q[trk] == link_rd_addr_q);
+      wr_tail_hit[trk] = live_tail[trk] && (addr_q[trk] == link_wr_addr_q);
+    end
+  end
+
+  assign link_rd_hit   = !link_rd_valid_q ? '0 :
+                         (link_wr_valid_q && link_same_q) ? link_wr_new_q : rd_tail_hit;
+  assign link_wr_hit = link_wr_valid_q ? wr_tail_hit : '0;
+  assign rd_devmem = is_devmem(csr_i, link_rd_addr_q);
+  assign wr_devmem = is_devmem(csr_i, link_wr_addr_q);
+  assign link_rd_ahead = link_rd_hit & ~performing;
+  assign link_wr_ahead = link_wr_hit & ~performing;
+  assign link_rd_wait = |link_rd_ahead;
+  assign link_wr_wait = |link_wr_ahead;
+  assign link_rd_on = slot_of(link_rd_hit);
+  assign link_wr_on = slot_of(link_wr_hit);
 
   assign bias_answer = bias_rsp_valid_i ? (trk_vec_t'(1) << bias_rsp_i.tag[SLOT_W-1:0]) : '0;
 
@@ -201,11 +299,19 @@ module hdc_hostmem
 
   assign window_base = {csr_i.devmem_base, (PAGE_OFFSET_W - LINE_OFFSET_W)'(0)};
 
+  // The picked write waits in a register for the line buffer's read port, and HBM write
+  // answers are registered before they reach the trackers.
   trk_vec_t     wr_want;
   trk_vec_t     wr_grant;
   slot_t        wr_trk;
   logic         wr_pick_ready;
   hbm_wr_pick_t wr_pick;
+  logic         wr_load;
+  logic         hbm_pick_valid_q;
+  hbm_wr_pick_t hbm_pick_q;  // line address, made relative to the window on its way out
+  hbm_wr_pick_t hbm_pick;
+  logic         wr_rsp_valid_q;
+  hbm_wr_rsp_t  wr_rsp_q;
 
   always_comb begin
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
@@ -220,21 +326,47 @@ module hdc_hostmem
       .rst_ni   (rst_ni),
       .req_i    (wr_want),
       .gnt_o    (wr_grant),
-      .advance_i(wr_pick_ready)
+      .advance_i(wr_load)
   );
 
   assign wr_trk = slot_of(wr_grant);
   assign wr_pick.trk = hm_trk_t'(wr_trk);
-  assign wr_pick.hbm_addr = addr_q[wr_trk] - window_base;
-  assign wr_sent = wr_pick_ready ? wr_grant : '0;
-  assign wr_answer = hbm_wr_rsp_valid_i ? (trk_vec_t'(1) << hbm_wr_rsp_i.id[SLOT_W-1:0]) : '0;
+  assign wr_pick.hbm_addr = addr_q[wr_trk];
+  assign wr_load = (|wr_want) && (!hbm_pick_valid_q || wr_pick_ready);
+  assign wr_sent = wr_load ? wr_grant : '0;
+  assign hbm_pick.trk = hbm_pick_q.trk;
+  assign hbm_pick.hbm_addr = hbm_pick_q.hbm_addr - window_base;
+  assign wr_answer = wr_rsp_valid_q ? (trk_vec_t'(1) << wr_rsp_q.id[SLOT_W-1:0]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hbm_pick_valid_q <= 1'b0;
+      hbm_pick_q <= '0;
+      wr_rsp_valid_q <= 1'b0;
+      wr_rsp_q <= '0;
+    end else begin
+      if (wr_load) begin
+        hbm_pick_valid_q <= 1'b1;
+        hbm_pick_q <= wr_pick;
+      end else if (wr_pick_ready) begin
+        hbm_pick_valid_q <= 1'b0;
+      end
+      wr_rsp_valid_q <= hbm_wr_rsp_valid_i;
+      if (hbm_wr_rsp_valid_i) wr_rsp_q <= hbm_wr_rsp_i;
+    end
+  end
 
   // READ COMPLETIONS
+  // The picked completion waits in a register for the line buffer's read port, so the
+  // port's choice does not follow the tracker search.
   trk_vec_t rd_cpl_want;
   trk_vec_t rd_cpl_grant;
   slot_t    rd_cpl_trk;
   logic     cpl_req_ready;
   cpl_req_t cpl_req;
+  logic     cpl_load;
+  logic     cpl_req_valid_q;
+  cpl_req_t cpl_req_q;
   logic     presented_valid;
   slot_t    presented_trk;
   logic     rd_done_valid;
@@ -253,7 +385,7 @@ module hdc_hostmem
       .rst_ni   (rst_ni),
       .req_i    (rd_cpl_want),
       .gnt_o    (rd_cpl_grant),
-      .advance_i(cpl_req_ready)
+      .advance_i(cpl_load)
   );
 
   assign rd_cpl_trk   = slot_of(rd_cpl_grant);
@@ -262,7 +394,20 @@ module hdc_hostmem
   assign cpl_req.keep = devmem_q[rd_cpl_trk] && !device_q[rd_cpl_trk];
   assign cpl_req.zero = !devmem_q[rd_cpl_trk];
   assign cpl_req.addr = addr_q[rd_cpl_trk];
-  assign rd_cpl_sent  = cpl_req_ready ? rd_cpl_grant : '0;
+  assign cpl_load     = (|rd_cpl_want) && (!cpl_req_valid_q || cpl_req_ready);
+  assign rd_cpl_sent  = cpl_load ? rd_cpl_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_req_valid_q <= 1'b0;
+      cpl_req_q <= '0;
+    end else if (cpl_load) begin
+      cpl_req_valid_q <= 1'b1;
+      cpl_req_q <= cpl_req;
+    end else if (cpl_req_ready) begin
+      cpl_req_valid_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     presented = wr_cpl_sent;
@@ -380,9 +525,9 @@ module hdc_hostmem
       .stage_pop_o      (stage_pop),
       .fill_valid_o     (fill_valid),
       .fill_trk_o       (fill_trk),
-      .cpl_req_valid_i  (|rd_cpl_want),
+      .cpl_req_valid_i  (cpl_req_valid_q),
       .cpl_req_ready_o  (cpl_req_ready),
-      .cpl_req_i        (cpl_req),
+      .cpl_req_i        (cpl_req_q),
       .rd_cpl_valid_o   (rd_cpl_valid_o),
       .rd_cpl_ready_i   (rd_cpl_ready_i),
       .rd_cpl_o         (rd_cpl_o),
@@ -392,9 +537,9 @@ module hdc_hostmem
       .retry_trk_o      (rd_retry_trk),
       .done_valid_o     (rd_done_valid),
       .done_trk_o       (rd_done_trk),
-      .wr_pick_valid_i  (|wr_want),
+      .wr_pick_valid_i  (hbm_pick_valid_q),
       .wr_pick_ready_o  (wr_pick_ready),
-      .wr_pick_i        (wr_pick),
+      .wr_pick_i        (hbm_pick),
       .hbm_wr_valid_o   (hbm_wr_valid_o),
       .hbm_wr_ready_i   (hbm_wr_ready_i),
       .hbm_wr_o         (hbm_wr_o),
@@ -440,7 +585,7 @@ module hdc_hostmem
         bias_done_q[trk] <= 1'b0;
         device_q[trk] <= 1'b0;
         tail_q[trk] <= 1'b0;
-        wait_q[trk] <= 1'b0;
+        wait_q[trk] <= 1'b1;
         wait_on_q[trk] <= '0;
         done_q[trk] <= 1'b0;
         shown_q[trk] <= 1'b0;
@@ -454,8 +599,8 @@ module hdc_hostmem
         step_q[trk] <= STEP_HOLD;
         busy_q[trk] <= 1'b1;
         write_q[trk] <= wr_new;
-        devmem_q[trk] <= is_devmem(csr_i, wr_new ? wr_req_i.addr : rd_req_i.addr);
-        bias_pend_q[trk] <= is_devmem(csr_i, wr_new ? wr_req_i.addr : rd_req_i.addr);
+        devmem_q[trk] <= 1'b0;
+        bias_pend_q[trk] <= 1'b0;
         bias_done_q[trk] <= 1'b0;
         device_q[trk] <= 1'b0;
         done_q[trk] <= 1'b0;
@@ -465,25 +610,22 @@ module hdc_hostmem
         log_q[trk] <= 1'b0;
         addr_q[trk] <= wr_new ? wr_req_i.addr : rd_req_i.addr;
         tag_q[trk] <= wr_new ? wr_req_i.tag : rd_req_i.tag;
-        // A read accepted with a write of its line is ordered behind the write
-        if (wr_new) begin
-          tail_q[trk] <= !(rd_accept && same_line);
-          wait_q[trk] <= |wr_tail_hit;
-          wait_on_q[trk] <= slot_of(wr_tail_hit);
-        end else if (wr_accept && same_line) begin
-          tail_q[trk] <= 1'b1;
-          wait_q[trk] <= 1'b1;
-          wait_on_q[trk] <= wr_slot;
-        end else begin
-          tail_q[trk] <= 1'b1;
-          wait_q[trk] <= |rd_tail_hit;
-          wait_on_q[trk] <= slot_of(rd_tail_hit);
-        end
+        tail_q[trk] <= 1'b1;
       end else if (busy_q[trk]) begin
-        if ((rd_accept && rd_tail_hit[trk]) || (wr_accept && wr_tail_hit[trk])) begin
-          tail_q[trk] <= 1'b0;
+        if (link_rd_hit[trk] || link_wr_hit[trk]) tail_q[trk] <= 1'b0;
+        if (link_rd_new_q[trk]) begin
+          devmem_q[trk] <= rd_devmem;
+          bias_pend_q[trk] <= rd_devmem;
+          wait_q[trk] <= link_rd_wait;
+          wait_on_q[trk] <= link_rd_on;
+        end else if (link_wr_new_q[trk]) begin
+          devmem_q[trk] <= wr_devmem;
+          bias_pend_q[trk] <= wr_devmem;
+          wait_q[trk] <= link_wr_wait;
+          wait_on_q[trk] <= link_wr_on;
+        end else if (wake) begin
+          wait_q[trk] <= 1'b0;
         end
-        if (wake) wait_q[trk] <= 1'b0;
         if (bias_sent[trk]) bias_pend_q[trk] <= 1'b0;
         if (bias_answer[trk]) begin
           bias_done_q[trk] <= 1'b1;
@@ -525,8 +667,8 @@ module hdc_hostmem
           end
           STEP_WR_WAIT: begin
             if (wr_answer[trk]) begin
-              error_q[trk] <= hbm_wr_rsp_i.error;
-              log_q[trk]   <= hbm_wr_rsp_i.error;
+              error_q[trk] <= wr_rsp_q.error;
+              log_q[trk]   <= wr_rsp_q.error;
               step_q[trk]  <= locked_q[trk] ? STEP_UNLOCK : STEP_CPL;
             end
           end
@@ -545,33 +687,24 @@ module hdc_hostmem
               step_q[trk] <= STEP_FREE;
               busy_q[trk] <= 1'b0;
               tail_q[trk] <= 1'b0;
+              wait_q[trk] <= 1'b1;
             end
           end
           default: ;
         endcase
+      end else begin
+        // A free tracker waits, so the one taken next holds until its link is made
+        wait_q[trk] <= 1'b1;
       end
     end
   end
 
   // COUNTS
-  count_t rd_retired;
-  count_t wr_retired;
-
-  always_comb begin
-    rd_retired = '0;
-    wr_retired = '0;
-    if (wr_cpl_done) wr_retired = count_t'(1);
-    if (rd_done_valid) rd_retired = count_t'(1);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_count_q <= count_t'(TRACKERS);
       read_count_q <= '0;
     end else begin
-      free_count_q <= free_count_q - count_t'(rd_accept) - count_t'(wr_accept) + rd_retired
-          + wr_retired;
-      read_count_q <= read_count_q + count_t'(rd_accept) - rd_retired;
+      read_count_q <= read_count_q + count_t'(rd_accept) - count_t'(rd_done_valid);
     end
   end
 
@@ -589,8 +722,17 @@ module hdc_hostmem
 
   // CHECKS
 `ifndef SYNTHESIS
-  count_t busy_count;
-  count_t read_busy_count;
+  count_t   busy_count;
+  count_t   read_busy_count;
+  trk_vec_t retired_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retired_last_q <= '0;
+    end else begin
+      retired_last_q <= retired;
+    end
+  end
 
   always_comb begin
     busy_count = '0;
@@ -604,7 +746,10 @@ module hdc_hostmem
   // Tracker allocation and the trackers kept for writes
   `HDC_ASSERT_NEVER(alloc_busy_a, (rd_accept && busy_q[rd_slot]) || (wr_accept && busy_q[wr_slot]))
   `HDC_ASSERT_NEVER(alloc_same_a, rd_accept && wr_accept && (rd_slot == wr_slot))
-  `HDC_ASSERT(free_count_a, 32'(free_count_q) == TRACKERS - 32'(busy_count))
+  `HDC_ASSERT(busy_count_a, 32'(busy_count) <= TRACKERS)
+  `HDC_ASSERT(rd_pick_lowest_a, rd_pick_q == lowest_of(~busy_q & ~retired_last_q))
+  `HDC_ASSERT(wr_pick_highest_a, wr_pick_q == highest_of(~busy_q & ~retired_last_q))
+  `HDC_ASSERT_NEVER(link_ahead_twice_a, !$onehot0(link_rd_hit) || !$onehot0(link_wr_hit))
   `HDC_ASSERT(read_count_a, read_count_q == read_busy_count)
   `HDC_ASSERT(read_limit_a, 32'(read_count_q) <= READ_LIMIT)
   `HDC_ASSERT_NEVER(ready_before_enable_a, (rd_req_ready_o || wr_req_ready_o) && !enable_i)
@@ -615,7 +760,7 @@ module hdc_hostmem
   `HDC_ASSERT_NEVER(ss_answer_unasked_a, |(ss_answer & ~busy_q))
   `HDC_ASSERT_NEVER(fill_unasked_a, fill_valid && (step_q[fill_trk] != STEP_FILL))
   `HDC_ASSERT_NEVER(write_answer_unasked_a,
-                    hbm_wr_rsp_valid_i && (step_q[hbm_wr_rsp_i.id[SLOT_W-1:0]] != STEP_WR_WAIT))
+                    wr_rsp_valid_q && (step_q[wr_rsp_q.id[SLOT_W-1:0]] != STEP_WR_WAIT))
   `HDC_ASSERT_NEVER(retire_unsent_a, |(retired & ~presented & ~shown_q))
   `HDC_ASSERT_NEVER(retire_twice_a,
                     wr_cpl_done && rd_done_valid && (wr_cpl_done_trk == rd_done_trk))
@@ -636,7 +781,7 @@ module hdc_hostmem
   `HDC_ASSERT_KNOWN(valid_known_a, {rd_cpl_valid_o, wr_cpl_valid_o, hbm_rd_valid_o, hbm_wr_valid_o})
 
   `HDC_COVER(reads_full_c, read_count_q == count_t'(READ_LIMIT))
-  `HDC_COVER(all_busy_c, free_count_q == '0)
+  `HDC_COVER(all_busy_c, busy_q == '1)
   `HDC_COVER(same_cycle_line_c, rd_accept && wr_accept && same_line)
 `endif
 

@@ -112,9 +112,11 @@ module hdc_hostmem_buf
   logic                   f0_go;
   logic                   merge_read;
   logic                   f1_valid_q;
-  logic                   f1_merge_q;
+  logic                   f1_pend_q;  // merge whose host bytes are not yet read
+  logic                   f1_merge_q;  // host bytes of the merge arrive
   ss_data_t               f1_q;
   logic                   f1_write;
+  logic                   host_turn_q;  // a host write was held for the fill last time
   logic                   event_room;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_source
@@ -148,13 +150,12 @@ module hdc_hostmem_buf
     end
   end
 
-  // A merge reads the host bytes now and needs the fill stage empty. Other fills move
-  // into the stage as it writes.
+  // Fills move into the stage as it writes. A merge reads the host bytes from the stage,
+  // ahead of the other readers, so the read port is settled from flops.
   assign winner_merge = |(source_grant & source_merge);
-  assign f1_write = f1_valid_q && !f1_merge_q && !host_we_i;
-  assign f0_go = (|source_valid) &&
-      (winner_merge ? (!f1_valid_q && event_room) : (!f1_valid_q || f1_write));
-  assign merge_read = f0_go && winner_merge;
+  assign f1_write = f1_valid_q && !f1_pend_q && !f1_merge_q && !host_turn_q;
+  assign f0_go = (|source_valid) && (!f1_valid_q || f1_write);
+  assign merge_read = f1_pend_q && event_room;
   assign stage_pop_o = source_grant[BANKS-1:0] & {BANKS{f0_go}};
   assign hbm_rsp_ready_o = source_grant[SOURCE_HBM] && f0_go;
 
@@ -165,14 +166,16 @@ module hdc_hostmem_buf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f1_valid_q <= 1'b0;
+      f1_pend_q  <= 1'b0;
       f1_merge_q <= 1'b0;
     end else if (f0_go) begin
       f1_valid_q <= 1'b1;
-      f1_merge_q <= winner_merge;
-    end else if (f1_write) begin
-      f1_valid_q <= 1'b0;
-    end else begin
+      f1_pend_q  <= winner_merge;
       f1_merge_q <= 1'b0;
+    end else begin
+      if (f1_write) f1_valid_q <= 1'b0;
+      if (merge_read) f1_pend_q <= 1'b0;
+      f1_merge_q <= merge_read;
     end
   end
 
@@ -187,22 +190,23 @@ module hdc_hostmem_buf
 
   // WRITE PORT
   // Fills and host writes share the port. A fill owns it unless a host write was held
-  // for it last time, so neither side waits more than one cycle.
-  logic                   host_turn_q;
+  // for it last time, so neither side waits more than one cycle. The fill gives the host's
+  // turn up even when the write is not taken, so that its write does not wait for the
+  // host handshake.
   logic                   buffer_we;
   logic       [ROW_W-1:0] buffer_wtrk;
   lb_word_t               buffer_wword;
   line_mask_t             write_mask;
   logic                   write_poison;
 
-  assign host_block_o = f1_valid_q && !f1_merge_q && !host_turn_q;
+  assign host_block_o = f1_valid_q && !f1_pend_q && !f1_merge_q && !host_turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       host_turn_q <= 1'b0;
     end else if (host_block_o && host_wait_i) begin
       host_turn_q <= 1'b1;
-    end else if (f1_valid_q && !f1_merge_q && host_we_i) begin
+    end else if (f1_valid_q && !f1_pend_q && !f1_merge_q) begin
       host_turn_q <= 1'b0;
     end
   end
@@ -274,7 +278,7 @@ module hdc_hostmem_buf
   always_comb begin
     buffer_rtrk = wr_pick_i.trk[ROW_W-1:0];
     if (merge_read) begin
-      buffer_rtrk = winner.trk[ROW_W-1:0];
+      buffer_rtrk = f1_q.trk[ROW_W-1:0];
     end else if (cpl_take) begin
       buffer_rtrk = cpl_req_i.trk[ROW_W-1:0];
     end

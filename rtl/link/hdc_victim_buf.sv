@@ -61,8 +61,10 @@ module hdc_victim_buf
   localparam int unsigned ENTRIES = VB_ENTRIES;
   localparam int unsigned NOTICE_BASE = VB_NOTICE_BASE;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned DIRTY_W = $clog2(DIRTY);
 
   typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [DIRTY_W-1:0] dirty_t;
 
   typedef struct packed {
     logic     valid;
@@ -124,12 +126,17 @@ module hdc_victim_buf
   );
 
   // EVICTION REQUESTS
+  // Requests wait for the link in a two-place queue, so the link's ready only moves the
+  // queue and one request a cycle still goes out.
+  localparam int unsigned REQ_DEPTH = 2;
+
   logic     [ENTRIES-1:0] req_wait;
   logic     [ENTRIES-1:0] req_pick;
   logic                   req_load;
-  logic                   req_slot_valid_q;
-  d2h_req_t               req_slot_q;
-  entry_t                 req_slot_entry_q;
+  logic                   req_room;
+  d2h_req_t               req_in;
+  logic     [        1:0] req_count;
+  entry_t                 req_sent_entry;
   entry_t                 req_pick_entry;
   logic                   req_fire;
 
@@ -154,28 +161,29 @@ module hdc_victim_buf
     end
   end
 
-  assign req_fire = req_slot_valid_q && d2h_req_ready_i;
-  assign req_load = (|req_wait) && (!req_slot_valid_q || d2h_req_ready_i);
+  assign req_load = (|req_wait) && req_room;
+  assign req_in.op = (state_q[req_pick_entry].kind == VB_CLEAN_NOTICE) ?
+                     D2H_CLEAN_EVICT : D2H_DIRTY_EVICT;
+  assign req_in.tag = {TAG_SRC_VICTIM, 3'b000, idx_of(req_pick_entry)};
+  assign req_in.addr = addr_q[req_pick_entry];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_slot_valid_q <= 1'b0;
-      req_slot_q       <= '0;
-      req_slot_entry_q <= '0;
-    end else if (req_load) begin
-      req_slot_valid_q <= 1'b1;
-      req_slot_q.op    <= (state_q[req_pick_entry].kind == VB_CLEAN_NOTICE) ?
-                          D2H_CLEAN_EVICT : D2H_DIRTY_EVICT;
-      req_slot_q.tag <= {TAG_SRC_VICTIM, 3'b000, idx_of(req_pick_entry)};
-      req_slot_q.addr <= addr_q[req_pick_entry];
-      req_slot_entry_q <= req_pick_entry;
-    end else if (req_fire) begin
-      req_slot_valid_q <= 1'b0;
-    end
-  end
+  hdc_fifo #(
+      .T    (d2h_req_t),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (req_load),
+      .in_ready_o (req_room),
+      .in_data_i  (req_in),
+      .out_valid_o(d2h_req_valid_o),
+      .out_ready_i(d2h_req_ready_i),
+      .out_data_o (d2h_req_o),
+      .count_o    (req_count)
+  );
 
-  assign d2h_req_valid_o = req_slot_valid_q;
-  assign d2h_req_o = req_slot_q;
+  assign req_fire = d2h_req_valid_o && d2h_req_ready_i;
+  assign req_sent_entry = entry_of(d2h_req_o.tag[VB_IDX_W-1:0]);
 
   // HOST ANSWERS
   entry_t rsp_entry;
@@ -189,57 +197,83 @@ module hdc_victim_buf
   assign rsp_evicted = h2d_rsp_valid_i && (h2d_rsp_i.op == H2D_GO_I);
 
   // SNOOPS
-  // A snoop is looked up in stage A. One that forwards waits there until the entry's line is in
-  // the RAM, and reads it ahead of the other readers. Stage B presents the answer with the line
-  // from the decode.
-  logic        err_room;
-  logic        snoop_a_valid_q;
-  vb_snp_req_t snoop_a_q;
-  entry_t      snoop_entry;
-  logic        snoop_dirty;
-  logic        snoop_forward;
-  logic        snoop_read_want;
-  logic        snoop_read_go;
-  logic        snoop_advance;
-  logic        snoop_marks;
-  logic        snoop_read_valid;
-  logic        snoop_read_poison;
-  line_data_t  snoop_read_data;
-  logic        snoop_b_valid_q;
-  vb_snp_rsp_t snoop_b_q;
+  // The line is compared as a snoop enters stage A, and the entry's state is checked in A. A
+  // snoop that forwards waits there until the entry's line is in the RAM, and reads it ahead
+  // of the other readers. Stage B presents the answer with the line from the decode. An entry
+  // that matched at entry and is still valid holds the same victim, because an entry is empty
+  // for at least a cycle between two victims.
+  logic                    err_room;
+  logic                    snoop_a_valid_q;
+  snp_slot_t               snoop_a_slot_q;
+  h2d_snp_op_e             snoop_a_op_q;
+  entry_t                  snoop_a_entry_q;
+  logic                    snoop_a_hit_q;  // dirty host victim of the line at entry
+  logic        [DIRTY-1:0] snoop_a_pick_q;  // entry of the snoop, one-hot
+  logic                    snoop_hit_in;
+  logic        [DIRTY-1:0] snoop_live;
+  logic        [DIRTY-1:0] snoop_here;
+  dirty_t                  snoop_in_entry;
+  entry_t                  snoop_entry;
+  logic                    snoop_dirty;
+  logic                    snoop_forward;
+  logic                    snoop_read_want;
+  logic                    snoop_read_go;
+  logic                    snoop_advance;
+  logic                    snoop_marks;
+  logic                    snoop_read_valid;
+  logic                    snoop_read_poison;
+  line_data_t              snoop_read_data;
+  logic                    snoop_b_valid_q;
+  vb_snp_rsp_t             snoop_b_q;
 
   // Banks name the entry by its place in view_o, not by its victim tag.
-  assign snoop_entry = entry_t'(snoop_a_q.idx);
-  assign snoop_dirty = (32'(snoop_a_q.idx) < DIRTY) && state_q[snoop_entry].valid &&
-                       (state_q[snoop_entry].kind == VB_DIRTY_HOST) &&
-                       !state_q[snoop_entry].forwarded && !state_q[snoop_entry].done &&
-                       (addr_q[snoop_entry] == snoop_a_q.addr);
+  assign snoop_in_entry = dirty_t'(snp_i.idx);
+  assign snoop_hit_in = (32'(snp_i.idx) < DIRTY) && state_q[snoop_in_entry].valid &&
+                        (state_q[snoop_in_entry].kind == VB_DIRTY_HOST) &&
+                        (addr_q[snoop_in_entry] == snp_i.addr);
+
+  for (genvar entry = 0; entry < DIRTY; entry++) begin : gen_snoop_live
+    assign snoop_live[entry] = state_q[entry].valid && !state_q[entry].forwarded &&
+                               !state_q[entry].done;
+    assign snoop_here[entry] = state_q[entry].data_here;
+  end
+
+  assign snoop_entry = snoop_a_entry_q;
+  assign snoop_dirty = snoop_a_hit_q && (|(snoop_a_pick_q & snoop_live));
   assign snoop_forward = snoop_a_valid_q && snoop_dirty;
-  assign snoop_read_want = snoop_forward && state_q[snoop_entry].data_here;
+  assign snoop_read_want = snoop_forward && (|(snoop_a_pick_q & snoop_here));
   assign snoop_advance = snoop_a_valid_q && (!snoop_dirty || snoop_read_go);
-  assign snoop_marks = snoop_advance && snoop_dirty && (snoop_a_q.op != SNP_CUR);
+  assign snoop_marks = snoop_advance && snoop_dirty && (snoop_a_op_q != SNP_CUR);
   assign snp_ready_o = !snoop_a_valid_q || snoop_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snoop_a_valid_q <= 1'b0;
-      snoop_a_q <= '0;
+      snoop_a_slot_q <= '0;
+      snoop_a_op_q <= SNP_DATA;
+      snoop_a_entry_q <= '0;
+      snoop_a_hit_q <= 1'b0;
+      snoop_a_pick_q <= '0;
       snoop_b_valid_q <= 1'b0;
       snoop_b_q <= '0;
     end else begin
       if (snp_valid_i && snp_ready_o) begin
         snoop_a_valid_q <= 1'b1;
-        snoop_a_q <= snp_i;
+        snoop_a_slot_q <= snp_i.slot;
+        snoop_a_op_q <= snp_i.op;
+        snoop_a_entry_q <= entry_t'(snp_i.idx);
+        snoop_a_hit_q <= snoop_hit_in;
+        snoop_a_pick_q <= (DIRTY)'(1) << snoop_in_entry;
       end else if (snoop_advance) begin
         snoop_a_valid_q <= 1'b0;
       end
       snoop_b_valid_q <= snoop_advance;
       if (snoop_advance) begin
-        snoop_b_q.slot <= snoop_a_q.slot;
+        snoop_b_q.slot <= snoop_a_slot_q;
         snoop_b_q.data <= snoop_dirty;
         if (!snoop_dirty) begin
           snoop_b_q.rsp <= RSP_I_HIT_I;
-        end else if (snoop_a_q.op == SNP_CUR) begin
+        end else if (snoop_a_op_q == SNP_CUR) begin
           snoop_b_q.rsp <= RSP_V_FWD_V;
         end else begin
           snoop_b_q.rsp <= RSP_I_FWD_M;
@@ -258,8 +292,7 @@ module hdc_victim_buf
   // READ PORT AND OUTPUT QUEUES
   logic   [             DIRTY-1:0] host_read_want;
   logic   [             DIRTY-1:0] hbm_read_want;
-  logic                            read_issue;
-  entry_t                          read_entry;
+  logic   [             DIRTY-1:0] read_pick;
   logic                            decode_valid;
   entry_t                          decode_entry;
   logic   [          GRANULES-1:0] read_corrected;
@@ -286,14 +319,14 @@ module hdc_victim_buf
       .hbm_want_i            (hbm_read_want),
       .addr_i                (addr_q),
       .read_hold_i           (!err_room),
-      .read_issue_o          (read_issue),
       .snoop_want_i          (snoop_read_want),
       .snoop_entry_i         (snoop_entry),
+      .snoop_pick_i          (snoop_a_pick_q),
+      .read_pick_o           (read_pick),
       .snoop_go_o            (snoop_read_go),
       .snoop_valid_o         (snoop_read_valid),
       .snoop_poison_o        (snoop_read_poison),
       .snoop_data_o          (snoop_read_data),
-      .read_entry_o          (read_entry),
       .write_i               (stage_write),
       .write_entry_i         (stage_entry),
       .write_word_i          (stage_word),
@@ -322,6 +355,8 @@ module hdc_victim_buf
 
   // RETIREMENT
   logic       [ENTRIES-1:0] retire_ready;
+  logic       [ENTRIES-1:0] retire_below;
+  logic       [ENTRIES-1:0] retire_onehot;
   entry_t                   retire_entry;
   logic                     retire_pick;
   logic                     retire_valid_q;
@@ -332,16 +367,20 @@ module hdc_victim_buf
         (state_q[entry].data_here || (state_q[entry].kind == VB_CLEAN_NOTICE));
   end
 
+  // Lowest ready entry, by a prefix OR in log steps
   always_comb begin
-    retire_entry = '0;
-    retire_pick  = 1'b0;
-    for (int entry = int'(ENTRIES) - 1; entry >= 0; entry--) begin
-      if (retire_ready[entry]) begin
-        retire_entry = entry_t'(entry);
-        retire_pick  = 1'b1;
-      end
+    retire_below = retire_ready << 1;
+    for (int unsigned step = 1; step < ENTRIES; step = step * 2) begin
+      retire_below = retire_below | (retire_below << step);
+    end
+    retire_onehot = retire_ready & ~retire_below;
+    retire_entry  = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (retire_onehot[entry]) retire_entry = retire_entry | entry_t'(entry);
     end
   end
+
+  assign retire_pick = |retire_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,6 +398,12 @@ module hdc_victim_buf
   assign retire_addr_o  = retire_addr_q;
 
   // ENTRY STATE
+  logic [ENTRIES-1:0] snoop_mark;
+  logic [ENTRIES-1:0] read_clear;
+
+  assign snoop_mark = ENTRIES'(snoop_a_pick_q);
+  assign read_clear = ENTRIES'(read_pick);
+
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry
     logic      alloc;
     vb_alloc_t alloc_info;
@@ -400,10 +445,10 @@ module hdc_victim_buf
           state_q[entry].write_back <= (alloc_info.kind == VB_DIRTY_DEVICE);
           addr_q[entry] <= alloc_info.addr;
         end
-        if (req_load && (req_pick_entry == entry_t'(entry))) begin
+        if (req_load && req_pick[entry]) begin
           state_q[entry].req_wait <= 1'b0;
         end
-        if (req_fire && (req_slot_entry_q == entry_t'(entry))) begin
+        if (req_fire && (req_sent_entry == entry_t'(entry))) begin
           state_q[entry].req_sent <= 1'b1;
         end
         if (data_write) begin
@@ -415,10 +460,10 @@ module hdc_victim_buf
         if (rsp_pull && (rsp_entry == entry_t'(entry))) begin
           state_q[entry].pull <= 1'b1;
         end
-        if (snoop_marks && (snoop_entry == entry_t'(entry))) begin
+        if (snoop_marks && snoop_mark[entry]) begin
           state_q[entry].forwarded <= 1'b1;
         end
-        if (read_issue && (read_entry == entry_t'(entry))) begin
+        if (read_clear[entry]) begin
           state_q[entry].pull <= 1'b0;
           state_q[entry].write_back <= 1'b0;
         end
@@ -427,7 +472,7 @@ module hdc_victim_buf
             (hbm_done && (hbm_done_entry == entry_t'(entry)))) begin
           state_q[entry].done <= 1'b1;
         end
-        if (retire_pick && (retire_entry == entry_t'(entry))) begin
+        if (retire_onehot[entry]) begin
           state_q[entry] <= '0;
           held_q[entry]  <= 1'b0;
         end
@@ -437,6 +482,10 @@ module hdc_victim_buf
     assign view_o[entry].valid = state_q[entry].valid;
     assign view_o[entry].addr  = addr_q[entry];
   end
+
+  // The queue's own ready stands in for its count
+  logic unused_req_count;
+  assign unused_req_count = ^req_count;
 
   logic unused_csr;
   assign unused_csr = ^{csr_i.devmem_limit, csr_i.bias_table_base, csr_i.scrub_interval,
@@ -497,7 +546,20 @@ module hdc_victim_buf
   `HDC_ASSERT_NEVER(pull_of_notice_a, rsp_pull && (state_q[rsp_entry].kind != VB_DIRTY_HOST))
   `HDC_ASSERT_NEVER(host_pull_after_forward_a, rsp_pull && state_q[rsp_entry].forwarded)
 
-  // Snoops
+  // Snoops. The line compared at entry is kept here to check that the entry still holds it.
+  line_addr_t snoop_check_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_check_addr_q <= '0;
+    end else if (snp_valid_i && snp_ready_o) begin
+      snoop_check_addr_q <= snp_i.addr;
+    end
+  end
+
+  `HDC_ASSERT_NEVER(
+      snoop_lookup_differs_a,
+      snoop_a_valid_q && (snoop_dirty != ((32'(snoop_entry) < DIRTY) && state_q[snoop_entry].valid && (state_q[snoop_entry].kind == VB_DIRTY_HOST) && !state_q[snoop_entry].forwarded && !state_q[snoop_entry].done && (addr_q[snoop_entry] == snoop_check_addr_q))))
   `HDC_ASSERT_NEVER(host_snoop_during_pull_a, snoop_forward && state_q[snoop_entry].pull)
   `HDC_ASSERT_NEVER(snoop_idx_range_a, snp_valid_i && (32'(snp_i.idx) >= ENTRIES))
   `HDC_ASSERT_NEVER(snoop_data_lost_a, snoop_b_valid_q && snoop_b_q.data && !snoop_read_valid)

@@ -16,16 +16,16 @@ module hdc_victim_read
     input page_addr_t devmem_base_i,
 
     // Entry table
-    input  logic       [  DIRTY-1:0] host_want_i,   // data owed to the host and in the RAM
-    input  logic       [  DIRTY-1:0] hbm_want_i,    // write-back owed and data in the RAM
-    input  line_addr_t [ENTRIES-1:0] addr_i,
-    input  logic                     read_hold_i,   // no read may start
-    output logic                     read_issue_o,
-    output logic       [ENTRY_W-1:0] read_entry_o,
+    input logic       [  DIRTY-1:0] host_want_i,  // data owed to the host and in the RAM
+    input logic       [  DIRTY-1:0] hbm_want_i,   // write-back owed and data in the RAM
+    input line_addr_t [ENTRIES-1:0] addr_i,
+    input logic                     read_hold_i,  // no read may start
 
     // Snoop reads, ahead of the other readers
     input  logic                     snoop_want_i,
     input  logic       [ENTRY_W-1:0] snoop_entry_i,
+    input  logic       [  DIRTY-1:0] snoop_pick_i,    // snoop_entry_i, one-hot
+    output logic       [  DIRTY-1:0] read_pick_o,     // entry read this cycle, one-hot
     output logic                     snoop_go_o,
     output logic                     snoop_valid_o,   // decoded snoop read
     output logic                     snoop_poison_o,
@@ -69,57 +69,72 @@ module hdc_victim_read
   // READ PORT
   // Host data and HBM write-back take turns at the read port. A snoop read goes first, and its
   // line leaves straight from the decode, because the snoop engine keeps room for it.
-  entry_t     host_read_entry;
-  entry_t     hbm_read_entry;
-  logic       host_read_found;
-  logic       hbm_read_found;
-  out_count_t host_reserved_q;
-  out_count_t hbm_reserved_q;
-  logic       host_read_go;
-  logic       hbm_read_go;
-  logic       read_turn_q;  // host first when set
+  logic                   read_issue;
+  entry_t                 read_entry;
+  entry_t                 host_read_entry;
+  entry_t                 hbm_read_entry;
+  logic                   host_read_found;
+  logic                   hbm_read_found;
+  out_count_t             host_reserved_q;
+  out_count_t             hbm_reserved_q;
+  logic                   host_read_go;
+  logic                   hbm_read_go;
+  logic                   read_turn_q;  // host first when set
+
+  // Lowest wanting entry of each reader, one-hot by a prefix OR in log steps
+  logic       [DIRTY-1:0] host_below;
+  logic       [DIRTY-1:0] hbm_below;
+  logic       [DIRTY-1:0] host_read_pick;
+  logic       [DIRTY-1:0] hbm_read_pick;
 
   always_comb begin
+    host_below = host_want_i << 1;
+    hbm_below  = hbm_want_i << 1;
+    for (int unsigned step = 1; step < DIRTY; step = step * 2) begin
+      host_below = host_below | (host_below << step);
+      hbm_below  = hbm_below | (hbm_below << step);
+    end
+    host_read_pick  = host_want_i & ~host_below;
+    hbm_read_pick   = hbm_want_i & ~hbm_below;
     host_read_entry = '0;
-    host_read_found = 1'b0;
     hbm_read_entry  = '0;
-    hbm_read_found  = 1'b0;
-    for (int entry = int'(DIRTY) - 1; entry >= 0; entry--) begin
-      if (host_want_i[entry]) begin
-        host_read_entry = entry_t'(entry);
-        host_read_found = 1'b1;
-      end
-      if (hbm_want_i[entry]) begin
-        hbm_read_entry = entry_t'(entry);
-        hbm_read_found = 1'b1;
-      end
+    for (int unsigned entry = 0; entry < DIRTY; entry++) begin
+      if (host_read_pick[entry]) host_read_entry = host_read_entry | entry_t'(entry);
+      if (hbm_read_pick[entry]) hbm_read_entry = hbm_read_entry | entry_t'(entry);
     end
   end
+
+  assign host_read_found = |host_want_i;
+  assign hbm_read_found = |hbm_want_i;
 
   assign snoop_go_o = snoop_want_i && !read_hold_i;
 
-  always_comb begin
-    host_read_go = 1'b0;
-    hbm_read_go  = 1'b0;
-    if (read_hold_i || snoop_want_i) begin
-      host_read_go = 1'b0;
-    end else if (host_read_found && (host_reserved_q < out_count_t'(OUT_DEPTH)) &&
-        (read_turn_q || !hbm_read_found || (hbm_reserved_q >= out_count_t'(OUT_DEPTH)))) begin
-      host_read_go = 1'b1;
-    end else if (hbm_read_found && (hbm_reserved_q < out_count_t'(OUT_DEPTH))) begin
-      hbm_read_go = 1'b1;
-    end
-  end
+  // The choice between host data and write-back is made apart from the snoop, which only
+  // holds both back, so the address select does not wait for the snoop's lookup.
+  logic host_room;
+  logic hbm_room;
+  logic host_first;
+  logic hbm_first;
 
-  assign read_issue_o = snoop_go_o || host_read_go || hbm_read_go;
+  assign host_room = (host_reserved_q < out_count_t'(OUT_DEPTH));
+  assign hbm_room = (hbm_reserved_q < out_count_t'(OUT_DEPTH));
+  assign host_first = host_read_found && host_room && (read_turn_q || !hbm_read_found || !hbm_room);
+  assign hbm_first = !host_first && hbm_read_found && hbm_room;
+  assign host_read_go = host_first && !read_hold_i && !snoop_want_i;
+  assign hbm_read_go = hbm_first && !read_hold_i && !snoop_want_i;
+
+  assign read_issue = snoop_go_o || host_read_go || hbm_read_go;
+  assign read_pick_o = ({DIRTY{snoop_go_o}} & snoop_pick_i) |
+                       ({DIRTY{host_read_go}} & host_read_pick) |
+                       ({DIRTY{hbm_read_go}} & hbm_read_pick);
 
   always_comb begin
-    if (snoop_go_o) begin
-      read_entry_o = snoop_entry_i;
-    end else if (host_read_go) begin
-      read_entry_o = host_read_entry;
+    if (snoop_want_i) begin
+      read_entry = snoop_entry_i;
+    end else if (host_first) begin
+      read_entry = host_read_entry;
     end else begin
-      read_entry_o = hbm_read_entry;
+      read_entry = hbm_read_entry;
     end
   end
 
@@ -138,8 +153,8 @@ module hdc_victim_read
       .WIDTH(RAM_WIDTH)
   ) u_data_ram (
       .clk_i  (clk_i),
-      .re_i   (read_issue_o),
-      .raddr_i(dirty_addr_t'(read_entry_o)),
+      .re_i   (read_issue),
+      .raddr_i(dirty_addr_t'(read_entry)),
       .rdata_o(ram_rdata),
       .we_i   (write_i),
       .waddr_i(dirty_addr_t'(write_entry_i)),
@@ -163,12 +178,11 @@ module hdc_victim_read
       read_to_snoop_q <= 1'b0;
       read_entry_q    <= '0;
     end else begin
-      read_valid_q <= read_issue_o;
-      if (read_issue_o) begin
-        read_to_host_q  <= host_read_go;
-        read_to_snoop_q <= snoop_go_o;
-        read_entry_q    <= read_entry_o;
-      end
+      // Only the valid flag is qualified, which keeps the read decision's fan-out small
+      read_valid_q    <= read_issue;
+      read_to_host_q  <= host_read_go;
+      read_to_snoop_q <= snoop_go_o;
+      read_entry_q    <= read_entry;
     end
   end
 
@@ -222,7 +236,7 @@ module hdc_victim_read
   assign host_out.data = read_data;
 
   assign hbm_out.id = hbm_local_id_t'(idx_of(read_entry_q));
-  assign hbm_out.addr = addr_i[read_entry_q] - {devmem_base_i, {PAGE_LINE_W{1'b0}}};
+  assign hbm_out.addr = addr_i[dirty_addr_t'(read_entry_q)] - {devmem_base_i, {PAGE_LINE_W{1'b0}}};
   assign hbm_out.poison = read_poison;
   assign hbm_out.mask = '1;
   assign hbm_out.data = read_data;
@@ -277,7 +291,7 @@ module hdc_victim_read
   `HDC_ASSERT(host_reserved_a, 32'(host_reserved_q) <= OUT_DEPTH && host_reserved_q >= host_count)
   `HDC_ASSERT(hbm_reserved_a, 32'(hbm_reserved_q) <= OUT_DEPTH && hbm_reserved_q >= hbm_count)
   `HDC_ASSERT_NEVER(read_two_a, host_read_go && hbm_read_go)
-  `HDC_ASSERT_NEVER(read_held_a, read_hold_i && read_issue_o)
+  `HDC_ASSERT_NEVER(read_held_a, read_hold_i && read_issue)
   `HDC_ASSERT_NEVER(snoop_read_range_a, snoop_go_o && (32'(snoop_entry_i) >= DIRTY))
   `HDC_ASSERT_NEVER(write_range_a, write_i && (32'(write_entry_i) >= DIRTY))
 `endif

@@ -71,34 +71,50 @@ module hdc_snoop
   // ARRIVAL
   // The link holds the snoop for a cycle and the table for another, so a snoop reaches its
   // bank at least two cycles after a GO of the same cycle reaches it (HP-E-14).
-  logic      [SLOTS-1:0] slot_free;
-  snp_slot_t             arrive_slot;
-  logic                  arrive_found;
+  // The slot for the next snoop is picked a cycle ahead. A slot freed in a cycle is seen
+  // by the pick of the next, before its credit can bring a snoop back.
+  logic [SLOTS-1:0] slot_free;
+  logic [SLOTS-1:0] arrive_pick_q;  // lowest free slot, one-hot
+  logic [SLOTS-1:0] pick_left;
+  logic [SLOTS-1:0] pick_below;
+  logic             arrive_found;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_free
     assign slot_free[slot] = (entry_q[slot].state == SLOT_FREE);
   end
 
+  // Lowest of the slots left, by a prefix OR in log steps
   always_comb begin
-    arrive_slot  = '0;
-    arrive_found = 1'b0;
-    for (int slot = int'(SLOTS) - 1; slot >= 0; slot--) begin
-      if (slot_free[slot]) begin
-        arrive_slot  = snp_slot_t'(slot);
-        arrive_found = 1'b1;
-      end
+    pick_left  = slot_free & ~(snp_valid_i ? arrive_pick_q : '0);
+    pick_below = pick_left << 1;
+    for (int unsigned step = 1; step < SLOTS; step = step * 2) begin
+      pick_below = pick_below | (pick_below << step);
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_pick_q <= (SLOTS)'(1);
+    end else begin
+      arrive_pick_q <= pick_left & ~pick_below;
+    end
+  end
+
+  assign arrive_found = |arrive_pick_q;
+
   // BANK ISSUE
-  // One register per bank holds the snoop presented to it. A bank is given a snoop only while
-  // the data buffer has a staging place for its answer.
+  // A two-place queue per bank holds the snoops presented to it, so that the bank's ready
+  // only moves the queue and one snoop a cycle still goes in. A bank is given a snoop only
+  // while the data buffer has a staging place for its answer.
+  localparam int unsigned ISSUE_DEPTH = 2;
+
   logic          [BANKS-1:0][SLOTS-1:0] issue_want;
   logic          [BANKS-1:0][SLOTS-1:0] issue_grant;
   logic          [BANKS-1:0]            issue_load;
+  logic          [BANKS-1:0]            issue_room;
+  logic          [BANKS-1:0][      1:0] issue_count;
   logic          [BANKS-1:0]            bank_room;
-  logic          [BANKS-1:0]            issue_valid_q;
-  bank_snp_req_t [BANKS-1:0]            issue_q;
+  bank_snp_req_t [BANKS-1:0]            issue_in;
   snp_slot_t     [BANKS-1:0]            issue_slot;
   logic          [SLOTS-1:0]            slot_issued;
 
@@ -125,26 +141,30 @@ module hdc_snoop
       end
     end
 
-    assign issue_load[bank] = (|issue_want[bank]) && bank_room[bank] &&
-                              (!issue_valid_q[bank] || bank_snp_ready_i[bank]);
+    assign issue_load[bank] = (|issue_want[bank]) && bank_room[bank] && issue_room[bank];
+    assign issue_in[bank].slot = issue_slot[bank];
+    assign issue_in[bank].op = entry_q[slot_sel_t'(issue_slot[bank])].op;
+    assign issue_in[bank].addr = entry_q[slot_sel_t'(issue_slot[bank])].addr;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        issue_valid_q[bank] <= 1'b0;
-        issue_q[bank] <= '0;
-      end else if (issue_load[bank]) begin
-        issue_valid_q[bank] <= 1'b1;
-        issue_q[bank].slot <= issue_slot[bank];
-        issue_q[bank].op <= entry_q[slot_sel_t'(issue_slot[bank])].op;
-        issue_q[bank].addr <= entry_q[slot_sel_t'(issue_slot[bank])].addr;
-      end else if (bank_snp_ready_i[bank]) begin
-        issue_valid_q[bank] <= 1'b0;
-      end
-    end
-
-    assign bank_snp_valid_o[bank] = issue_valid_q[bank];
-    assign bank_snp_o[bank] = issue_q[bank];
+    hdc_fifo #(
+        .T    (bank_snp_req_t),
+        .DEPTH(ISSUE_DEPTH)
+    ) u_issue_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (issue_load[bank]),
+        .in_ready_o (issue_room[bank]),
+        .in_data_i  (issue_in[bank]),
+        .out_valid_o(bank_snp_valid_o[bank]),
+        .out_ready_i(bank_snp_ready_i[bank]),
+        .out_data_o (bank_snp_o[bank]),
+        .count_o    (issue_count[bank])
+    );
   end
+
+  // The queue's own ready stands in for its count
+  logic unused_issue_count;
+  assign unused_issue_count = ^issue_count;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_issued
     assign slot_issued[slot] = issue_load[slot_bank[slot]] && issue_grant[slot_bank[slot]][slot];
@@ -322,7 +342,7 @@ module hdc_snoop
     logic          rsp_sent_now;
     logic          data_sent_now;
 
-    assign arrive = snp_valid_i && (arrive_slot == snp_slot_t'(slot));
+    assign arrive = snp_valid_i && arrive_pick_q[slot];
     assign bank_answer = bank_rsp_i[slot_bank[slot]];
     assign bank_hit = bank_rsp_valid_i[slot_bank[slot]] && (bank_answer.slot == snp_slot_t'(slot));
     assign wake = bank_release_valid_i[slot_bank[slot]] &&
@@ -409,9 +429,12 @@ module hdc_snoop
 
   // CREDITS BACK TO THE LINK
   // A response and a line of two different snoops can finish in one cycle, and the link takes
-  // one free pulse a cycle, so frees are counted and returned one at a time.
+  // one free pulse a cycle, so frees are counted and returned one at a time. The frees are
+  // registered before the count, to keep the link's ready off the adder.
   logic  free_by_rsp;
   logic  free_by_data;
+  logic  free_rsp_q;
+  logic  free_data_q;
   owed_t owed_q;
 
   assign free_by_rsp = rsp_fire && complete[slot_sel_t'(rsp_slot_q)];
@@ -420,9 +443,13 @@ module hdc_snoop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q <= '0;
+      free_rsp_q  <= 1'b0;
+      free_data_q <= 1'b0;
+      owed_q      <= '0;
     end else begin
-      owed_q <= owed_q + owed_t'(free_by_rsp) + owed_t'(free_by_data) - owed_t'(owed_q != '0);
+      free_rsp_q  <= free_by_rsp;
+      free_data_q <= free_by_data;
+      owed_q      <= owed_q + owed_t'(free_rsp_q) + owed_t'(free_data_q) - owed_t'(owed_q != '0);
     end
   end
 
@@ -444,7 +471,9 @@ module hdc_snoop
 
   assign slots_used = owed_t'($countones(~slot_free));
 
-  `HDC_ASSERT(slot_count_a, 32'(held_q) == 32'(slots_used) + 32'(owed_q))
+  `HDC_ASSERT(slot_count_a,
+              32'(held_q) == 32'(slots_used) + 32'(owed_q) + 32'(free_rsp_q) + 32'(free_data_q))
+  `HDC_ASSERT(arrive_pick_a, $onehot0(arrive_pick_q) && ((arrive_pick_q & ~slot_free) == '0))
   `HDC_ASSERT(slot_limit_a, 32'(held_q) <= SLOTS)
   `HDC_ASSERT_NEVER(arrive_table_full_a, snp_valid_i && !arrive_found)
   `HDC_ASSERT(free_count_a, 32'(free_by_rsp) + 32'(free_by_data) == $countones(complete))
@@ -463,13 +492,13 @@ module hdc_snoop
                        bank_snp_o[bank])
     `HDC_ASSERT_NEVER(
         issue_not_in_bank_a,
-        issue_valid_q[bank] && (entry_q[slot_sel_t'(issue_q[bank].slot)].state != SLOT_BANK))
+        bank_snp_valid_o[bank] && (entry_q[slot_sel_t'(bank_snp_o[bank].slot)].state != SLOT_BANK))
     `HDC_ASSERT_NEVER(answer_not_in_bank_a,
                       bank_rsp_valid_i[bank] && ((entry_q[slot_sel_t'(bank_rsp_i[bank].slot)].state != SLOT_BANK) ||
         (slot_bank[slot_sel_t'(bank_rsp_i[bank].slot)] != bank_sel_t'(bank))))
     `HDC_ASSERT_NEVER(answer_while_presented_a,
-                      bank_rsp_valid_i[bank] && issue_valid_q[bank] &&
-                      (issue_q[bank].slot == bank_rsp_i[bank].slot))
+                      bank_rsp_valid_i[bank] && bank_snp_valid_o[bank] &&
+                      (bank_snp_o[bank].slot == bank_rsp_i[bank].slot))
     `HDC_ASSERT_NEVER(data_not_expected_a,
                       bank_data_valid_i[bank] &&
         !((entry_q[slot_sel_t'(bank_data_i[bank].slot)].state == SLOT_ANSWERED) &&
@@ -489,8 +518,8 @@ module hdc_snoop
     `HDC_ASSERT_KNOWN(state_known_a, entry_q[slot].state)
     `HDC_ASSERT_NEVER(state_unknown_value_a, entry_q[slot].state > SLOT_ANSWERED)
     `HDC_ASSERT_NEVER(parked_slot_presented_a,
-                      (entry_q[slot].state == SLOT_PARKED) && issue_valid_q[slot_bank[slot]] &&
-                      (issue_q[slot_bank[slot]].slot == snp_slot_t'(slot)))
+                      (entry_q[slot].state == SLOT_PARKED) && bank_snp_valid_o[slot_bank[slot]] &&
+                      (bank_snp_o[slot_bank[slot]].slot == snp_slot_t'(slot)))
     `HDC_ASSERT_NEVER(data_without_forward_a, entry_q[slot].data_here && !entry_q[slot].data)
     `HDC_ASSERT_NEVER(progress_while_unanswered_a,
                       (entry_q[slot].state != SLOT_ANSWERED) &&

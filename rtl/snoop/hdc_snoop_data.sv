@@ -171,9 +171,15 @@ module hdc_snoop_data
   assign write_slot_o  = written_slot_q;
 
   // BUFFER READ
+  // The next line to send is picked into a register, and read from there. A line is read
+  // only while the link can take one and no other line is on its way, so a line waits for
+  // its data credit in the protected RAM. The link's ready does not look at our valid.
   logic         [SLOTS-1:0] read_grant;
+  logic                     pick_load;
+  logic                     pick_valid_q;
+  snp_slot_t                pick_slot;
+  snp_slot_t                read_slot_q;  // picked slot, read when the link can take it
   logic                     read_go;
-  snp_slot_t                read_slot;
   out_count_t               out_reserved_q;
   buffer_word_t             ram_rdata;
 
@@ -184,22 +190,33 @@ module hdc_snoop_data
       .rst_ni   (rst_ni),
       .req_i    (read_want_i),
       .gnt_o    (read_grant),
-      .advance_i(read_go)
+      .advance_i(pick_load)
   );
 
-  // A line is read only while the link can take one and no other line is on its way, so a line
-  // waits for its data credit in the protected RAM. The link's ready does not look at our valid.
-  assign read_go = (|read_want_i) && data_ready_i && (out_reserved_q == '0);
-
   always_comb begin
-    read_slot = '0;
+    pick_slot = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (read_grant[slot]) read_slot = read_slot | snp_slot_t'(slot);
+      if (read_grant[slot]) pick_slot = pick_slot | snp_slot_t'(slot);
     end
   end
 
-  assign read_issue_o = read_go;
-  assign read_slot_o  = read_slot;
+  assign pick_load = (|read_want_i) && !pick_valid_q;
+  assign read_go   = pick_valid_q && data_ready_i && (out_reserved_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      read_slot_q  <= '0;
+    end else if (pick_load) begin
+      pick_valid_q <= 1'b1;
+      read_slot_q  <= pick_slot;
+    end else if (read_go) begin
+      pick_valid_q <= 1'b0;
+    end
+  end
+
+  assign read_issue_o = pick_load;
+  assign read_slot_o  = pick_slot;
 
   hdc_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -207,7 +224,7 @@ module hdc_snoop_data
   ) u_buffer_ram (
       .clk_i  (clk_i),
       .re_i   (read_go),
-      .raddr_i(slot_addr_t'(read_slot)),
+      .raddr_i(slot_addr_t'(read_slot_q)),
       .rdata_o(ram_rdata),
       .we_i   (write_any),
       .waddr_i(slot_addr_t'(write_line.slot)),
@@ -217,8 +234,8 @@ module hdc_snoop_data
   // READ DECODE
   logic                                                        decode_valid_q;
   snp_slot_t                                                   decode_slot_q;
-  snp_tag_t                                                    decode_tag_q;
-  line_addr_t                                                  decode_addr_q;
+  snp_tag_t                                                    decode_tag;
+  line_addr_t                                                  decode_addr;
   line_data_t                                                  decode_data;
   logic                                                        decode_poison_bit;
   logic       [          GRANULES-1:0][GRANULE_CHECK_BITS-1:0] decode_syndrome;
@@ -226,21 +243,22 @@ module hdc_snoop_data
   logic       [          GRANULES-1:0]                         decode_uncorrectable;
   logic       [GRANULE_CHECK_BITS-1:0]                         decode_first_syndrome;
 
+  // The slot's tag and address are read in the decode cycle, from the table that keeps
+  // them until the line has left.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decode_valid_q <= 1'b0;
       decode_slot_q  <= '0;
-      decode_tag_q   <= '0;
-      decode_addr_q  <= '0;
     end else begin
       decode_valid_q <= read_go;
       if (read_go) begin
-        decode_slot_q <= read_slot;
-        decode_tag_q  <= tag_i[slot_addr_t'(read_slot)];
-        decode_addr_q <= addr_i[slot_addr_t'(read_slot)];
+        decode_slot_q <= read_slot_q;
       end
     end
   end
+
+  assign decode_tag  = tag_i[slot_addr_t'(decode_slot_q)];
+  assign decode_addr = addr_i[slot_addr_t'(decode_slot_q)];
 
   hdc_line_pecc_dec u_decode (
       .data_i         (ram_rdata.data),
@@ -271,7 +289,7 @@ module hdc_snoop_data
 
   assign out_in.slot = decode_slot_q;
   assign out_in.data.kind = D2H_DATA_SNOOP;
-  assign out_in.data.tag = req_tag_t'(decode_tag_q);
+  assign out_in.data.tag = req_tag_t'(decode_tag);
   assign out_in.data.poison = decode_poison_bit || (|decode_uncorrectable) || contain_i;
   assign out_in.data.data = decode_data;
 
@@ -314,7 +332,7 @@ module hdc_snoop_data
       err_q.src <= ESRC_SNOOP;
       err_q.unit <= '0;
       err_q.syndrome <= decode_first_syndrome;
-      err_q.addr <= decode_addr_q;
+      err_q.addr <= decode_addr;
     end
   end
 
@@ -335,7 +353,7 @@ module hdc_snoop_data
   end
   `HDC_ASSERT_NEVER(out_overflow_a, decode_valid_q && !out_push_ready)
   `HDC_ASSERT(out_reserved_a, out_reserved_q >= out_count)
-  `HDC_ASSERT_NEVER(read_while_written_a, read_go && write_any && (read_slot == write_line.slot))
+  `HDC_ASSERT_NEVER(read_while_written_a, read_go && write_any && (read_slot_q == write_line.slot))
   `HDC_ASSERT_STABLE(data_stable_a, data_valid_o, data_ready_i, data_o)
   `HDC_ASSERT(write_one_grant_a, $onehot0(stage_grant))
 `endif
