@@ -79,22 +79,31 @@ Read path
 The ingress splits a burst into line operations and gives each read a
 reorder-buffer slot. A line operation crosses the crossbar in its own
 registered cycle into a two-entry input queue of its bank, which is bypassed
-when empty. The bank arbiter picks it, and the tag pipeline runs five
-stages:
+when empty. The bank arbiter picks it a cycle ahead, and the tag pipeline
+runs five stages:
 
-1. Arbitrate. The winner drives the tag RAM address.
+1. Stage 1 register. The pick of the cycle before is held here, and the tag
+   RAM address and enable are registered beside it, so the RAM pins see only
+   flops.
 2. SRAM read. The whole set is read, one SECDED word per way.
-3. Syndrome. Syndromes for every way, and the tracker and victim lookups.
-4. Correct and compare. Corrected tags are compared, and the victim way is
-   chosen in parallel from the raw state bits, the pseudo-LRU flops and the
-   ways that trackers reserve.
+3. Syndrome. Syndromes for every way, the tracker and victim lookups, and
+   the device-memory test of every way.
+4. Correct and compare. The raw tags are compared while the row is
+   corrected, because a row with any error is rewritten and replayed at
+   stage 5 and uses no compare result. The victim way is chosen in parallel
+   from the raw state bits, the pseudo-LRU flops and the ways that trackers
+   reserve.
 5. Way select. Hit way, state action, pseudo-LRU update, tracker allocation
    and the tag row write.
 
 The data array follows with two stages, the SRAM read with the syndrome,
 then correction. Correction always takes its stage, so corrected and clean
-data have the same latency. Read data returns over the crossbar, bypasses
-the reorder buffer when it is the oldest for its ID, and leaves on R. The
+data have the same latency. Stage 4 registers the array's enable for every
+operation that may use the array, and its way for all but a tracker pass,
+whose way comes from the tracker. Stage 5 then decides only whether the
+array is written, and a read that it does not use is harmless. Read data
+returns over the crossbar, bypasses the reorder buffer when it is the oldest
+for its ID, and leaves on R. The
 containment poison of a line is sampled with its first R beat and held for
 the second beat in the small build, so both beats of a line agree.
 
@@ -109,9 +118,11 @@ delivers the data to the request that missed and to up to three merged
 reads. Other requests to the line park in the wait buffer and replay in
 order after the install.
 
-The pseudo-LRU bits of a set are read for stage 4 and updated at stage 5,
-and the victim choice skips the ways that trackers reserve. Misses to one
-set that overlap in the pipeline therefore evict in no fixed order.
+The pseudo-LRU bits of a set are read at stage 3 and updated from stage 5,
+and the victim choice skips the ways that trackers reserve. The update is
+registered and written a cycle later, and a read of that set in the cycle
+between takes the new bits. Misses to one set that overlap in the pipeline
+therefore evict in no fixed order.
 
 Write path
 ----------
@@ -142,9 +153,11 @@ Pipeline rules
 --------------
 
 - The tag and data RAMs are single-port macros without write masks. A tag
-  write rewrites the whole row from the corrected values of stage 4, and the
-  arbiter leaves stage 1 empty in the cycle of the write. A data write uses
-  a fixed slot reserved at issue.
+  write rewrites the whole row from the corrected values of stage 4. Stage 4
+  reserves the RAM for the cycle of the write, and the registered address
+  then points at the row of stage 5. In that cycle stage 1 holds its
+  operation and the arbiter picks nothing. A data write uses a fixed slot
+  reserved at issue.
 - Every stage-5 action that changes what a later lookup sees (tag write,
   tracker or victim allocation, lock release, parking) replays every younger
   operation to the same set in stages 2 to 4. A bypass into stages 3 and 4
@@ -162,10 +175,11 @@ Pipeline rules
   writes to one line would otherwise starve that request. Passing is needed
   only to break the cycle where every tracker waits for the host and the
   host waits for a host-memory tracker held by a self-snoop.
-- Every operation that can park reserves a wait-buffer entry at stage 1 and
-  gives it back at stage 5 if it does not park. A released entry keeps its
-  slot until it leaves stage 5 without parking, and an operation that reads
-  the data array keeps it until the correct stage shows no replay is needed.
+- Every operation that can park reserves a wait-buffer entry when the
+  arbiter picks it and gives it back at stage 5 if it does not park. A
+  released entry keeps its slot until it leaves stage 5 without parking, and
+  an operation that reads the data array keeps it until the correct stage
+  shows no replay is needed.
 - A replay decided at the data correct stage must not put an operation
   behind younger operations to its line that have already passed stage 5.
   Stage 4 therefore compares its line against a read of the line in stage 5
@@ -619,11 +633,11 @@ Receive pool note after the H2D data         3 cycles
 Pool data after the pool read handshake      2 cycles
 H2D response at its owner                    1 cycle after arrival
 Bias lookup hit, answer after the handshake  3 cycles, at most 16 in flight
-Snoop or self-snoop answer after handshake   5 cycles (stage 5 and a register)
+Snoop or self-snoop answer after handshake   6 cycles (stage 5 and a register)
 Forwarded line after its answer              2 cycles
 ``release_valid_o`` after a tracker frees    2 cycles, more when several free
                                              together
-``maint_done_o`` after the pass's handshake  5 cycles, 7 for a scrub of a valid
+``maint_done_o`` after the pass's handshake  6 cycles, 8 for a scrub of a valid
                                              way, the cycle after the GO-E for
                                              ``MOP_OWN``
 ===========================================  ==================================
@@ -737,12 +751,12 @@ Budgets
 ============================  ================================================  ========
 Target                        Path                                              Cycles
 ============================  ================================================  ========
-Idle read hit, first R beat   AR at 0, ingress split 1, crossbar 2, tag stages  11 of 12
-                              3 to 7, data stages 8 and 9, return crossbar 10,
-                              R register 11
-Snoop response, idle          Snoop in 0, snoop table 1, issue register 2,      10 of 16
-                              tag stages 3 to 7, snoop table 8, response
-                              register 9, D2H register 10
+Idle read hit, first R beat   AR at 0, ingress split 1, crossbar 2, arbiter 3,  12 of 12
+                              tag stages 4 to 8, data stages 9 and 10, return
+                              crossbar 11, R register 12
+Snoop response, idle          Snoop in 0, snoop table 1, issue register 2,      11 of 16
+                              arbiter 3, tag stages 4 to 8, snoop table 9,
+                              response register 10, D2H register 11
 ============================  ================================================  ========
 
 Snoops win the arbiter, the pipeline never stalls after stage 1, and the

@@ -176,7 +176,7 @@ bool test_data_ecc(Env& env) {
     env.steps(20);
     Op& hit = serial_read(env, line, 1);
     unsigned latency = unsigned(hit.first_valid_cycle - hit.accept_cycle);
-    env.chk.check(latency == 7, "%s: read hit with a corrected data bit took %u cycles, expected 7", kind_name(kind),
+    env.chk.check(latency == 8, "%s: read hit with a corrected data bit took %u cycles, expected 8", kind_name(kind),
                   latency);
     env.chk.check(env.errs.data_correctable > before, "%s: single-bit data error not reported as correctable",
                   kind_name(kind));

@@ -17,7 +17,7 @@ using hdc::LineMask;
 namespace {
 
 constexpr uint64_t kDrain = 200000;
-constexpr unsigned kIdleHitCycles = 7;  // request presented to an idle bank until rsp_valid_o
+constexpr unsigned kIdleHitCycles = 8;  // request presented to an idle bank until rsp_valid_o
 
 void start(Env& env) {
   env.reset_pulse(4);

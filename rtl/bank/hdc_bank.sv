@@ -134,6 +134,7 @@ module hdc_bank
   bank_op_t                                                           s1_op;
   logic                                                               s1_wait_reserve;
   logic                                                               s1_rsp_reserve;
+  logic                                                               s1_held;
   logic                                                               port_room;
   logic                                                               rsp_room;
   logic                                                               fix_valid;
@@ -145,6 +146,7 @@ module hdc_bank
   trk_idx_t                                                           pass_trk;
   bank_op_e                                                           pass_kind;
   line_addr_t                                                         pass_line;
+  lb_idx_t                                                            pass_lb;
   logic                                                               release_valid;
   bank_op_t                                                           release_op;
   logic                                                               release_take;
@@ -161,6 +163,7 @@ module hdc_bank
     pass_op.kind = pass_kind;
     pass_op.req.addr = pass_line;
     pass_op.trk = pass_trk;
+    pass_op.fix_lb = pass_lb;
     pass_op.rsp_res = 1'b1;
   end
 
@@ -209,7 +212,7 @@ module hdc_bank
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .enable_i         (init_done_o),
-      .block_i          (st5.valid && st5.tag_slot),
+      .block_i          (s1_held),
       .req_valid_i      (req_valid_i),
       .req_ready_o      (req_ready_o),
       .req_i            (req_i),
@@ -285,6 +288,7 @@ module hdc_bank
       .init_done_o     (init_done_o),
       .s1_valid_i      (s1_valid),
       .s1_op_i         (s1_op),
+      .s1_held_o       (s1_held),
       .tag_we_i        (tag_we),
       .tag_row_i       (tag_row),
       .replay_i        (replay),
@@ -542,6 +546,7 @@ module hdc_bank
       .pass_trk_o       (pass_trk),
       .pass_kind_o      (pass_kind),
       .pass_line_o      (pass_line),
+      .pass_lb_o        (pass_lb),
       .pass_take_i      (pass_take),
       .pass_back_i      (pass_back),
       .pass_back_idx_i  (st5.op.trk),
@@ -646,9 +651,9 @@ module hdc_bank
       .WAYS(WAYS)
   ) u_data (
       .clk_i          (clk_i),
-      .req_i          (data_req),
+      .req_i          (st5.data_ce),
       .we_i           (data_we),
-      .line_i         ({st5.set[SET_BITS-1:0], data_way[WAY_BITS-1:0]}),
+      .line_i         ({st5.data_set[SET_BITS-1:0], data_way[WAY_BITS-1:0]}),
       .wdata_i        (lb_read_data),
       .wbad_i         (data_wbad),
       .data_o         (array_data),
@@ -790,6 +795,7 @@ module hdc_bank
   `HDC_ASSERT_NEVER(
       data_and_tag_write_a,
       data_we && !tag_we && trk_view.install && st5.valid && !st5.replay && (st5.op.kind inside {BOP_INSTALL, BOP_WRITE_PASS}))
+  `HDC_ASSERT_NEVER(data_enable_a, data_req && !st5.data_ce)
   `HDC_ASSERT_INIT(vb_entries_a, VB_ENTRIES <= (1 << VB_IDX_W))
   `HDC_ASSERT_INIT(bank_a, BANK < CFG.banks)
 

@@ -56,7 +56,7 @@ package hdc_bank_pkg;
     fix_idx_t   fix;          // fix-up queue entry
     logic       fix_poison;   // fix-up marks a dirty line poisoned
     logic       fix_rewrite;  // fix-up writes a scrubbed line back corrected
-    lb_idx_t    fix_lb;
+    lb_idx_t    fix_lb;       // line buffer of a fix-up or a tracker pass
     logic       wait_held;    // released from the wait buffer, entry kept
     wait_idx_t  wait_idx;
     logic       wait_res;     // holds a wait-buffer reservation
@@ -132,6 +132,9 @@ package hdc_bank_pkg;
     logic [7:0]               syndrome;
     logic                     victim_ok;
     way_t                     victim_way;
+    way_t                     data_way;       // data array way, but for an install or write pass
+    logic                     data_ce;        // stage 5 may use the data array
+    set_t                     data_set;       // copy of set that drives only the data array
     tag_word_t                victim_word;
     logic                     victim_devmem;
     logic                     trk_hit;

@@ -127,7 +127,7 @@ module hdc_bank_stage5
   assign victim_dirty = victim_word.state == MESI_M;
   assign victim_notice = victim_word.state == MESI_E && victim_host_owned;
   assign victim_line = {victim_word.tag[TAG_BITS-1:0], st5_i.set[SET_BITS-1:0], BANK_BITS'(BANK)};
-  assign lb_read_o = (op.kind == BOP_FIXUP) ? op.fix_lb : view_i.lb;
+  assign lb_read_o = op.fix_lb;
   assign lb_release_fix_lb_o = op.fix_lb;
   assign upgrade = st5_i.hit;
   assign no_alloc = op.kind == BOP_READ && !op.req.alloc && !st5_i.devmem;
@@ -144,7 +144,6 @@ module hdc_bank_stage5
   logic          pass_vb_alloc;
   vb_alloc_t     pass_vb_alloc_rec;
   logic          pass_data_req;
-  way_t          pass_data_way;
   data_op_t      pass_data_op;
   logic          pass_snp_valid;
   logic          pass_lb_take;
@@ -179,7 +178,6 @@ module hdc_bank_stage5
       .vb_alloc_o     (pass_vb_alloc),
       .vb_alloc_rec_o (pass_vb_alloc_rec),
       .data_req_o     (pass_data_req),
-      .data_way_o     (pass_data_way),
       .data_op_o      (pass_data_op),
       .snp_rsp_valid_o(pass_snp_valid),
       .snp_rsp_o      (pass_snp_rsp),
@@ -211,8 +209,10 @@ module hdc_bank_stage5
     plru_way_o = st5_i.hit_way;
     data_req_o = 1'b0;
     data_we_o = 1'b0;
-    data_way_o = st5_i.hit_way;
-    data_wbad_o = '0;
+    // The way is chosen at stage 4, ahead of the decision to access the array
+    data_way_o = (op.kind inside {BOP_INSTALL, BOP_WRITE_PASS}) ? view_i.way : st5_i.data_way;
+    // The granules to poison matter only on a write, which takes them from the buffer
+    data_wbad_o = lb_bad_i;
     data_op_o = '0;
     data_op_o.op = op;
     data_op_o.clean = (hit_word.state == MESI_S) || (hit_word.state == MESI_E);
@@ -273,7 +273,6 @@ module hdc_bank_stage5
             vb_alloc_o = pass_vb_alloc;
             vb_alloc_rec_o = pass_vb_alloc_rec;
             data_req_o = pass_data_req;
-            data_way_o = pass_data_way;
             data_op_o = pass_data_op;
             lb_take_o = pass_lb_take;
           end
@@ -297,8 +296,6 @@ module hdc_bank_stage5
               plru_way_o = view_i.way;
               data_req_o = 1'b1;
               data_we_o = 1'b1;
-              data_way_o = view_i.way;
-              data_wbad_o = lb_bad_i;
             end
             data_op_o.valid = 1'b1;
             data_op_o.kind = DT_PASS;
@@ -332,8 +329,6 @@ module hdc_bank_stage5
               if (st5_i.hit && st5_i.hit_way == op.pass.way) begin
                 data_req_o  = 1'b1;
                 data_we_o   = 1'b1;
-                data_way_o  = op.pass.way;
-                data_wbad_o = lb_bad_i;
               end
             end else if (st5_i.hit && op.fix_poison && hit_word.state == MESI_M) begin
               tag_we_o = 1'b1;
@@ -450,7 +445,6 @@ module hdc_bank_stage5
                     vb_alloc_rec_o.idx = dirty_grant_i.idx;
                     vb_alloc_rec_o.kind = victim_host_owned ? VB_DIRTY_HOST : VB_DIRTY_DEVICE;
                     data_req_o = 1'b1;
-                    data_way_o = st5_i.victim_way;
                     data_op_o.valid = 1'b1;
                     data_op_o.kind = DT_VICTIM;
                     data_op_o.vb = dirty_grant_i.idx;
@@ -482,6 +476,8 @@ module hdc_bank_stage5
   // CHECKS
   `HDC_ASSERT_NEVER(write_without_slot_a, tag_we_o && !st5_i.tag_slot)
   `HDC_ASSERT_NEVER(alloc_and_park_a, alloc_o && park_o)
+  `HDC_ASSERT_NEVER(pass_lb_a, st5_i.valid && (op.kind inside {BOP_INSTALL, BOP_WRITE_PASS}) &&
+                                   view_i.install && op.fix_lb != view_i.lb)
   `HDC_ASSERT_NEVER(victim_without_grant_a,
                     vb_alloc_o && !(dirty_grant_i.valid || notice_grant_i.valid))
   `HDC_ASSERT_NEVER(park_pass_a, park_o && !parks)

@@ -45,7 +45,6 @@ module hdc_bank_stage5_pass
     output logic      vb_alloc_o,
     output vb_alloc_t vb_alloc_rec_o,
     output logic      data_req_o,
-    output way_t      data_way_o,
     output data_op_t  data_op_o,
 
     // Answers
@@ -108,7 +107,6 @@ module hdc_bank_stage5_pass
     vb_alloc_o = 1'b0;
     vb_alloc_rec_o = '{idx: '0, kind: VB_CLEAN_NOTICE, addr: evict_line};
     data_req_o = 1'b0;
-    data_way_o = st5_i.hit_way;
     data_op_o = '0;
     data_op_o.op = op;
     data_op_o.tag_poison = hit_word.poison;
@@ -243,7 +241,6 @@ module hdc_bank_stage5_pass
                   lb_take_o = 1'b1;
                   data_op_o.lb = lb_free_i;
                   data_req_o = 1'b1;
-                  data_way_o = way;
                   data_op_o.valid = 1'b1;
                   data_op_o.kind = DT_SCRUB;
                   data_op_o.op.req.addr = evict_line;
@@ -279,7 +276,6 @@ module hdc_bank_stage5_pass
                   vb_alloc_rec_o.idx = dirty_grant_i.idx;
                   vb_alloc_rec_o.kind = evict_host_owned ? VB_DIRTY_HOST : VB_DIRTY_DEVICE;
                   data_req_o = 1'b1;
-                  data_way_o = evict_way;
                   data_op_o.valid = 1'b1;
                   data_op_o.kind = DT_VICTIM;
                   data_op_o.vb = dirty_grant_i.idx;

@@ -15,9 +15,10 @@ module hdc_tag_pipe
     input  csr_cfg_t csr_i,
     output logic     init_done_o,
 
-    // Stage 1
-    input logic     s1_valid_i,
-    input bank_op_t s1_op_i,
+    // Arbiter pick, registered into stage 1
+    input  logic     s1_valid_i,
+    input  bank_op_t s1_op_i,
+    output logic     s1_held_o,   // stage 1 waits for a tag write
 
     // Tag row write from stage 5
     input logic                     tag_we_i,
@@ -134,6 +135,8 @@ module hdc_tag_pipe
   // An all-zero word is invalid and its check bits are zero, so a zero row is clean.
   logic init_busy_q;
   set_t init_set_q;
+  logic init_busy_d;
+  set_t init_set_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,18 +150,52 @@ module hdc_tag_pipe
     end
   end
 
+  assign init_busy_d = init_busy_q && int'(init_set_q) != SETS - 1;
+  assign init_set_d  = init_set_q + set_t'(1);
+
   assign init_done_o = !init_busy_q;
 
-  // TAG RAM
-  stage_t st2_q, st3_q, st4_q;
-  logic ram_req;
-  logic ram_we;
-  set_t ram_set;
-  logic [ROW_W-1:0] ram_wdata;
-  logic [ROW_W-1:0] ram_rdata;
+  // STAGE 1 REGISTER
+  // The arbiter's pick is registered here. It holds while stage 5 writes the
+  // tag row, and the arbiter picks nothing while it holds. A held operation
+  // is replayed by a stage-5 action to its set, as it would be one stage
+  // further on. It must not reach stage 5 sooner after that action than an
+  // operation picked after it, because a snoop's answer would otherwise be
+  // overtaken by a request for its line.
+  stage_t st1_q, st2_q, st3_q, st4_q;
+  logic ram_slot;
+  logic st1_go;
+  logic st1_next_valid;
+  set_t st1_next_set;
   set_t s1_set;
 
   assign s1_set = set_t'(s1_op_i.req.addr[BANK_BITS+:SET_BITS]);
+  assign ram_slot = st5_o.valid && st5_o.tag_slot;
+  assign s1_held_o = ram_slot && st1_q.valid;
+  assign st1_go = st1_q.valid && !ram_slot;
+  assign st1_next_valid = s1_held_o || s1_valid_i;
+  assign st1_next_set = s1_held_o ? st1_q.set : s1_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st1_q <= '0;
+    end else if (!s1_held_o) begin
+      st1_q.valid <= s1_valid_i;
+      st1_q.replay <= 1'b0;
+      st1_q.op <= s1_op_i;
+      st1_q.set <= s1_set;
+    end else if (replay_i && st1_q.set == replay_set_i) begin
+      st1_q.replay <= 1'b1;
+    end
+  end
+
+  // TAG RAM
+  logic ram_we;
+  logic ram_ce_q;
+  set_t ram_set_q;
+  logic [ROW_W-1:0] ram_wdata;
+  logic [ROW_W-1:0] ram_rdata;
+  logic tag_slot4;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
@@ -180,18 +217,35 @@ module hdc_tag_pipe
     end
   end
 
-  assign ram_req = init_busy_q || tag_we_i || s1_valid_i;
-  assign ram_we  = init_busy_q || tag_we_i;
-  assign ram_set = init_busy_q ? init_set_q : (tag_we_i ? st5_o.set : s1_set);
+  // Address and enable are registered a cycle ahead. The row that stage 5 may
+  // write is chosen by the slot that stage 4 reserves, so stage 5's own
+  // decision only drives the write enable and data.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_ce_q  <= 1'b1;
+      ram_set_q <= '0;
+    end else begin
+      ram_ce_q <= init_busy_d || tag_slot4 || st1_next_valid;
+      if (init_busy_d) begin
+        ram_set_q <= init_set_d;
+      end else if (tag_slot4) begin
+        ram_set_q <= st4_q.set;
+      end else begin
+        ram_set_q <= st1_next_set;
+      end
+    end
+  end
+
+  assign ram_we = init_busy_q || tag_we_i;
 
   hdc_ram_sp #(
       .DEPTH(SETS),
       .WIDTH(ROW_W)
   ) u_tag_ram (
       .clk_i  (clk_i),
-      .req_i  (ram_req),
+      .req_i  (ram_ce_q),
       .we_i   (ram_we),
-      .addr_i (ram_set[$clog2(SETS)-1:0]),
+      .addr_i (ram_set_q[$clog2(SETS)-1:0]),
       .wdata_i(ram_wdata),
       .rdata_o(ram_rdata)
   );
@@ -209,10 +263,10 @@ module hdc_tag_pipe
       st3_q <= '0;
       st4_q <= '0;
     end else begin
-      st2_q.valid <= s1_valid_i;
-      st2_q.op <= s1_op_i;
-      st2_q.set <= s1_set;
-      st2_q.replay <= replay_i && s1_valid_i && s1_set == replay_set_i;
+      st2_q.valid <= st1_go;
+      st2_q.op <= st1_q.op;
+      st2_q.set <= st1_q.set;
+      st2_q.replay <= st1_q.replay || kill(st1_go, st1_q.set);
       st3_q <= st2_q;
       st3_q.replay <= st2_q.replay || kill(st2_q.valid, st2_q.set);
       st4_q <= st3_q;
@@ -245,10 +299,15 @@ module hdc_tag_pipe
   vb_idx_t vb_idx_q;
   logic devmem_q;
   logic [NODES-1:0] plru_bits;
+  logic plru_new;
+  logic [NODES-1:0] plru_new_bits;
+  logic [NODES-1:0] plru_bits3;
   logic [NODES-1:0] plru_q;
   logic pred_valid3;
   wait_idx_t pred3;
   logic wait_pass_q;
+  logic [WAYS-1:0] devmem_ways3;
+  logic [WAYS-1:0] devmem_ways_q;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
@@ -264,6 +323,16 @@ module hdc_tag_pipe
         end
         syndrome3[way][row] = parity;
       end
+    end
+  end
+
+  // Device memory test of every way, from the raw words. A row with an error
+  // is rewritten and replayed, so its words are never used for the test.
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      devmem_ways3[way] = is_devmem(csr_i, {
+        raw_row_q[way*WORD_W+WORD_DATA_W-1-:TAG_BITS], st3_q.set[SET_BITS-1:0], BANK_BITS'(BANK)
+      });
     end
   end
 
@@ -299,14 +368,18 @@ module hdc_tag_pipe
     end
   end
 
+  assign plru_bits3 = plru_new ? plru_new_bits : plru_bits;
+
   hdc_plru #(
       .SETS(SETS),
       .WAYS(WAYS)
   ) u_plru (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .read_set_i  (st3_q.set),
+      .read_set_i  (st2_q.set),
       .read_bits_o (plru_bits),
+      .read_new_o  (plru_new),
+      .new_bits_o  (plru_new_bits),
       .update_i    (plru_update_i),
       .update_set_i(plru_set_i),
       .update_way_i(plru_way_i)
@@ -323,8 +396,9 @@ module hdc_tag_pipe
     vb_hit_q <= vb_hit3;
     vb_idx_q <= vb_idx3;
     devmem_q <= devmem3;
-    plru_q <= plru_bits;
+    plru_q <= plru_bits3;
     wait_pass_q <= wait_pass_i;
+    devmem_ways_q <= devmem_ways3;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,10 +424,8 @@ module hdc_tag_pipe
   logic [WAYS-1:0] raw_invalid4;
   logic victim_ok4;
   way_t victim_way4;
-  line_addr_t victim_line4;
   logic pred_valid4;
   wait_idx_t pred4;
-  logic tag_slot4;
   logic needs_victim4;
   logic [TAG_BITS-1:0] op_tag4;
   // verilator lint_off UNUSEDSIGNAL
@@ -361,6 +433,9 @@ module hdc_tag_pipe
   tag_word_t way_word4;
   // verilator lint_on UNUSEDSIGNAL
   line_addr_t way_line4;
+  way_t data_way4;
+  logic data_ce4;
+  logic dirty_way4;
   logic snoop_write4;
   logic maint_write4;
 
@@ -371,7 +446,6 @@ module hdc_tag_pipe
     bad4 = '0;
     fixed4 = 1'b0;
     syndrome4 = '0;
-    hits4 = '0;
     for (int way = 0; way < WAYS; way++) begin
       word_data_t data;
       logic flipped;
@@ -394,16 +468,39 @@ module hdc_tag_pipe
       if (bad4[way]) begin
         row4[way] = '0;
       end
-      hits4[way] = !bad4[way] && row4[way].state != MESI_I &&
-                   row4[way].tag[TAG_BITS-1:0] == op_tag4;
     end
   end
 
+  // COMPARE ON THE RAW ROW
+  // A row with any nonzero syndrome is rewritten and replayed at stage 5,
+  // which then uses no compare result, and a row without one is already
+  // correct. The compare and the words it selects therefore use the raw row
+  // and do not wait for the correction.
+  logic row_error4;
+  tag_word_t hit_word4;
+  mesi_e raw_way_state4;
+  tag_word_t victim_word4;
+
   always_comb begin
+    row_error4 = 1'b0;
+    raw_way_state4 = MESI_I;
+    for (int way = 0; way < WAYS; way++) begin
+      mesi_e state;
+      state = mesi_e'(raw4_q[way*WORD_W+2+:2]);
+      row_error4 = row_error4 || (|syndrome_q[way]);
+      hits4[way] = state != MESI_I && raw4_q[way*WORD_W+WORD_DATA_W-1-:TAG_BITS] == op_tag4;
+      if (way_t'(way) == st4_q.op.pass.way) begin
+        raw_way_state4 = state;
+      end
+    end
     hit4 = |hits4;
     hit_way4 = '0;
+    hit_word4 = '0;
     for (int way = WAYS - 1; way >= 0; way--) begin
-      if (hits4[way]) hit_way4 = way_t'(way);
+      if (hits4[way]) begin
+        hit_way4  = way_t'(way);
+        hit_word4 = unpack_word(raw4_q[way*WORD_W+:WORD_DATA_W]);
+      end
     end
   end
 
@@ -419,23 +516,50 @@ module hdc_tag_pipe
     for (int way = int'(WAYS) - 1; way >= 0; way--) begin
       if (invalid_candidates[way]) victim_way4 = way_t'(way);
     end
+    victim_word4 = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (way_t'(way) == victim_way4) victim_word4 = unpack_word(raw4_q[way*WORD_W+:WORD_DATA_W]);
+    end
   end
-
-  assign victim_line4 = {
-    row4[victim_way4].tag[TAG_BITS-1:0], st4_q.set[SET_BITS-1:0], BANK_BITS'(BANK)
-  };
 
   // Line of the way that a set-and-way pass names
   assign way_word4 = row4[st4_q.op.pass.way];
   assign way_line4 = {way_word4.tag[TAG_BITS-1:0], st4_q.set[SET_BITS-1:0], BANK_BITS'(BANK)};
 
+  // Way of a data array access, for every kind but an install or write pass
+  always_comb begin
+    unique case (st4_q.op.kind)
+      BOP_READ, BOP_WRITE: data_way4 = hit4 ? hit_way4 : victim_way4;
+      BOP_FIXUP: data_way4 = st4_q.op.pass.way;
+      BOP_MAINT: begin
+        data_way4 = hit_way4;
+        if (st4_q.op.pass.by_way || st4_q.op.pass.maint_op == MOP_SCRUB) begin
+          data_way4 = st4_q.op.pass.way;
+        end
+      end
+      default: data_way4 = hit_way4;
+    endcase
+  end
+
+  // The data array is enabled for every operation that may use it, so its
+  // enable is a flop. A read that stage 5 then does not use is harmless.
+  always_comb begin
+    dirty_way4 = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (raw4_q[way*WORD_W+2+:2] == MESI_M) dirty_way4 = 1'b1;
+    end
+    data_ce4 = st4_q.valid && !row_error4 &&
+        (hit4 || (st4_q.op.kind inside {BOP_INSTALL, BOP_WRITE_PASS, BOP_FIXUP, BOP_MAINT}) ||
+         (st4_q.op.kind inside {BOP_READ, BOP_WRITE} && dirty_way4));
+  end
+
   // Passes that may rewrite the row
   always_comb begin
-    snoop_write4 = hit4 && (!devmem_q || row4[hit_way4].bias == BIAS_HOST) &&
+    snoop_write4 = hit4 && (!devmem_q || hit_word4.bias == BIAS_HOST) &&
         (st4_q.op.pass.snp_op == SNP_INV ||
-         (st4_q.op.pass.snp_op == SNP_DATA && row4[hit_way4].state != MESI_S));
+         (st4_q.op.pass.snp_op == SNP_DATA && hit_word4.state != MESI_S));
     maint_write4 = (st4_q.op.pass.maint_op inside {MOP_FLUSH, MOP_INVAL}) &&
-        (st4_q.op.pass.by_way ? (way_word4.state != MESI_I) : hit4);
+        (st4_q.op.pass.by_way ? (raw_way_state4 != MESI_I) : hit4);
   end
 
   always_comb begin
@@ -493,7 +617,7 @@ module hdc_tag_pipe
   always_comb begin
     tag_slot4 = 1'b0;
     if (st4_q.valid && !st4_q.replay && !kill(st4_q.valid, st4_q.set) && !order_hold4) begin
-      if (fixed4 || (|bad4)) begin
+      if (row_error4) begin
         tag_slot4 = 1'b1;
       end else begin
         unique case (st4_q.op.kind)
@@ -504,7 +628,7 @@ module hdc_tag_pipe
           BOP_MAINT: tag_slot4 = maint_write4;
           default: begin
             tag_slot4 = !hit4 && !trk_hit_q && !pred_valid4 && !vb_hit_q && needs_victim4 &&
-                victim_ok4 && !raw_invalid4[victim_way4[$clog2(WAYS)-1:0]];
+                victim_ok4 && !(|invalid_candidates);
           end
         endcase
       end
@@ -523,15 +647,18 @@ module hdc_tag_pipe
       st5_o.tag_slot <= tag_slot4;
       st5_o.hit <= hit4;
       st5_o.hit_way <= hit_way4;
-      st5_o.hit_word <= row4[hit_way4];
+      st5_o.hit_word <= hit_word4;
       st5_o.row <= row4;
       st5_o.row_bad <= bad4;
       st5_o.row_fixed <= fixed4;
       st5_o.syndrome <= syndrome4;
       st5_o.victim_ok <= victim_ok4;
       st5_o.victim_way <= victim_way4;
-      st5_o.victim_word <= row4[victim_way4];
-      st5_o.victim_devmem <= is_devmem(csr_i, victim_line4);
+      st5_o.data_way <= data_way4;
+      st5_o.data_ce <= data_ce4;
+      st5_o.data_set <= st4_q.set;
+      st5_o.victim_word <= victim_word4;
+      st5_o.victim_devmem <= devmem_ways_q[victim_way4[$clog2(WAYS)-1:0]];
       st5_o.trk_hit <= trk_hit_q;
       st5_o.trk_idx <= trk_idx_q;
       st5_o.set_trk_valid <= set_busy_q;
@@ -544,17 +671,23 @@ module hdc_tag_pipe
       st5_o.reserved <= reserved_q;
       st5_o.wait_pass <= wait_pass_q;
       st5_o.way_line <= way_line4;
-      st5_o.way_devmem <= is_devmem(csr_i, way_line4);
+      st5_o.way_devmem <= devmem_ways_q[st4_q.op.pass.way[$clog2(WAYS)-1:0]];
     end
   end
 
   // CHECKS
-  `HDC_ASSERT_NEVER(stage1_during_write_a, s1_valid_i && (tag_we_i || init_busy_q))
+  `HDC_ASSERT_NEVER(stage1_during_write_a, st1_go && (tag_we_i || init_busy_q))
+  `HDC_ASSERT_NEVER(pick_while_held_a, s1_valid_i && s1_held_o)
+  `HDC_ASSERT_NEVER(ram_enable_a, (st1_go || ram_we) && !ram_ce_q)
+  `HDC_ASSERT_NEVER(ram_read_set_a, st1_go && ram_set_q != st1_q.set)
+  `HDC_ASSERT_NEVER(ram_write_set_a,
+                    ram_we && ram_set_q != (init_busy_q ? init_set_q : st5_o.set))
   `HDC_COVER(order_hold_new_c, order_hold4 && !st4_q.op.wait_held)
   `HDC_COVER(order_hold_released_c, order_hold4 && st4_q.op.wait_held)
   `HDC_COVER(pred_from_data_park_c, park_data_new_i && pred_valid3 && pred3 == park_data_idx_i)
   `HDC_ASSERT_NEVER(write_without_slot_a, tag_we_i && !(st5_o.valid && st5_o.tag_slot))
-  `HDC_ASSERT_KNOWN(stage_valid_known_a, {st2_q.valid, st3_q.valid, st4_q.valid, st5_o.valid})
+  `HDC_ASSERT_KNOWN(stage_valid_known_a, {st1_q.valid, st2_q.valid, st3_q.valid, st4_q.valid, st5_o.valid})
+  `HDC_ASSERT_NEVER(row_error_a, st4_q.valid && (row_error4 != (fixed4 || (|bad4))))
   `HDC_ASSERT_INIT(word_code_a, hdc_secded_pkg::check_bits(WORD_DATA_W) == TAG_CHECK_W)
   `HDC_ASSERT_INIT(ways_a, WAYS <= MAX_WAYS && SET_BITS <= SET_W)
 

@@ -43,6 +43,7 @@ module hdc_tracker_slice
     output trk_idx_t   pass_trk_o,
     output bank_op_e   pass_kind_o,
     output line_addr_t pass_line_o,
+    output lb_idx_t    pass_lb_o,
     input  logic       pass_take_i,
     input  logic       pass_back_i,
     input  trk_idx_t   pass_back_idx_i,
@@ -126,16 +127,29 @@ module hdc_tracker_slice
 
   typedef logic [TRACKERS-1:0] trk_mask_t;
 
-  // Rotating pick over the trackers
-  function automatic trk_idx_t rotate_pick(trk_mask_t requests, trk_idx_t start);
-    trk_idx_t pick;
-    pick = '0;
-    for (int step = TRACKERS - 1; step >= 0; step--) begin
-      if (requests[start+trk_idx_t'(step)]) begin
-        pick = start + trk_idx_t'(step);
+  // Lowest set bit, searched as a tree of two-way choices
+  function automatic trk_idx_t first_index(trk_mask_t mask);
+    trk_mask_t found;
+    trk_idx_t  index[TRACKERS];
+    found = mask;
+    for (int leaf = 0; leaf < TRACKERS; leaf++) begin
+      index[leaf] = trk_idx_t'(leaf);
+    end
+    for (int width = TRACKERS / 2; width >= 1; width = width / 2) begin
+      for (int node = 0; node < width; node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1];
+        found[node] = found[2*node] || found[2*node+1];
       end
     end
-    return pick;
+    return index[0];
+  endfunction
+
+  // Rotating pick over the trackers: the first request from start up, else
+  // the first request
+  function automatic trk_idx_t rotate_pick(trk_mask_t requests, trk_idx_t start);
+    trk_mask_t upper;
+    upper = requests & ~((trk_mask_t'(1) << start) - trk_mask_t'(1));
+    return (|upper) ? first_index(upper) : first_index(requests);
   endfunction
 
   trk_view_t [TRACKERS-1:0] view;
@@ -233,16 +247,23 @@ module hdc_tracker_slice
 
   // FREE TRACKER
   // Port traffic leaves the kept trackers for host self-snoops.
-  always_comb begin
-    free_idx_o = '0;
-    for (int trk = TRACKERS - 1; trk >= 0; trk--) begin
-      if (!busy[trk]) begin
-        free_idx_o = trk_idx_t'(trk);
-      end
+  assign free_idx_o = first_index(~busy);
+
+  // Port traffic may allocate while more than the kept trackers are free. The
+  // flag is registered and counts this cycle's allocation, but a tracker that
+  // frees is counted a cycle late, so a port request can park for one cycle
+  // after a release.
+  logic room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b1;
+    end else begin
+      room_q <= (TRACKERS - int'(busy_count_o) - int'(alloc_i)) > int'(CFG.self_snoop_trackers);
     end
   end
 
-  assign room_o = (TRACKERS - int'(busy_count_o)) > int'(CFG.self_snoop_trackers);
+  assign room_o = room_q;
   assign any_free_o = !(&busy);
   assign flip_done_o = |flip_done;
 
@@ -320,6 +341,7 @@ module hdc_tracker_slice
   assign pass_trk_o = pass_pick;
   assign pass_kind_o = (view[pass_pick].kind == TRK_WRITE_LOCK) ? BOP_WRITE_PASS : BOP_INSTALL;
   assign pass_line_o = view[pass_pick].req.addr;
+  assign pass_lb_o = view[pass_pick].lb;
 
   // LINE BUFFER REQUESTS
   assign lb_pick = rotate_pick(lb_req, lb_next_q);
@@ -443,6 +465,7 @@ module hdc_tracker_slice
   `HDC_ASSERT_STABLE(pull_stable_a, pull_valid_o, pull_ready_i, pull_o)
   `HDC_ASSERT_STABLE(pool_stable_a, pool_rd_valid_o, pool_rd_ready_i, pool_rd_o)
   `HDC_ASSERT(busy_count_a, int'(busy_count_o) <= TRACKERS)
+  `HDC_ASSERT_NEVER(room_over_a, room_o && (TRACKERS - int'(busy_count_o)) <= int'(CFG.self_snoop_trackers))
   `HDC_ASSERT_NEVER(unlock_idle_a, unlock_valid_i && !busy[unlock_i])
 
 endmodule

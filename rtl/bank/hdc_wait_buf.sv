@@ -67,6 +67,25 @@ module hdc_wait_buf
     output logic [COUNT_W-1:0] used_o
 );
 
+  typedef logic [WAIT_ENTRIES-1:0] entry_mask_t;
+
+  // Lowest set bit, searched as a tree of two-way choices
+  function automatic wait_idx_t first_index(entry_mask_t mask);
+    entry_mask_t found;
+    wait_idx_t   index[WAIT_ENTRIES];
+    found = mask;
+    for (int leaf = 0; leaf < WAIT_ENTRIES; leaf++) begin
+      index[leaf] = wait_idx_t'(leaf);
+    end
+    for (int width = WAIT_ENTRIES / 2; width >= 1; width = width / 2) begin
+      for (int node = 0; node < width; node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   logic       [WAIT_ENTRIES-1:0] valid_q;
   logic       [WAIT_ENTRIES-1:0] flight_q;
   logic       [WAIT_ENTRIES-1:0] pred_valid_q;
@@ -75,6 +94,7 @@ module hdc_wait_buf
   wait_idx_t  [WAIT_ENTRIES-1:0] pred_q;
   wait_park_t [WAIT_ENTRIES-1:0] park_q;
   logic       [WAIT_ENTRIES-1:0] awake;
+  logic       [WAIT_ENTRIES-1:0] awake_q;
   logic       [WAIT_ENTRIES-1:0] eligible;
   logic       [     COUNT_W-1:0] reserved_q;
   logic       [     COUNT_W-1:0] valid_count;
@@ -82,8 +102,14 @@ module hdc_wait_buf
   logic                          new_valid;
   wait_idx_t                     data_idx;
   logic                          data_idx_valid;
-  wait_idx_t                     rotate_q;
-  wait_idx_t                     release_idx;
+  wait_idx_t                     offer_idx_q;
+  logic                          offer_valid_q;
+  logic                          offer_again_q;  // offer repeats the entry then on offer
+  logic                          taken_q;
+  logic                          relinked_q;     // a replaying reader was linked ahead of entries
+  wait_idx_t                     offer_next;
+  logic                          offer_next_valid;
+  wait_idx_t                     park_data_target;
   logic       [WAIT_ENTRIES-1:0] freeing;
   logic       [WAIT_ENTRIES-1:0] pred_live;
   logic       [WAIT_ENTRIES-1:0] data_older;
@@ -200,47 +226,98 @@ module hdc_wait_buf
   end
 
   // WAKE
+  // The victim-buffer entry is selected before the compare, so that each
+  // parked line address feeds one comparator.
+  vb_view_t [(1<<VB_IDX_W)-1:0] vb_views;
+  logic     [   WAIT_ENTRIES-1:0] victim_held;
+
+  always_comb begin
+    vb_views = '0;
+    for (int vb = 0; vb < VB_ENTRIES; vb++) begin
+      vb_views[vb] = vb_view_i[vb];
+    end
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      victim_held[entry] = vb_views[park_q[entry].wake_vb].valid &&
+          vb_views[park_q[entry].wake_vb].addr == park_q[entry].op.req.addr;
+    end
+  end
+
+  // Wake conditions are sampled into awake_q, so an entry is offered a cycle
+  // after its condition holds. A stale wake costs only a pass, because stage 5
+  // checks the condition again and parks the operation anew. An entry parked
+  // this cycle wakes from its new record only, and only when it waits on order.
+  assign park_data_target = park_data_rec_i.op.wait_held ? park_data_rec_i.op.wait_idx : data_idx;
+
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       unique case (park_q[entry].reason)
         WAIT_READY: awake[entry] = 1'b1;
         WAIT_TRACKER: awake[entry] = !trk_busy_i[park_q[entry].wake_trk];
         WAIT_ANY_TRACKER: awake[entry] = trk_room_i;
-        WAIT_VICTIM: begin
-          awake[entry] = 1'b1;
-          for (int vb = 0; vb < VB_ENTRIES; vb++) begin
-            if (vb_idx_t'(vb) == park_q[entry].wake_vb && vb_view_i[vb].valid &&
-                vb_view_i[vb].addr == park_q[entry].op.req.addr) begin
-              awake[entry] = 1'b0;
-            end
-          end
-        end
+        WAIT_VICTIM: awake[entry] = !victim_held[entry];
         WAIT_DIRTY_GRANT: awake[entry] = dirty_grant_i;
         WAIT_NOTICE_GRANT: awake[entry] = notice_grant_i;
         WAIT_LINE_BUFFER: awake[entry] = lb_room_i;
         WAIT_FREE_TRACKER: awake[entry] = trk_any_free_i;
         default: awake[entry] = 1'b1;
       endcase
-      eligible[entry] = valid_q[entry] && !flight_q[entry] && !pred_valid_q[entry] && awake[entry];
+      eligible[entry] = valid_q[entry] && !flight_q[entry] && !pred_valid_q[entry] && awake_q[entry];
     end
   end
 
-  // RELEASE, rotating priority
-  always_comb begin
-    release_valid_o = 1'b0;
-    release_idx = '0;
-    for (int step = WAIT_ENTRIES - 1; step >= 0; step--) begin
-      wait_idx_t entry;
-      entry = rotate_q + wait_idx_t'(step);
-      if (eligible[entry]) begin
-        release_valid_o = 1'b1;
-        release_idx = entry;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= '0;
+    end else begin
+      for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+        if (park_i && park_idx_o == wait_idx_t'(entry)) begin
+          awake_q[entry] <= park_i_rec.reason == WAIT_READY;
+        end else if (park_data_i && park_data_target == wait_idx_t'(entry)) begin
+          awake_q[entry] <= park_data_rec_i.reason == WAIT_READY;
+        end else begin
+          awake_q[entry] <= awake[entry];
+        end
       end
     end
-    release_op_o = park_q[release_idx].op;
+  end
+
+  // RELEASE
+  // The entry offered to the arbiter is chosen a cycle ahead, searching round
+  // from the one after the current offer. When the offer is taken and the
+  // search finds the same entry again, nothing is offered for a cycle. Nothing
+  // is offered either after a replaying reader is linked, because the entry
+  // chosen may be one it was linked ahead of.
+  always_comb begin
+    entry_mask_t upper;
+    upper = eligible & ~((entry_mask_t'(1) << (offer_idx_q + wait_idx_t'(1))) - entry_mask_t'(1));
+    offer_next_valid = |eligible;
+    offer_next = (|upper) ? first_index(upper) : first_index(eligible);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= 1'b0;
+      offer_again_q <= 1'b0;
+      taken_q <= 1'b0;
+      relinked_q <= 1'b0;
+      offer_idx_q <= '0;
+    end else begin
+      offer_valid_q <= offer_next_valid;
+      offer_again_q <= offer_next == offer_idx_q;
+      taken_q <= release_take_i;
+      relinked_q <= data_new;
+      if (offer_next_valid) begin
+        offer_idx_q <= offer_next;
+      end
+    end
+  end
+
+  always_comb begin
+    release_valid_o = offer_valid_q && !(taken_q && offer_again_q) && !relinked_q;
+    release_op_o = park_q[offer_idx_q].op;
     release_op_o.cls = OPC_WAIT;
     release_op_o.wait_held = 1'b1;
-    release_op_o.wait_idx = release_idx;
+    release_op_o.wait_idx = offer_idx_q;
     release_op_o.wait_res = 1'b0;
     release_op_o.rsp_res = 1'b0;
   end
@@ -255,11 +332,9 @@ module hdc_wait_buf
       replayed_q <= '0;
       pred_q <= '0;
       park_q <= '0;
-      rotate_q <= '0;
     end else begin
       if (release_take_i) begin
-        flight_q[release_idx] <= 1'b1;
-        rotate_q <= release_idx + wait_idx_t'(1);
+        flight_q[offer_idx_q] <= 1'b1;
       end
 
       for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
@@ -333,6 +408,8 @@ module hdc_wait_buf
                     park_i && !park_i_rec.op.wait_held && !park_i_rec.op.wait_res)
   `HDC_ASSERT_NEVER(reserve_full_a, reserve_i && int'(used_o) >= int'(WAIT_ENTRIES))
   `HDC_ASSERT_NEVER(release_take_idle_a, release_take_i && !release_valid_o)
+  `HDC_ASSERT_NEVER(release_stale_a,
+                    release_valid_o && !(valid_q[offer_idx_q] && !flight_q[offer_idx_q] && !pred_valid_q[offer_idx_q]))
   `HDC_ASSERT(one_tail_per_line_a, $onehot0(lookup_tails))
   `HDC_COVER(replay_behind_older_c, data_new && data_pred_valid)
   `HDC_COVER(replay_ahead_of_younger_c, data_new && (|data_relink))
