@@ -1163,13 +1163,13 @@ response, for snoops of lines that no tracker holds.
      - One snoop at a time of lines held I, S, E, M in every home
      - Worst response at most 16 cycles (FIGURE)
      - Performance targets
-     - Passes, 11 cycles in both builds
+     - Passes, 12 cycles in both builds
    * - ``top_snoop_latency_loaded_large``
      - Every port streaming bursts and the host memory port streaming
        device-bias reads, while 1,200 snoops go to 192 other lines
      - 99th percentile at most 48 cycles over at least 1,000 snoops (FIGURE)
      - Performance targets
-     - Known failure: 15 cycles over 1,200 snoops (median 11, worst 19) meets the target, but the drain did not finish within the test timeout on a loaded machine
+     - Passes, 15 cycles
    * - ``top_stress_host_bias_ownership_large``
      - The host holds 48 dirty host-bias lines of one bank, the device asks
        for all of them at once, and 64 device-bias reads of that bank fill
@@ -1486,26 +1486,37 @@ and the host memory engine, three for the flip sequencer, three for the
 maintenance engine and two for the error log. Every unit of the table runs
 in CI.
 
-Of the 46 rows, 38 are killed by their tests. Row 32 (the fatal flag of a
-tag row with one bad way) passed the bank's random tests and is killed by
-``top_tag_uncorrectable_small``, which ``mutate.py addtest`` added to it.
-The other eight are:
+The timing work on the bank, the ingress, the host memory engine, the snoop
+engine, the victim buffer, the device memory interface and the bias unit
+rewrote the lines of eleven more rows, which left the table: rows 15, 21,
+26, 30, 37, 40, 41, 42, 43, 45 and 48. A third draw (seed 3) added 15 rows
+for the units they left: three for the snoop engine and two each for the
+host memory engine, the victim buffer, the device memory interface, the
+flip sequencer, the bias unit and the bank. Row 56 of that draw (a
+generate loop one pass past its end) does not build, and left the table
+through ``mutate.py prune --check-build``. The table holds 49 rows, 27 in
+control logic and 22 in data paths, and every unit runs in CI.
+
+Row 32 (the fatal flag of a tag row with one bad way) passed the bank's
+random tests and is killed by ``top_tag_uncorrectable_small``, which
+``mutate.py addtest`` added to it. The rows that are not killed are:
 
 - Rows 18, 19 and 22 are proved equivalent by SymbiYosys
   (``dv/ingress/mutants_equiv.sh``).
 - Rows 16 and 36 are waived with their reasons in the table (the most the
   project allows).
-- Rows 37, 39 and 45 change a loop bound so that the loop makes one pass past
-  the end of a vector. SystemVerilog gives a read past the end as x, which an
-  if never takes, and drops a write past the end, so simulation cannot tell
-  them apart. This is argued in the table and not proved by a tool: eqy runs
-  on the snoop data buffer and the device memory interface did not finish,
-  and none was made on the host memory engine. They are counted as
+- Row 39 changes a loop bound so that the loop makes one pass past the end
+  of a vector. SystemVerilog gives a read past the end as x, which an if
+  never takes, and drops a write past the end, so simulation cannot tell
+  the two apart. This is argued in the table and not proved by a tool: an
+  eqy run on the snoop data buffer did not finish. It is counted as
   equivalent, and the known-issues list says so.
 - Row 33 sets the response flag of an operation that parks from the data
   stages. The wait buffer stores the flag and never reads it, because it
   clears the flag on release and the arbiter sets it again at stage 1. This
   too is argued in the table and counted as equivalent without a tool proof.
+
+The outcome of each row in the last run is given under What has been run.
 
 Planned tests
 -------------
@@ -1611,15 +1622,15 @@ Measured targets
    * - Idle read hit, AR to first R beat
      - 12 cycles
      - ``top_idle_read_hit_latency_large``, ``_small``
-     - Passes, 11 cycles in both builds
+     - Passes, 12 cycles in both builds
    * - Snoop response, idle, no conflicting tracker
      - 16 cycles
      - ``top_snoop_latency_idle_{large,small}``
-     - Passes, 11 cycles in both builds
+     - Passes, 12 cycles in both builds
    * - Snoop response, every port saturated, 99th percentile
      - 48 cycles
      - ``top_snoop_latency_loaded_large``
-     - Known failure: 15 cycles over 1,200 snoops (median 11, worst 19) meets the target, but the drain did not finish within the test timeout on a loaded machine
+     - Passes, 15 cycles
    * - H2D data share, four ports streaming misses, 400 ns
      - 85%
      - ``top_host_bandwidth_large``

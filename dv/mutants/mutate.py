@@ -156,8 +156,19 @@ def locate(row, lines):
     return matches[0] if len(matches) == 1 else None
 
 
+def builds(row):
+    """Whether the row's mutant passes the build check on a copy of the committed tree."""
+    root = os.path.abspath(os.path.join("build", "mutants", "m" + row["id"]))
+    if apply_to_copy(row, root):
+        return False
+    with open(os.path.join(root, "mutant.txt"), "w") as log:
+        result = subprocess.run(["make", "--no-print-directory", "mutant-build-check", f"MUTANT_FILE={row['file']}"],
+                                cwd=root, stdout=log, stderr=subprocess.STDOUT)
+    return result.returncode == 0
+
+
 def prune(args):
-    """Drop the rows whose line is gone from the working tree, the one way a row leaves."""
+    """Drop the rows whose line is gone, and the named rows whose mutant does not build: the two ways a row leaves."""
     rows = read_table()
     kept = []
     for row in rows:
@@ -165,6 +176,8 @@ def prune(args):
             lines = handle.readlines()
         if locate(row, lines) is None:
             print(f"mutant {row['id']:>3} {row['unit']:10} {row['file']}:{row['line']}: line gone, row leaves")
+        elif row["id"] in args.check_build and not builds(row):
+            print(f"mutant {row['id']:>3} {row['unit']:10} {row['file']}:{row['line']}: does not build, row leaves")
         else:
             kept.append(row)
     write_table(kept)
@@ -270,7 +283,8 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
-    sub.add_parser("prune")
+    prune_parser = sub.add_parser("prune")
+    prune_parser.add_argument("--check-build", nargs="*", default=[], help="ids of rows to build, each dropped if it fails")
     note_parser = sub.add_parser("note")
     note_parser.add_argument("--id", required=True)
     note_parser.add_argument("--text", required=True)
