@@ -903,6 +903,6 @@ way is chosen in stage 4, and the data SRAM read shares its stage only with
 the syndrome (0.22 ns clock-to-output plus about 0.6 ns of XOR tree).
 
 These are planning figures. The measured ones come from ``make test``
-(idle read hit 11 cycles, idle snoop response 11 cycles) and ``make synth``,
+(idle read hit 12 cycles, idle snoop response 12 cycles) and ``make synth``,
 which shows the stage budgets missed at the slow corner (the README lists
 the figures).

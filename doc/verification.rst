@@ -367,7 +367,7 @@ Every bank test checks, besides its own checks:
      - ``SNR_VICTIM`` with the entry index for a dirty host victim,
        ``SNR_VICTIM`` or RspIHitI for a notice and a device-bias victim
      - Snoop and DirtyEvict or CleanEvict of one line
-     - Small build fails: a notice is named by its view position
+     - Passes
    * - ``bank-snoop-contain-{large,small}``
      - Snoops of E and M lines after containment is raised
      - Every snoop answered, every read poisoned
@@ -392,7 +392,7 @@ Every bank test checks, besides its own checks:
        the snoop replays behind the write's data read and never parks on the
        lock.
      - Second review row 4
-     - Small build fails: a notice is named by its view position
+     - Passes
    * - ``bank-self-snoop-{large,small}``
      - Self-snoop reads and full and partial writes of device-bias lines in
        I, E and M
@@ -447,7 +447,7 @@ Every bank test checks, besides its own checks:
      - Correctable events from TAG and DATA, nothing left for the second
        patrol, a CleanEvict for the clean line and poison for the dirty one
      - Patrol scrubber
-     - Fails: a corrected data error is not rewritten
+     - Passes
    * - ``bank-random-mix-{large,small}-s4``
      - The random traffic with snoops, self-snoops of quiet device-bias
        lines, flushes by line and by way, and scrub passes mixed in
@@ -798,8 +798,7 @@ line with the value and the target.
      - At least as many DirtyEvict and as many CleanEvict messages as ways,
        EVICT data only after WritePull
      - HP-E-06, HP-E-07, HP-T-05, HP-T-06
-     - Known failure in both builds: lines still owned by the block after
-       the drain
+     - Passes
    * - ``top_no_allocate_read_{large,small}``
      - No-allocate reads, an allocating read, a no-allocate hit
      - Two RdCurr, then one RdShared
@@ -845,20 +844,19 @@ line with the value and the target.
      - Two resets during random bursts, then more traffic
      - Everything after each reset against the model, HBM taken as it stands
      - Reset and initialization
-     - Passes small. Known failure large: R beats of two IDs interleaved
-       within a line after a reset
+     - Passes
    * - ``top_random_light_seed{11,12}_{large,small}``
      - 1,500 random bursts over six crowded host sets and twelve device pages
        of both biases, 2% poisoned writes, GO and data in either order up to
        30 cycles apart, 4 to 31 D2H request credits
      - The common checks
      - Ordering and races between ports, Poison
-     - Known failure, all four: wrong read data or no progress
+     - Passes
    * - ``top_random_stall_seed{21,22}_{large,small}``
      - The same with 30% stalls on ports, credits, H2D sends and HBM
      - The common checks
      - As above, with back-pressure
-     - Known failure, all four: wrong read data
+     - Passes
    * - ``top_random_light_seed20_{large,small}``, ``top_random_stall_seed20_{large,small}``
      - As above. In the small build a WRAP burst visits one line twice and
        carries WUSER only on its last beat, which poisons both visits
@@ -1001,54 +999,54 @@ response, for snoops of lines that no tracker holds.
      - Every snoop of host memory and host-bias lines held I, S, E and M
      - The answer of the snoop table, the data, the line read back
      - Snoops, HP-L-04, HP-L-05, HP-T-09
-     - Passes in both builds
+     - Passes
    * - ``top_snoop_device_bias_line_{large,small}``
      - Every snoop of device-bias lines held E and M
      - RspIHitI, no data, the line still cached and not written back
      - HP-E-09, BI-L-02, first review row 15
-     - Passes in both builds
+     - Passes
    * - ``top_snoop_after_go_{read,write}_miss_{large,small}``
      - Case ``model-01``: GO, then each snoop, then the data 150 cycles later,
        for read misses (GO-S, GO-E) and partial write misses (GO-M)
      - The answer comes after the data and fits the installed line, the
        write merged into forwarded data
      - HP-E-12, HP-E-14, HP-L-08, first review row 2
-     - Passes small, both variants also large
+     - Passes
    * - ``top_snoop_rdownnodata_{hbm_read,write}_{large,small}``
      - The same on host-bias lines, the snoop during a 300-cycle HBM read
        after GO-E
      - The answer comes after the HBM data and fits the installed line
      - HP-E-12, second review row 17
-     - Passes small, large not run yet
+     - Passes
    * - ``top_snoop_dirty_victim{,_poisoned,_host_bias}_{large,small}``
      - Each snoop of a DirtyEvict whose WritePull the host holds, on clean,
        poisoned and host-bias victims
      - RspIFwdM or RspVFwdV with the victim's data and poison, then
        WritePullDrop or WritePull, EVICT data only after WritePull
      - HP-T-05, HP-E-07, HP-E-08, HP-X-02, second review row 18
-     - Passes small, the clean victim also large
+     - Passes
    * - ``top_snoop_clean_evict_notice_{large,small}``
      - Each snoop of a line whose CleanEvict waits for GO-I
      - RspIHitI, the notice retired by GO-I
      - HP-E-10, HP-E-27, second review row 19
-     - Known failure small: the victim buffer assertion snoop_idx_range_a stops the run. Large not run yet
+     - Passes
    * - ``top_write_snoop_m_line_{large,small}``
      - A partial write to an M line, and each snoop 0 to 15 cycles after
        its AW handshake, on host memory and host-bias lines
      - RspIFwdM or RspVFwdV, the write neither lost nor performed beside a
        second owner
      - HP-E-13, HP-T-10, first review row 1
-     - Passes small, large not run yet
+     - Passes
    * - ``top_snoop_poisoned_line_{large,small}``
      - Snoops of M lines poisoned by a write and of E lines poisoned in memory
      - Forwarded data poisoned, clean answers without data
      - HP-X-02, HP-X-13
-     - Passes small, large not run yet
+     - Passes
    * - ``top_snoop_containment_{large,small}``
      - Two flipped bits in every tag row, then a snoop of each cached line
      - Every snoop answered, forwarded data poisoned, containment held
      - HP-X-08, HP-X-09
-     - Passes small, large not run yet
+     - Passes
    * - ``top_snoop_data_error_{large,small}``
      - Two flipped bits in granule 5 of the only cached line, an M line with
        and without a partial write after the error, and an E line, then
@@ -1056,13 +1054,13 @@ response, for snoops of lines that no tracker holds.
      - RspVFwdV and RspIFwdM with poisoned data from the M line, the line
        read back poisoned
      - HP-X-05, HP-X-14, first review row 6
-     - Passes small, large not run yet
+     - Passes
    * - ``top_partial_write_s_line_host_bias_{large,small}``
      - A partial write to a host-bias S line. The host snoops the line away
        and writes it over the host memory port before GO-E.
      - The write merged into the host's data read after GO-E
      - HP-L-09, HP-E-21, second review row 21
-     - Passes small, large not run yet
+     - Passes
    * - ``top_self_snoop_line_states_{large,small}``
      - Host reads and writes of device-bias lines held M, E and not held, of
        host-bias lines not held and held S, and outside the window
@@ -1070,63 +1068,63 @@ response, for snoops of lines that no tracker holds.
        by a read, strobes of the HBM write (all for a merged M line, the mask
        otherwise), nothing written outside the window
      - Host memory port, BI-E-07, HP-E-15
-     - Passes in both builds
+     - Passes
    * - ``top_host_write_merge_modified_{large,small}``
      - Host writes under eight masks into M lines, clean and poisoned, with
        and without host poison
      - One HBM write with every strobe set and the poison the specification
        gives, the merged line read back
      - Host memory port, Writes
-     - Passes small, large not run yet
+     - Passes
    * - ``top_host_write_poisoned_line_{large,small}``
      - Partial and full clean host writes to poisoned device-bias M lines,
        and to poisoned lines in HBM of both biases
      - Poison kept by a partial write, cleared by a full one
      - Poison in, HP-X-06
-     - Passes small, large not run yet
+     - Passes
    * - ``top_host_read_write_same_line_{large,small}``
      - Twelve reads and writes of one line in flight together, device-bias
        (held and not) and host-bias, long HBM write latency
      - Handshake order of every completion's data
      - Host memory port, Order and flow control
-     - Passes small, large not run yet
+     - Passes
    * - ``top_host_read_write_same_cycle_{large,small}``
      - A read and a write of one line presented in one cycle, 16 times
      - The write ordered first, at least one pair accepted in one cycle
      - Host memory port, Order and flow control
-     - Passes in both builds
+     - Passes
    * - ``top_host_write_racing_device_miss_{large,small}``
      - A host write accepted while a device read or write miss of the line
        waits for its 400-cycle fill
      - The device access ordered first, the read returning the line from
        before the host write
      - BI-E-13
-     - Passes small, large not run yet
+     - Passes
    * - ``top_host_hbm_errors_{large,small}``
      - SLVERR and DECERR on HBM reads and writes, RUSER poison, for both
        biases, and a failing HBM read of a cached M line
      - Read completions poisoned, the write error bit, the M line served
        without poison
      - HP-X-03, Host memory port, Writes
-     - Passes small, large not run yet
+     - Passes
    * - ``top_host_access_first_cycle_{large,small}``
      - A read and a write presented in the first cycle after reset, before
        the window is programmed, then an access inside it
      - No ready before STATUS.INIT_DONE, outside-window completions
      - Reset and initialization, HP-E-17
-     - Passes small, large not run yet
+     - Passes
    * - ``top_host_reset_mid_traffic_seed3_{large,small}``
      - Two resets during host reads and writes and accelerator bursts
      - Everything after each reset against the model, HBM taken as it
        stands
      - Reset and initialization
-     - Passes small, large not run yet
+     - Passes
    * - ``top_host_access_after_evict_{large,small}``
      - A host read and partial write of a device-bias M line while its
        eviction's HBM write (1,500 cycles) is in flight
      - The read returns the M data, the host write survives the victim write
      - First review row 5
-     - Passes small, large not run yet
+     - Passes
    * - ``top_self_snoop_behind_port_requests_{large,small}``
      - Every tracker of a bank on a slow fill, port reads of a line waiting
        for a tracker while the host reads and writes it, then a read from
@@ -1136,12 +1134,12 @@ response, for snoops of lines that no tracker holds.
        or after the write miss but never a host write, and finishes before
        the stream
      - BI-E-08, BI-E-10, second review row 10
-     - Passes in both builds
+     - Passes
    * - ``top_self_snoop_between_merged_reads_{large,small}``
      - Twelve reads of one missing line with a host write during the fill
      - Each read returns the line before or after the write
      - Second review row 14
-     - Passes small, large not run yet
+     - Passes
    * - ``top_buffer_upsets_host_memory_snoop_{large,small}``
      - One and then two flipped bits in every row of the host memory line
        buffer behind a low completion ready, and of the snoop data buffer
@@ -1149,7 +1147,7 @@ response, for snoops of lines that no tracker holds.
      - One bit corrected, two bits in a granule poison every completion and
        forwarded line presented after the flips
      - Errors inside the block, second review row 8
-     - Passes large. Known failure small: two flipped bits leave the held lines unpoisoned in both buffers (see below)
+     - Passes
    * - ``top_random_{light,stall,harsh}_mixed_{large,small}``, seeds 31 and
        32, 41 and 42, 5 and 7
      - The random tests with random snoops of host memory and host-bias
@@ -1158,25 +1156,25 @@ response, for snoops of lines that no tracker holds.
      - The common checks, every snoop answer and completion, more than 50
        snoops and 20 host reads and writes
      - Ordering and races, HP-T-08
-     - Passes small except harsh seed 5, a known failure on the victim buffer assertion snoop_idx_range_a. Large: stall seed 41 and harsh seed 5 are known failures on the DMI return RAM assertion in reset, the others not finished yet
+     - Passes
    * - ``top_snoop_latency_idle_{large,small}``
      - One snoop at a time of lines held I, S, E, M in every home
      - Worst response at most 16 cycles (FIGURE)
      - Performance targets
-     - Passes, 12 cycles in both builds
+     - Passes
    * - ``top_snoop_latency_loaded_large``
      - Every port streaming bursts and the host memory port streaming
        device-bias reads, while 1,200 snoops go to 192 other lines
      - 99th percentile at most 48 cycles over at least 1,000 snoops (FIGURE)
      - Performance targets
-     - Passes, 15 cycles
+     - Passes
    * - ``top_stress_host_bias_ownership_large``
      - The host holds 48 dirty host-bias lines of one bank, the device asks
        for all of them at once, and 64 device-bias reads of that bank fill
        the read channel with completion stalls
      - Every request done within 200,000 cycles, data of every line
      - HP-T-08, BI-E-08, BI-E-10, first review rows 8 and 19
-     - Known failure: every ownership request done in 3,588 cycles, but the drain did not finish within the test timeout on a loaded machine
+     - Passes
 
 The row layout of the host memory line buffer and of the snoop data buffer
 is not visible at the ports. The double-bit round of
@@ -1291,12 +1289,15 @@ updates its output, and a test watches the rows it flipped.
    * - ``top_flip_to_device_host_reads_{large,small}``, ``_stalled``, and
        ``top_flip_to_host_host_reads_{large,small}``
      - Host reads of the page before the push, through the flip and after,
-       with slow HBM reads, and with completion ready held low
+       with slow HBM reads, and with completion ready held low. The host
+       keeps at most two reads per read tracker of the host memory engine
+       outstanding, because its GO to a RdOwnNoData waits for every read of
+       the line it has queued (HP-E-22)
      - Every keep flag and its order against RdOwnNoData, no host copy of a
        device-bias line
      - First review rows 13 and 14, second review row 15, BI-E-02, BI-E-04,
        BI-E-11, BI-E-12, BI-T-08
-     - To host passes, to device fails (known), the stalled variant not run to the end
+     - Passes
    * - ``top_flip_host_recache_during_own_{large,small}``
      - During Own the host reads each line whose RdOwnNoData has not come
      - Every such read completes with keep = 0
@@ -1307,7 +1308,7 @@ updates its output, and a test watches the rows it flipped.
        and through steps 4 and 5, device reads held at Hold
      - The held reads return the host writes, final images
      - First review row 16, BI-T-04, HP-E-16
-     - Not run to the end
+     - Passes
    * - ``top_flip_to_host_prior_victim_{large,small}``
      - A dirty device-bias line evicted by misses, its HBM write answered
        after 3,000 cycles, then a flip to host bias and host accesses
@@ -1320,7 +1321,7 @@ updates its output, and a test watches the rows it flipped.
      - No table read of the word while its write is open, the page device
        bias after release
      - Second review row 2, BI-T-05, BI-E-09, BI-X-05
-     - Fails, known
+     - Passes
    * - ``top_snoop_flip_tracker_go_{large,small}``
      - Snoops of lines whose flip RdOwnNoData has its GO-E
      - Each answered RspIHitI
@@ -1369,7 +1370,7 @@ updates its output, and a test watches the rows it flipped.
      - Every error found and logged within one patrol and no faster than the
        interval allows, no new event in a second patrol or on later reads
      - Patrol scrubber
-     - Fails, known
+     - Passes
    * - ``top_scrub_gating_{large,small}``
      - SCRUB_EN clear, interval 0, interval 500, SCRUB_EN cleared again
      - Nothing found while off, no more passes than the interval allows
@@ -1379,13 +1380,13 @@ updates its output, and a test watches the rows it flipped.
      - Poisoned accelerator write, H2D data, HBM read and host memory writes
      - One poison event each with its source, no error interrupt
      - Error log
-     - Fails, known
+     - Passes
    * - ``top_errlog_hbm_errors_{large,small}``
      - A fill, a victim write and a host memory write answered with errors
      - Uncorrectable events with their sources, ``irq_uncorrectable_o``
        within 20 cycles, the completion error bit
      - Error log
-     - Fails, known
+     - Passes
    * - ``top_errlog_data_single``, ``_uncorrectable_clean``,
        ``_uncorrectable_dirty``, ``top_errlog_tag_single`` (each
        ``{large,small}``)
@@ -1417,13 +1418,13 @@ updates its output, and a test watches the rows it flipped.
      - Each bit, record and counter clears alone, OVERFLOW goes with VALID,
        read-only addresses refuse writes
      - Error log
-     - Fails, known
+     - Passes
    * - ``top_tag_uncorrectable_containment_time_{large,small}``
      - Two flipped bits in every tag row, watched by the RAM hook, then a
        read
      - ``containment_o`` within 4 cycles of the tag row read
      - HP-X-07, Interrupts and containment
-     - Fails, known
+     - Passes
    * - ``top_reset_units_alone_{large,small}``,
        ``top_reset_first_cycle_unit_access_{large,small}``
      - A reset with the unit registers written, and an APB read and an AXI
@@ -1441,16 +1442,11 @@ updates its output, and a test watches the rows it flipped.
 ``top_flip_time`` reports the flip of an idle page and of a page with 64
 dirty lines, each way, in cycles from the FLIP_CMD write to ``irq_done_o``.
 In the small build, with the host answering after about 60 cycles, an idle
-page took 2,790 cycles to device bias and 273 to host bias, and a page of 64
-dirty lines 3,504 and 1,164 cycles.
+page took 2,794 cycles to device bias and 275 to host bias, and a page of 64
+dirty lines 3,606 and 1,234 cycles. The large build's figures are in the
+README.
 
-The status above is from the small build. In the large build
-``top_flip_idle_page``, ``top_errlog_tag_single``,
-``top_errlog_data_uncorrectable_dirty``, ``top_errlog_fatal`` and
-``top_reset_units_alone`` pass, and ``top_errlog_poison_inputs`` and
-``top_tag_uncorrectable_containment_time`` fail for the same reasons as in
-the small build. The other tests of this table have not been run in the
-large build yet.
+The status above is from one run of both builds.
 
 Protocol models
 ---------------
@@ -1503,8 +1499,9 @@ random tests and is killed by ``top_tag_uncorrectable_small``, which
 
 - Rows 18, 19 and 22 are proved equivalent by SymbiYosys
   (``dv/ingress/mutants_equiv.sh``).
-- Rows 16 and 36 are waived with their reasons in the table (the most the
-  project allows).
+- Row 36 is waived with its reason in the table. Row 16 was waived too,
+  and is now killed by ``bank-random-large-s1``, since the tag pipeline's
+  way compare was rebuilt, so its waiver was taken off.
 - Row 39 changes a loop bound so that the loop makes one pass past the end
   of a vector. SystemVerilog gives a read past the end as x, which an if
   never takes, and drops a write past the end, so simulation cannot tell
@@ -1516,7 +1513,7 @@ random tests and is killed by ``top_tag_uncorrectable_small``, which
   clears the flag on release and the arbiter sets it again at stage 1. This
   too is argued in the table and counted as equivalent without a tool proof.
 
-The outcome of each row in the last run is given under What has been run.
+In the last run of ``.ci/run`` the other 43 rows were killed by their tests.
 
 Planned tests
 -------------
@@ -1630,11 +1627,11 @@ Measured targets
    * - Snoop response, every port saturated, 99th percentile
      - 48 cycles
      - ``top_snoop_latency_loaded_large``
-     - Passes, 15 cycles
+     - Passes, 16 cycles
    * - H2D data share, four ports streaming misses, 400 ns
      - 85%
      - ``top_host_bandwidth_large``
-     - Passes, 100.0%
+     - Passes, 99.5%
 
 Each of these tests prints a ``FIGURE`` line. The snoop tests take every
 snoop's cycles from its H2D handshake to its response, with the 99th
@@ -1730,10 +1727,11 @@ The coverage target will require each point to be hit at least once over the
 What has been run
 -----------------
 
-``make test`` now holds 360 tests. The whole suite has not been run in one
-go at this size, so each table gives the status of its tests from their own
-runs. 17 top-level tests are on the known-issues list. ``make model`` and ``make mutants`` were
-run on what they hold today. Not run yet: line, branch and cover-point
-coverage, formal proofs (no property is written), the bank pipeline model
-under ``make model``, the replays of cases ``model-01`` to ``model-04``, and
-any simulation of the synthesized netlist.
+``make test`` holds 368 tests, and every one of them passed in one run of
+``.ci/run`` on a clean clone, on an 8-core machine. No test is on the list of
+known failures. ``make lint`` and ``make elab`` passed in the same run, and
+``make mutants`` ran every row of the table (see Mutants). ``make model`` was
+run on what it held at an earlier landing. Not run yet: line, branch and
+cover-point coverage, formal proofs (no property is written), the bank
+pipeline model under ``make model``, the replays of cases ``model-01`` to
+``model-04``, and any simulation of the synthesized netlist.

@@ -58,6 +58,8 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 - Read and write misses to host memory (RdShared, RdOwn, RdCurr) and to
   device memory in either bias (HBM fill, RdOwnNoData), GO and data in either
   order, merged reads, dirty and clean evictions through the victim buffer.
+  A device-memory read fill takes its line buffer only when its data
+  arrives, so a bank can have 30 device-memory reads in flight.
 - Host snoops (SnpData, SnpInv, SnpCur) through the snoop engine, with the
   conflict rules of the specification: snoops wait in the engine for an
   install or a write lock, and dirty victims are served from the victim
@@ -77,14 +79,16 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| idle read hit, AR handshake to first R beat | 12 cycles | 11 cycles, both builds | make test (top_idle_read_hit_latency_large, _small) |
-| host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | 100% | make test (top_host_bandwidth_large) |
-| snoop response with no conflicting tracker, idle | 16 cycles | 11 cycles, both builds | make test (top_snoop_latency_idle_large, _small) |
-| snoop response, 99th percentile, all ports saturated, large build | 48 cycles | 15 cycles | make test (top_snoop_latency_loaded_large) |
-| flip time, large build, idle page, to device and to host bias | reported | 817 and 122 cycles | make test (top_flip_time_large) |
-| flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 980 and 372 cycles | make test (top_flip_time_large) |
-| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | large -448 ps, small -474 ps | make synth |
-| cells and area, macros included, before layout | reported | large 1,912,299 cells, 739,670 um2; small 543,314 cells, 164,901 um2 | make synth |
+| idle read hit, AR handshake to first R beat | 12 cycles | 12 cycles, both builds | make test (top_idle_read_hit_latency_large, _small) |
+| host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | 99.5% | make test (top_host_bandwidth_large) |
+| snoop response with no conflicting tracker, idle | 16 cycles | 12 cycles, both builds | make test (top_snoop_latency_idle_large, _small) |
+| snoop response, 99th percentile, all ports saturated, large build | 48 cycles | 16 cycles | make test (top_snoop_latency_loaded_large) |
+| flip time, large build, idle page, to device and to host bias | reported | 835 and 131 cycles | make test (top_flip_time_large) |
+| flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,006 and 388 cycles | make test (top_flip_time_large) |
+| device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 22.8 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
+| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | large -265 ps, small -139 ps | make synth |
+| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | large -462 ps (26,779 failing endpoints), small -325 ps (1,118) | make synth |
+| cells and area, macros included, before layout | reported | large 1,778,239 cells, 729,181 um2; small 540,887 cells, 166,430 um2 | make synth |
 
 The synthesis figures are the synthesis tool's estimate before layout, with
 10% of the period held back for layout (`syn/README.rst`). Both builds miss
@@ -102,11 +106,12 @@ the clock, listed below.
 | `make model` | the Murphi protocol models (outside CI) |
 | `make test-NAME` | one test |
 
-CI runs `.ci/run`, which calls `make lint test elab mutants`. On an 8-core
-machine its lint and unit tests take about 10 minutes, and the top-level tests
-run at about five a minute, so the whole run takes far longer than the
-ten-minute aim (listed below). The tools and their versions are listed in
-`tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint test elab mutants`. On a clean
+clone on an 8-core machine it took 52 minutes: lint 3 minutes, the 368 tests
+48 minutes (the top-level tests of the large build run at a few hundred
+cycles a second in the simulator), elab 1 minute and the mutants 9 minutes.
+That is far from the ten-minute aim (listed below). The tools and their
+versions are listed in `tools/README.rst`.
 
 ## Documents
 
@@ -126,22 +131,22 @@ not fail it.
 
 Targets missed and features not complete:
 
-- Timing. Both builds miss 1876 ps at the slow corner in synthesis (large
-  -448 ps, small -474 ps, tool's estimate before layout, `make synth`). The
-  worst paths are in the bank (stage 1 from the tracker pass pick and the
-  wait-buffer wake to the tag RAM address, stage 5 to the tag and data RAM
-  writes, the tracker output picks), the ingress reorder buffer, the snoop
-  engine and the host memory engine. The bank changes planned for them (tag
-  RAM address from flops, an early wait-buffer wake, a registered
-  tracker-room flag, the stage-5 set from the registered slot) are not made
-  yet.
-- A device-memory fill still takes its line buffer when its HBM read is
-  issued, and the device memory interface gives every reader eight return
-  rows, so a bank has at most eight device-memory reads in flight. The
-  device-memory read bandwidth with four ports streaming is not measured.
-- A flip to device bias with host reads of the page in flight
-  (`top_flip_to_device_host_reads_small`) stops after 20 of its 64
-  RdOwnNoData, so that flip hangs.
+- Timing. Both builds miss 1876 ps at the slow corner in synthesis, after
+  two rounds of fixes in the RTL (large -265 ps, small -139 ps, the tool's
+  estimate before layout, `make synth`; the first round left -448 ps and
+  -474 ps). The worst paths left are stage 5 of the bank to the wait
+  buffer's park insert (tail and predecessor registers), stage 5 to the data
+  RAM's write data in the small build, the ingress reorder buffer's
+  free-slot choice and order list, the AXI address inputs of the ingress and
+  the host memory port's request valids, and the bias unit's answer. The tag RAM address now comes from flops, the wait buffer's offer
+  and wake are chosen a cycle early, the tracker-room flag is registered and
+  stage 5 takes its set from the registered slot; the idle read hit spent
+  its spare cycle on them and is now 12 cycles, the target.
+- Read hits to a bank wait behind that bank's device-memory misses. With
+  one port piling misses on one bank, another port's hits to the same bank
+  fall from 1,000 to 158 lines per 1,000 cycles, the bank's fill rate, in
+  the large build (`top_devmem_one_bank_backlog_large`). Other banks keep
+  their rate.
 - The drain step of a flip waits for every line operation in flight at
   Hold, on any page, because the ports' busy bitmaps carry no page. The order
   is right, but the drain can take longer than the specification needs.
@@ -152,10 +157,10 @@ Targets missed and features not complete:
 
 Weaknesses found and not yet mended:
 
-- Mutant rows 37, 39 and 45 (one loop pass past the end of a vector) and 33
-  (a stored flag that is never read) are counted as equivalent on a written
-  argument, not on an eqy proof, because the eqy runs did not finish
-  (`doc/verification.rst`, Mutants). Two rows are waived, the most allowed.
+- Mutant row 39 (one loop pass past the end of a vector) and row 33 (a
+  stored flag that is never read) are counted as equivalent on a written
+  argument, not on an eqy proof, because the eqy run did not finish
+  (`doc/verification.rst`, Mutants). One row is waived.
 - RspVFwdV of an M line with an uncorrectable granule queues the line's
   poison mark in the bank's fix-up queue and drops it when that queue is
   full. The snoop data goes out poisoned, and the next read of the line
@@ -166,13 +171,18 @@ Weaknesses found and not yet mended:
   (FIFOs of depth 3 and 1, the device memory interface's tail pointers, the
   victim view in the small build). Each is guarded by a valid bit, so
   simulation and the netlist agree on every used value.
-- `rtl/link/hdc_bias.sv` (about 730 lines of logic) and
-  `rtl/bank/hdc_bank.sv` (about 700) are past the 600-line split guide.
+- `rtl/bank/hdc_bank.sv` (about 700 lines of logic) and
+  `rtl/hostmem/hdc_hostmem.sv` (about 645) are past the 600-line split
+  guide.
+- While a random test of the small build drains, the request rate to the
+  host falls from about 0.47 to 0.1 a cycle for some 10,000 cycles with only
+  about 20 of the 64 host trackers busy. The cause has not been looked for.
 - Not written: a top-level test that flips the poison bit of the host memory
   engine's line buffer and the snoop data buffer, the top-level replay of
   protocol-model case model-01 (its scenario runs as
   `top_snoop_after_go_write_miss`), and the rows of `doc/design_review.rst`
   still marked planned.
-- `.ci/run` takes far longer than its ten-minute aim, because the top-level
-  tests of both builds now number about 200.
+- `.ci/run` takes 52 minutes on 8 cores against its ten-minute aim. The
+  simulator runs the large build's top level at a few hundred cycles a
+  second, and the 232 top-level tests of both builds take most of it.
 - Line and branch coverage, formal proofs and layout are not run yet.
