@@ -125,9 +125,9 @@ versions are listed in `tools/README.rst`.
 
 ## Known issues
 
-Every test of `make test` passes except those listed in
-`dv/known_failures.txt`, each with its reason. They run in `make test` and do
-not fail it.
+Every test of `make test` passes. A test that is known to fail would be
+listed in `dv/known_failures.txt` with its reason, run, and not fail
+`make test`; the list is empty.
 
 Targets missed and features not complete:
 
@@ -137,11 +137,12 @@ Targets missed and features not complete:
   -474 ps). The worst paths left are stage 5 of the bank to the wait
   buffer's park insert (tail and predecessor registers), stage 5 to the data
   RAM's write data in the small build, the ingress reorder buffer's
-  free-slot choice and order list, the AXI address inputs of the ingress and
-  the host memory port's request valids, and the bias unit's answer. The tag RAM address now comes from flops, the wait buffer's offer
-  and wake are chosen a cycle early, the tracker-room flag is registered and
-  stage 5 takes its set from the registered slot; the idle read hit spent
-  its spare cycle on them and is now 12 cycles, the target.
+  free-slot choice and order list, the AXI address inputs of the ingress,
+  the host memory port's request valids, and the bias unit's answer. The
+  tag RAM address now comes from flops, the wait buffer's offer and wake
+  are chosen a cycle early, the tracker-room flag is registered and stage 5
+  takes its set from the registered slot. The idle read hit spent its spare
+  cycle on them and is now 12 cycles, the target.
 - Read hits to a bank wait behind that bank's device-memory misses. With
   one port piling misses on one bank, another port's hits to the same bank
   fall from 1,000 to 158 lines per 1,000 cycles, the bank's fill rate, in
@@ -168,9 +169,13 @@ Weaknesses found and not yet mended:
 - Victim EVICT data waits for a D2H credit in a two-entry flop queue without
   check bits.
 - Synthesis warns of array reads that can pass the end of their array
-  (FIFOs of depth 3 and 1, the device memory interface's tail pointers, the
-  victim view in the small build). Each is guarded by a valid bit, so
-  simulation and the netlist agree on every used value.
+  (FIFOs of depth 3 and 1, the victim view of stage 5 in the small build).
+  Each is guarded by a valid bit, so simulation and the netlist agree on
+  every used value.
+- The snoop engine's unit test accepts either poison value on the data of a
+  snoop whose life spans a change of containment, because the engine takes
+  containment when the line enters its data queue. The host link poisons
+  D2H data at its output register, and the top-level tests check that.
 - `rtl/bank/hdc_bank.sv` (about 700 lines of logic) and
   `rtl/hostmem/hdc_hostmem.sv` (about 645) are past the 600-line split
   guide.
