@@ -8,7 +8,7 @@ BANK_TB_CPP := dv/bank/bank_tests.cpp dv/bank/bank_ecc.cpp dv/bank/bank_pass_tes
 	dv/bank/bank_env.cpp \
 	dv/bank/bank_engines.cpp dv/bank/bank_model.cpp \
 	dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
-BANK_TB_DEPS := $(BANK_TB_RTL) rtl/lib/hdc_assert.svh rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
+BANK_TB_DEPS := $(BANK_TB_RTL) $(wildcard rtl/lib/*.svh) rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
 	dv/bank/hdc_bank_tb.sv $(BANK_TB_CPP) $(wildcard dv/bank/*.h dv/common/*.h)
 BANK_TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/lib \
 	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/bank" --top-module hdc_bank_tb -o simv

@@ -130,21 +130,9 @@ module hdc_tracker_slice
   typedef logic [TRACKERS-1:0] trk_mask_t;
 
   // Lowest set bit, searched as a tree of two-way choices
-  function automatic trk_idx_t first_index(trk_mask_t mask);
-    trk_mask_t found;
-    trk_idx_t  index[TRACKERS];
-    found = mask;
-    for (int leaf = 0; leaf < TRACKERS; leaf++) begin
-      index[leaf] = trk_idx_t'(leaf);
-    end
-    for (int width = TRACKERS / 2; width >= 1; width = width / 2) begin
-      for (int node = 0; node < width; node++) begin
-        index[node] = found[2*node] ? index[2*node] : index[2*node+1];
-        found[node] = found[2*node] || found[2*node+1];
-      end
-    end
-    return index[0];
-  endfunction
+  typedef trk_mask_t index_mask_t;
+  typedef trk_idx_t index_t;
+  `include "hdc_first_index.svh"
 
   // Rotating pick over the trackers: the first request from start up, else
   // the first request

@@ -70,21 +70,9 @@ module hdc_wait_buf
   typedef logic [WAIT_ENTRIES-1:0] entry_mask_t;
 
   // Lowest set bit, searched as a tree of two-way choices
-  function automatic wait_idx_t first_index(entry_mask_t mask);
-    entry_mask_t found;
-    wait_idx_t   index[WAIT_ENTRIES];
-    found = mask;
-    for (int leaf = 0; leaf < WAIT_ENTRIES; leaf++) begin
-      index[leaf] = wait_idx_t'(leaf);
-    end
-    for (int width = WAIT_ENTRIES / 2; width >= 1; width = width / 2) begin
-      for (int node = 0; node < width; node++) begin
-        index[node] = found[2*node] ? index[2*node] : index[2*node+1];
-        found[node] = found[2*node] || found[2*node+1];
-      end
-    end
-    return index[0];
-  endfunction
+  typedef entry_mask_t index_mask_t;
+  typedef wait_idx_t index_t;
+  `include "hdc_first_index.svh"
 
   logic       [WAIT_ENTRIES-1:0] valid_q;
   logic       [WAIT_ENTRIES-1:0] flight_q;
