@@ -156,15 +156,24 @@ def locate(row, lines):
     return matches[0] if len(matches) == 1 else None
 
 
+def mutant_root(row):
+    return os.path.abspath(os.path.join("build", "mutants", "m" + row["id"]))
+
+
+def build_check(row, root, log):
+    """Whether the mutant copy in root passes the build check, its output going to log."""
+    result = subprocess.run(["make", "--no-print-directory", "mutant-build-check", f"MUTANT_FILE={row['file']}"],
+                            cwd=root, stdout=log, stderr=subprocess.STDOUT)
+    return result.returncode == 0
+
+
 def builds(row):
     """Whether the row's mutant passes the build check on a copy of the committed tree."""
-    root = os.path.abspath(os.path.join("build", "mutants", "m" + row["id"]))
+    root = mutant_root(row)
     if apply_to_copy(row, root):
         return False
     with open(os.path.join(root, "mutant.txt"), "w") as log:
-        result = subprocess.run(["make", "--no-print-directory", "mutant-build-check", f"MUTANT_FILE={row['file']}"],
-                                cwd=root, stdout=log, stderr=subprocess.STDOUT)
-    return result.returncode == 0
+        return build_check(row, root, log)
 
 
 def prune(args):
@@ -232,16 +241,13 @@ def apply_to_copy(row, root):
 
 
 def run_one(row, timeout):
-    root = os.path.abspath(os.path.join("build", "mutants", "m" + row["id"]))
+    root = mutant_root(row)
     problem = apply_to_copy(row, root)
     if problem:
         return row, problem
     log_path = os.path.join(root, "mutant.txt")
     with open(log_path, "w") as log:
-        build = subprocess.run(["make", "--no-print-directory", "mutant-build-check",
-                                f"MUTANT_FILE={row['file']}"],
-                               cwd=root, stdout=log, stderr=subprocess.STDOUT)
-        if build.returncode != 0:
+        if not build_check(row, root, log):
             return row, "does not build"
         # A row may name several tests; the first that fails kills the mutant.
         for test in row["test"].split():

@@ -69,10 +69,13 @@ $(TOP_BUILD)/%/simv: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) dv/top/rules.mk
 	$(SIM_VERILATE) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/$* -f rtl/hdc_$*.f $(abspath $(TOP_SOURCES)) > $(TOP_BUILD)/$*.build.txt 2>&1 \
 	  || (tail -n 40 $(TOP_BUILD)/$*.build.txt; exit 1)
 
+# Test name from test, seed and build; seed 1 is left out of the name
+top_test_name = top_$(1)$(if $(filter-out 1,$(2)),_seed$(2))_$(3)
+
 define top_test_rule
-TESTS += top_$(1)$(if $(filter-out 1,$(2)),_seed$(2))_$(3)
-.PHONY: test-top_$(1)$(if $(filter-out 1,$(2)),_seed$(2))_$(3)
-test-top_$(1)$(if $(filter-out 1,$(2)),_seed$(2))_$(3): top-simv-$(3)
+TESTS += $(call top_test_name,$(1),$(2),$(3))
+.PHONY: test-$(call top_test_name,$(1),$(2),$(3))
+test-$(call top_test_name,$(1),$(2),$(3)): top-simv-$(3)
 	cd $(TOP_BUILD)/$(3) && timeout $(TOP_TIMEOUT) ./simv $(1) --seed $(2)
 endef
 
@@ -95,6 +98,6 @@ test-top_selftest: $(TOP_BUILD)/selftest
 	timeout 120 $(TOP_BUILD)/selftest
 
 # The longest tests start first, so that the parallel run does not end on one of them
-top_test_name = top_$(word 1,$(subst :, ,$(1)))$(if $(filter-out 1,$(word 2,$(subst :, ,$(1)))),_seed$(word 2,$(subst :, ,$(1))))_$(2)
-TESTS_FIRST += $(foreach entry,$(TOP_TESTS_LARGE),$(call top_test_name,$(entry),large)) \
+TESTS_FIRST += $(foreach entry,$(TOP_TESTS_LARGE),\
+  $(call top_test_name,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),large)) \
   $(filter top_random_%_large,$(TESTS)) $(filter top_%_large,$(TESTS)) $(filter top_random_%_small,$(TESTS))
