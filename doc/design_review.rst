@@ -124,7 +124,6 @@ in make test, and a part marked planned says what is still missing.
        channels, and a quarter of the host-memory trackers are kept for
        writes.
      - Large-build stress test ``top_stress_host_bias_ownership_large``
-       (fails today, listed in the known failures)
    * - 9
      - Fills wait in a four-entry buffer per bank. A credit cannot name a
        bank, so only four credits are safe, and the 9-cycle credit loop
@@ -179,9 +178,8 @@ in make test, and a part marked planned says what is still missing.
      - Superseded by row 14. Host reads of the page from Hold on complete
        with keep = 0, and step 4 waits for earlier reads.
      - Top-level tests ``top_flip_to_device_host_reads_large`` and
-       ``top_flip_to_device_host_reads_small`` (fails today, listed in the
-       known failures), the flip model checking every keep flag and that the
-       host holds no device-bias line.
+       ``top_flip_to_device_host_reads_small``, the flip model checking
+       every keep flag and that the host holds no device-bias line.
    * - 14
      - The fix of row 13 held host reads of the page until the bit changed.
        A home agent that keeps a read of a line open does not answer a
@@ -194,8 +192,7 @@ in make test, and a part marked planned says what is still missing.
        has completed (rules BI-E-02 and BI-E-04).
      - Host-port model under ``make model`` (passes, case model-02). Top-level
        tests ``top_flip_to_device_host_reads_large`` and
-       ``top_flip_to_device_host_reads_small`` (fails today, listed in the
-       known failures).
+       ``top_flip_to_device_host_reads_small``.
    * - 15
      - A snoop or eviction of a device memory line needs its bias. Looking it
        up in the bias cache at that point can miss and read HBM, which puts
@@ -270,8 +267,7 @@ in make test, and a part marked planned says what is still missing.
        self-snoops. Top-level test ``top_self_snoop_behind_port_requests`` in
        both builds, host accesses to a line whose port reads wait for a
        tracker of a bank whose trackers all wait on slow fills. The stress
-       test of row 8, ``top_stress_host_bias_ownership_large`` (fails today,
-       listed in the known failures).
+       test of row 8, ``top_stress_host_bias_ownership_large``.
 
 Rows 1, 10 and 18 keep a planned part. Rows 14 and 16 are also shown by the
 host-port model and row 17 by the bank-pipeline model under ``make model``.
@@ -325,10 +321,10 @@ make test, and a part marked planned says what is still missing.
        error is rebuilt from the flip sequencer's copy (rules BI-T-05,
        BI-E-09 and BI-X-05).
      - Top-level tests ``top_flip_bias_entry_pinned_large`` and
-       ``top_flip_bias_entry_pinned_small`` (fails today, listed in the known
-       failures), with lookups of the word's other pages, an uncorrectable
-       error in every bias-cache row and HBM write latency of 1,500 cycles. A
-       conflicting word's miss: ``link_bias_large`` and ``link_bias_small``.
+       ``top_flip_bias_entry_pinned_small``, with lookups of the word's other
+       pages, an uncorrectable error in every bias-cache row and HBM write
+       latency of 1,500 cycles. A conflicting word's miss:
+       ``link_bias_large`` and ``link_bias_small``.
    * - 3
      - A read hits an E line, and a full-line write from the same port to
        the line takes its lock one cycle later. The read then finds an
@@ -411,9 +407,9 @@ make test, and a part marked planned says what is still missing.
        snoop data buffer, 32 x 577 large) and protected like the write line
        buffer.
      - Top-level tests ``top_buffer_upsets_host_memory_snoop_large`` and
-       ``top_buffer_upsets_host_memory_snoop_small`` (fails today, listed
-       in the known failures), one and two flipped bits in every row of both
-       RAMs while the host holds ready and D2H data credits low. Unit tests
+       ``top_buffer_upsets_host_memory_snoop_small``, one and two flipped
+       bits in every row of both RAMs while the host holds ready and D2H
+       data credits low. Unit tests
        ``hostmem-lb-flips-*`` and ``snoop_engine_*`` flip single and double
        errors in each RAM.
    * - 9
@@ -495,8 +491,7 @@ make test, and a part marked planned says what is still missing.
        of the page looked up under the old bit has completed (rule BI-T-04).
      - Host-port model under ``make model`` (passes, case model-04). Top-level
        tests ``top_flip_to_device_host_reads_large`` and
-       ``top_flip_to_device_host_reads_small`` (fails today, listed in the
-       known failures).
+       ``top_flip_to_device_host_reads_small``.
    * - 16
      - The host sends GO-M for a RdOwn and then a snoop of the line, and the
        link delivers the snoop first. The device answers RspIHitI from its
@@ -556,8 +551,7 @@ make test, and a part marked planned says what is still missing.
      - Host-port model under ``make model`` passes with the rule, and no
        variant without it was run. Top-level tests
        ``top_snoop_clean_evict_notice_large`` and
-       ``top_snoop_clean_evict_notice_small`` (fails today, listed in the
-       known failures).
+       ``top_snoop_clean_evict_notice_small``.
    * - 20
      - After a flip to device bias the host still records the device as
        holding a line of the page in E. The device drops the line silently
