@@ -597,7 +597,10 @@ void Env::sample() {
 
   // HBM reads
   if (hbm_rd_presenting_ >= 0 && top_->hbm_rd_rsp_ready_o) {
-    hbm_rd_open_.erase(hbm_rd_q_[size_t(hbm_rd_presenting_)].id);
+    const HbmRead& rsp = hbm_rd_q_[size_t(hbm_rd_presenting_)];
+    // A poisoned or failed HBM read of a host access is one poisoned-input event of its line
+    if (rsp.value.poison) expected_events_.insert({kClassPoisonIn, kSourceHostmem, rsp.line});
+    hbm_rd_open_.erase(rsp.id);
     hbm_rd_q_.erase(hbm_rd_q_.begin() + hbm_rd_presenting_);
     hbm_rd_presenting_ = -1;
   }
@@ -610,7 +613,7 @@ void Env::sample() {
     hbm_rd_open_.insert(id);
     MemLine value = hbm_line(line);
     value.poison = value.poison || bad_read_.count(line) != 0;
-    hbm_rd_q_.push_back({id, value, cycle_ + rng.range(knobs.hbm_min, knobs.hbm_max)});
+    hbm_rd_q_.push_back({id, line, value, cycle_ + rng.range(knobs.hbm_min, knobs.hbm_max)});
     if (on_hbm_read) on_hbm_read(id, unsigned(line - window_base_line()));
   }
 
@@ -658,6 +661,13 @@ void Env::check_progress() {
 }
 
 // END OF TEST
+size_t Env::events_seen(unsigned cls, unsigned src) const {
+  size_t count = 0;
+  for (const Event& event : seen_events_)
+    if (std::get<0>(event) == cls && std::get<1>(event) == src) count++;
+  return count;
+}
+
 void Env::final_check() {
   drain();
   for (unsigned b = 0; b < banks_; b++) {

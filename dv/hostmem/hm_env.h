@@ -101,6 +101,7 @@ struct Bank {
 
 struct HbmRead {
   unsigned id = 0;
+  uint64_t line = 0;
   MemLine value;
   uint64_t due = 0;
 };
@@ -161,6 +162,7 @@ class Env {
   }
   void set_contain(bool on) { contain_ = on; }
   void expect_event(unsigned cls, unsigned src, uint64_t line) { expected_events_.insert({cls, src, line}); }
+  size_t events_seen(unsigned cls, unsigned src) const;
   void expect_line_poison(uint64_t line) { truth_[line].poison = true; }
   MemLine truth(uint64_t line);
   unsigned bank_of(uint64_t line) const { return unsigned(line & ((1u << bank_bits_) - 1)); }

@@ -15,6 +15,8 @@ namespace {
 // Error classes and sources of the error log
 constexpr unsigned kCorrectable = 0;
 constexpr unsigned kUncorrectable = 1;
+constexpr unsigned kPoisonIn = 3;
+constexpr unsigned kHost = 8;
 constexpr unsigned kHostmem = 12;
 
 // LINE BUFFER WORD
@@ -180,7 +182,20 @@ void test_hbm_errors(Env& env) {
     env.read(world.device_line(3, index));
     env.write_random(world.host_line(3, 8 + index), index % 2 == 0);
     env.write_random(world.device_line(3, 8 + index), index % 2 == 1);
+    if (index < 4) env.write_random(world.host_line(3, 16 + index), index % 2 == 0, true);
   }
+  env.drain();
+  for (unsigned index = 0; index < 4; index++) env.read(world.host_line(3, 16 + index));
+  env.drain();
+
+  // Every HBM read that fails or returns poison is logged once: eight host-bias reads, seven
+  // device-bias reads (one line is served by its bank) and four reads of lines written poisoned.
+  size_t read_events = env.events_seen(kPoisonIn, kHostmem);
+  size_t write_events = env.events_seen(kUncorrectable, kHostmem);
+  size_t host_events = env.events_seen(kPoisonIn, kHost);
+  env.chk.check(read_events == 19, "%zu HBM read events logged, expected 19", read_events);
+  env.chk.check(write_events == 16, "%zu HBM write events logged, expected 16", write_events);
+  env.chk.check(host_events == 4, "%zu poisoned host write events logged, expected 4", host_events);
   env.final_check();
 }
 

@@ -70,15 +70,11 @@ module hdc_hostmem
 );
 
   localparam int unsigned TRACKERS = CFG.hm_trackers;
-  localparam int unsigned KEPT_FOR_WRITES = TRACKERS / 4;
-  localparam int unsigned READ_LIMIT = TRACKERS - KEPT_FOR_WRITES;
   localparam int unsigned BANK_BITS = CFG.bank_bits;
-  localparam int unsigned COUNT_W = $clog2(TRACKERS + 1);
   localparam int unsigned SLOT_W = $clog2(TRACKERS);
 
   typedef logic [TRACKERS-1:0] trk_vec_t;
   typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [COUNT_W-1:0] count_t;
 
   function automatic slot_t slot_of(trk_vec_t onehot);
     return slot_t'(trk_of(MAX_HM_TRACKERS'(onehot)));
@@ -102,8 +98,7 @@ module hdc_hostmem
   trk_vec_t                  shown_q;  // completion presented
   trk_vec_t                  locked_q;
   trk_vec_t                  error_q;
-  trk_vec_t                  log_q;  // HBM write error not yet logged
-  count_t                    read_count_q;
+  trk_vec_t                  log_q;  // HBM error not yet logged
   line_addr_t [TRACKERS-1:0] addr_view;
 
   for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_addr_view
@@ -136,84 +131,36 @@ module hdc_hostmem
   slot_t    wr_cpl_done_trk;
 
   // ACCEPT
-  // Reads take the lowest free tracker and writes the highest, so both can be accepted in
-  // one cycle. A read leaves the last free tracker to a write presented with it. Both picks
-  // are made a cycle ahead, so the handshake sees only flops.
   logic     rd_accept;
   logic     wr_accept;
-  slot_t    rd_slot;
   slot_t    wr_slot;
   logic     lb_host_block;
   logic     poison_room;
-  logic     wr_open;
-  logic     rd_open;
-  trk_vec_t live_tail;
-  trk_vec_t rd_tail_hit;
-  trk_vec_t wr_tail_hit;
   logic     same_line;
-  trk_vec_t free_left;
-  trk_vec_t rd_pick_q;  // lowest free tracker, one-hot
-  trk_vec_t wr_pick_q;  // highest free tracker, one-hot
-  logic     pick_shared;  // one tracker left for both
-  trk_vec_t rd_pick_next                                [4];
-  trk_vec_t wr_pick_next                                [4];
+  logic     rd_done_valid;
 
-  // Prefix OR in log steps rather than a carry chain
-  function automatic trk_vec_t lowest_of(trk_vec_t vector);
-    trk_vec_t below;
-    below = vector << 1;
-    for (int unsigned step = 1; step < TRACKERS; step = step * 2) below = below | (below << step);
-    return vector & ~below;
-  endfunction
-
-  function automatic trk_vec_t highest_of(trk_vec_t vector);
-    trk_vec_t reversed;
-    trk_vec_t first;
-    trk_vec_t result;
-    for (int unsigned trk = 0; trk < TRACKERS; trk++) reversed[trk] = vector[TRACKERS-1-trk];
-    first = lowest_of(reversed);
-    for (int unsigned trk = 0; trk < TRACKERS; trk++) result[trk] = first[TRACKERS-1-trk];
-    return result;
-  endfunction
-
-  // Next picks for each outcome of the two handshakes, so that only the final choice waits
-  // for them. Index bit 0 is a read taken, bit 1 a write taken. A tracker that retires is
-  // picked from the cycle after next, so the completion handshakes stay off this path.
-  assign free_left = ~busy_q & ~rd_pick_q & ~wr_pick_q;
-
-  for (genvar taken = 0; taken < 4; taken++) begin : gen_pick_next
-    trk_vec_t free_then;
-
-    assign free_then = (free_left | rd_pick_q | wr_pick_q) &
-                       ~((taken & 1) != 0 ? rd_pick_q : '0) & ~((taken & 2) != 0 ? wr_pick_q : '0);
-    assign rd_pick_next[taken] = lowest_of(free_then);
-    assign wr_pick_next[taken] = highest_of(free_then);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_pick_q <= trk_vec_t'(1);
-      wr_pick_q <= trk_vec_t'(1) << (TRACKERS - 1);
-    end else begin
-      rd_pick_q <= rd_pick_next[{wr_accept, rd_accept}];
-      wr_pick_q <= wr_pick_next[{wr_accept, rd_accept}];
-    end
-  end
-
-  assign rd_slot = slot_of(rd_pick_q);
-  assign wr_slot = slot_of(wr_pick_q);
-
-  assign pick_shared = (rd_pick_q == wr_pick_q);
-  assign wr_open = enable_i && (|wr_pick_q) && !lb_host_block && poison_room;
-  assign wr_req_ready_o = wr_open;
-  assign wr_accept = wr_req_valid_i && wr_open;
-  assign rd_open = enable_i && (read_count_q < count_t'(READ_LIMIT)) && (|rd_pick_q);
-  assign rd_req_ready_o = rd_open && !(pick_shared && wr_accept);
-  assign rd_accept = rd_req_valid_i && rd_req_ready_o;
-
-  // Only a tracker that both picks share looks at the write handshake
-  assign rd_alloc = (rd_req_valid_i && rd_open) ? (rd_pick_q & ~wr_alloc) : '0;
-  assign wr_alloc = wr_accept ? wr_pick_q : '0;
+  hdc_hostmem_alloc #(
+      .CFG(CFG)
+  ) u_alloc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable_i),
+      .rd_req_valid_i(rd_req_valid_i),
+      .rd_req_ready_o(rd_req_ready_o),
+      .wr_req_valid_i(wr_req_valid_i),
+      .wr_req_ready_o(wr_req_ready_o),
+      .lb_block_i    (lb_host_block),
+      .poison_room_i (poison_room),
+      .busy_i        (busy_q),
+      .write_i       (write_q),
+      .retired_i     (retired),
+      .rd_done_i     (rd_done_valid),
+      .rd_accept_o   (rd_accept),
+      .wr_accept_o   (wr_accept),
+      .rd_alloc_o    (rd_alloc),
+      .wr_alloc_o    (wr_alloc),
+      .wr_slot_o     (wr_slot)
+  );
 
   // LINE ORDER
   // Each line keeps a chain of its accesses in handshake order, and an access starts only
@@ -223,6 +170,9 @@ module hdc_hostmem
   // cycle are left out of the lookup, and a read taken with a write of its line is ordered
   // behind the write. An access ahead that is performed in the linking cycle is not waited
   // for, because its wake-up passes before the link is made.
+  trk_vec_t   live_tail;
+  trk_vec_t   rd_tail_hit;
+  trk_vec_t   wr_tail_hit;
   trk_vec_t   link_rd_new_q;  // accepted last cycle, link still open
   trk_vec_t   link_wr_new_q;
   logic       link_rd_valid_q;
@@ -294,120 +244,10 @@ module hdc_hostmem
     end
   end
 
-  // HBM WRITES
-  line_addr_t window_base;
-
-  assign window_base = {csr_i.devmem_base, (PAGE_OFFSET_W - LINE_OFFSET_W)'(0)};
-
-  // The picked write waits in a register for the line buffer's read port, and HBM write
-  // answers are registered before they reach the trackers.
-  trk_vec_t     wr_want;
-  trk_vec_t     wr_grant;
-  slot_t        wr_trk;
-  logic         wr_pick_ready;
-  hbm_wr_pick_t wr_pick;
-  logic         wr_load;
-  logic         hbm_pick_valid_q;
-  hbm_wr_pick_t hbm_pick_q;  // line address, made relative to the window on its way out
-  hbm_wr_pick_t hbm_pick;
-  logic         wr_rsp_valid_q;
-  hbm_wr_rsp_t  wr_rsp_q;
-
-  always_comb begin
-    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-      wr_want[trk] = (step_q[trk] == STEP_WR_SEND);
-    end
-  end
-
-  hdc_rr_arb #(
-      .N(TRACKERS)
-  ) u_wr_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (wr_want),
-      .gnt_o    (wr_grant),
-      .advance_i(wr_load)
-  );
-
-  assign wr_trk = slot_of(wr_grant);
-  assign wr_pick.trk = hm_trk_t'(wr_trk);
-  assign wr_pick.hbm_addr = addr_q[wr_trk];
-  assign wr_load = (|wr_want) && (!hbm_pick_valid_q || wr_pick_ready);
-  assign wr_sent = wr_load ? wr_grant : '0;
-  assign hbm_pick.trk = hbm_pick_q.trk;
-  assign hbm_pick.hbm_addr = hbm_pick_q.hbm_addr - window_base;
-  assign wr_answer = wr_rsp_valid_q ? (trk_vec_t'(1) << wr_rsp_q.id[SLOT_W-1:0]) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hbm_pick_valid_q <= 1'b0;
-      hbm_pick_q <= '0;
-      wr_rsp_valid_q <= 1'b0;
-      wr_rsp_q <= '0;
-    end else begin
-      if (wr_load) begin
-        hbm_pick_valid_q <= 1'b1;
-        hbm_pick_q <= wr_pick;
-      end else if (wr_pick_ready) begin
-        hbm_pick_valid_q <= 1'b0;
-      end
-      wr_rsp_valid_q <= hbm_wr_rsp_valid_i;
-      if (hbm_wr_rsp_valid_i) wr_rsp_q <= hbm_wr_rsp_i;
-    end
-  end
-
-  // READ COMPLETIONS
-  // The picked completion waits in a register for the line buffer's read port, so the
-  // port's choice does not follow the tracker search.
-  trk_vec_t rd_cpl_want;
-  trk_vec_t rd_cpl_grant;
-  slot_t    rd_cpl_trk;
-  logic     cpl_req_ready;
-  cpl_req_t cpl_req;
-  logic     cpl_load;
-  logic     cpl_req_valid_q;
-  cpl_req_t cpl_req_q;
-  logic     presented_valid;
-  slot_t    presented_trk;
-  logic     rd_done_valid;
-  slot_t    rd_done_trk;
-
-  always_comb begin
-    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-      rd_cpl_want[trk] = (step_q[trk] == STEP_CPL) && !write_q[trk];
-    end
-  end
-
-  hdc_rr_arb #(
-      .N(TRACKERS)
-  ) u_rd_cpl_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rd_cpl_want),
-      .gnt_o    (rd_cpl_grant),
-      .advance_i(cpl_load)
-  );
-
-  assign rd_cpl_trk   = slot_of(rd_cpl_grant);
-  assign cpl_req.trk  = hm_trk_t'(rd_cpl_trk);
-  assign cpl_req.tag  = tag_q[rd_cpl_trk];
-  assign cpl_req.keep = devmem_q[rd_cpl_trk] && !device_q[rd_cpl_trk];
-  assign cpl_req.zero = !devmem_q[rd_cpl_trk];
-  assign cpl_req.addr = addr_q[rd_cpl_trk];
-  assign cpl_load     = (|rd_cpl_want) && (!cpl_req_valid_q || cpl_req_ready);
-  assign rd_cpl_sent  = cpl_load ? rd_cpl_grant : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_req_valid_q <= 1'b0;
-      cpl_req_q <= '0;
-    end else if (cpl_load) begin
-      cpl_req_valid_q <= 1'b1;
-      cpl_req_q <= cpl_req;
-    end else if (cpl_req_ready) begin
-      cpl_req_valid_q <= 1'b0;
-    end
-  end
+  // RETIRE
+  logic  presented_valid;
+  slot_t presented_trk;
+  slot_t rd_done_trk;
 
   always_comb begin
     presented = wr_cpl_sent;
@@ -418,24 +258,38 @@ module hdc_hostmem
   end
 
   // ISSUE
-  trk_vec_t                  ss_ask;
-  trk_vec_t                  rd_ask;
-  trk_vec_t                  unlock_ask;
-  trk_vec_t                  wr_cpl_ask;
-  logic       [   BANKS-1:0] stage_pop;
-  logic                      buf_err_valid;
-  logic                      buf_err_ready;
-  err_event_t                buf_err;
-  hm_tag_t    [TRACKERS-1:0] tag_view;
-  trk_idx_t   [TRACKERS-1:0] lock_view;
+  line_addr_t                  window_base;
+  trk_vec_t                    ss_ask;
+  trk_vec_t                    rd_ask;
+  trk_vec_t                    wr_ask;
+  trk_vec_t                    unlock_ask;
+  trk_vec_t                    rd_cpl_ask;
+  trk_vec_t                    wr_cpl_ask;
+  logic                        wr_answer_error;
+  logic                        wr_pick_ready;
+  logic                        hbm_pick_valid;
+  hbm_wr_pick_t                hbm_pick;
+  logic                        cpl_req_ready;
+  logic                        cpl_req_valid;
+  cpl_req_t                    cpl_req;
+  logic         [   BANKS-1:0] stage_pop;
+  logic                        buf_err_valid;
+  logic                        buf_err_ready;
+  err_event_t                  buf_err;
+  hm_tag_t      [TRACKERS-1:0] tag_view;
+  trk_idx_t     [TRACKERS-1:0] lock_view;
+
+  assign window_base = {csr_i.devmem_base, (PAGE_OFFSET_W - LINE_OFFSET_W)'(0)};
 
   always_comb begin
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
       ss_ask[trk] = (step_q[trk] == STEP_SS_SEND);
       rd_ask[trk] = (step_q[trk] == STEP_RD_SEND);
+      wr_ask[trk] = (step_q[trk] == STEP_WR_SEND);
       unlock_ask[trk] = (step_q[trk] == STEP_UNLOCK);
-      // A write whose HBM error is still to be logged waits, so its tracker is never
-      // reused before the event has left.
+      // An access whose HBM error is still to be logged holds its completion, so its
+      // tracker, which gives the event its line, is never reused before the event has left.
+      rd_cpl_ask[trk] = (step_q[trk] == STEP_CPL) && !write_q[trk] && !log_q[trk];
       wr_cpl_ask[trk] = (step_q[trk] == STEP_CPL) && write_q[trk] && !log_q[trk];
       tag_view[trk] = tag_q[trk];
       lock_view[trk] = lock_q[trk];
@@ -445,58 +299,75 @@ module hdc_hostmem
   hdc_hostmem_issue #(
       .CFG(CFG)
   ) u_issue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .window_base_i    (window_base),
-      .trk_addr_i       (addr_view),
-      .trk_tag_i        (tag_view),
-      .trk_lock_i       (lock_view),
-      .trk_write_i      (write_q),
-      .trk_error_i      (error_q),
-      .bias_ask_i       (bias_pend_q),
-      .ss_ask_i         (ss_ask),
-      .rd_ask_i         (rd_ask),
-      .unlock_ask_i     (unlock_ask),
-      .wr_cpl_ask_i     (wr_cpl_ask),
-      .log_ask_i        (log_q),
-      .bias_sent_o      (bias_sent),
-      .ss_sent_o        (ss_sent),
-      .rd_sent_o        (rd_sent),
-      .unlock_sent_o    (unlock_sent),
-      .wr_cpl_sent_o    (wr_cpl_sent),
-      .logged_o         (logged),
-      .ss_answer_o      (ss_answer),
-      .wr_cpl_done_o    (wr_cpl_done),
-      .wr_cpl_done_trk_o(wr_cpl_done_trk),
-      .bias_req_valid_o (bias_req_valid_o),
-      .bias_req_ready_i (bias_req_ready_i),
-      .bias_req_o       (bias_req_o),
-      .ss_valid_o       (ss_valid_o),
-      .ss_ready_i       (ss_ready_i),
-      .ss_o             (ss_o),
-      .ss_rsp_valid_i   (ss_rsp_valid_i),
-      .ss_rsp_i         (ss_rsp_i),
-      .stage_pop_i      (stage_pop),
-      .ss_unlock_valid_o(ss_unlock_valid_o),
-      .ss_unlock_o      (ss_unlock_o),
-      .hbm_rd_valid_o   (hbm_rd_valid_o),
-      .hbm_rd_ready_i   (hbm_rd_ready_i),
-      .hbm_rd_o         (hbm_rd_o),
-      .wr_cpl_valid_o   (wr_cpl_valid_o),
-      .wr_cpl_ready_i   (wr_cpl_ready_i),
-      .wr_cpl_o         (wr_cpl_o),
-      .poison_valid_i   (wr_accept && wr_req_i.poison),
-      .poison_addr_i    (wr_req_i.addr),
-      .poison_room_o    (poison_room),
-      .buf_err_valid_i  (buf_err_valid),
-      .buf_err_ready_o  (buf_err_ready),
-      .buf_err_i        (buf_err),
-      .err_o            (err_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .window_base_i     (window_base),
+      .trk_addr_i        (addr_view),
+      .trk_tag_i         (tag_view),
+      .trk_lock_i        (lock_view),
+      .trk_write_i       (write_q),
+      .trk_devmem_i      (devmem_q),
+      .trk_device_i      (device_q),
+      .trk_error_i       (error_q),
+      .bias_ask_i        (bias_pend_q),
+      .ss_ask_i          (ss_ask),
+      .rd_ask_i          (rd_ask),
+      .wr_ask_i          (wr_ask),
+      .unlock_ask_i      (unlock_ask),
+      .rd_cpl_ask_i      (rd_cpl_ask),
+      .wr_cpl_ask_i      (wr_cpl_ask),
+      .log_ask_i         (log_q),
+      .bias_sent_o       (bias_sent),
+      .ss_sent_o         (ss_sent),
+      .rd_sent_o         (rd_sent),
+      .wr_sent_o         (wr_sent),
+      .unlock_sent_o     (unlock_sent),
+      .rd_cpl_sent_o     (rd_cpl_sent),
+      .wr_cpl_sent_o     (wr_cpl_sent),
+      .logged_o          (logged),
+      .ss_answer_o       (ss_answer),
+      .wr_answer_o       (wr_answer),
+      .wr_answer_error_o (wr_answer_error),
+      .wr_cpl_done_o     (wr_cpl_done),
+      .wr_cpl_done_trk_o (wr_cpl_done_trk),
+      .bias_req_valid_o  (bias_req_valid_o),
+      .bias_req_ready_i  (bias_req_ready_i),
+      .bias_req_o        (bias_req_o),
+      .ss_valid_o        (ss_valid_o),
+      .ss_ready_i        (ss_ready_i),
+      .ss_o              (ss_o),
+      .ss_rsp_valid_i    (ss_rsp_valid_i),
+      .ss_rsp_i          (ss_rsp_i),
+      .stage_pop_i       (stage_pop),
+      .ss_unlock_valid_o (ss_unlock_valid_o),
+      .ss_unlock_o       (ss_unlock_o),
+      .hbm_rd_valid_o    (hbm_rd_valid_o),
+      .hbm_rd_ready_i    (hbm_rd_ready_i),
+      .hbm_rd_o          (hbm_rd_o),
+      .hbm_wr_rsp_valid_i(hbm_wr_rsp_valid_i),
+      .hbm_wr_rsp_i      (hbm_wr_rsp_i),
+      .wr_pick_valid_o   (hbm_pick_valid),
+      .wr_pick_ready_i   (wr_pick_ready),
+      .wr_pick_o         (hbm_pick),
+      .cpl_req_valid_o   (cpl_req_valid),
+      .cpl_req_ready_i   (cpl_req_ready),
+      .cpl_req_o         (cpl_req),
+      .wr_cpl_valid_o    (wr_cpl_valid_o),
+      .wr_cpl_ready_i    (wr_cpl_ready_i),
+      .wr_cpl_o          (wr_cpl_o),
+      .poison_valid_i    (wr_accept && wr_req_i.poison),
+      .poison_addr_i     (wr_req_i.addr),
+      .poison_room_o     (poison_room),
+      .buf_err_valid_i   (buf_err_valid),
+      .buf_err_ready_o   (buf_err_ready),
+      .buf_err_i         (buf_err),
+      .err_o             (err_o)
   );
 
   // LINE BUFFER
   logic  fill_valid;
   slot_t fill_trk;
+  logic  fill_hbm_poison;
 
   assign filled = fill_valid ? (trk_vec_t'(1) << fill_trk) : '0;
 
@@ -525,9 +396,10 @@ module hdc_hostmem
       .stage_pop_o      (stage_pop),
       .fill_valid_o     (fill_valid),
       .fill_trk_o       (fill_trk),
-      .cpl_req_valid_i  (cpl_req_valid_q),
+      .fill_hbm_poison_o(fill_hbm_poison),
+      .cpl_req_valid_i  (cpl_req_valid),
       .cpl_req_ready_o  (cpl_req_ready),
-      .cpl_req_i        (cpl_req_q),
+      .cpl_req_i        (cpl_req),
       .rd_cpl_valid_o   (rd_cpl_valid_o),
       .rd_cpl_ready_i   (rd_cpl_ready_i),
       .rd_cpl_o         (rd_cpl_o),
@@ -537,7 +409,7 @@ module hdc_hostmem
       .retry_trk_o      (rd_retry_trk),
       .done_valid_o     (rd_done_valid),
       .done_trk_o       (rd_done_trk),
-      .wr_pick_valid_i  (hbm_pick_valid_q),
+      .wr_pick_valid_i  (hbm_pick_valid),
       .wr_pick_ready_o  (wr_pick_ready),
       .wr_pick_i        (hbm_pick),
       .hbm_wr_valid_o   (hbm_wr_valid_o),
@@ -660,15 +532,18 @@ module hdc_hostmem
             if (rd_sent[trk]) step_q[trk] <= STEP_FILL;
           end
           STEP_FILL: begin
-            if (filled[trk]) step_q[trk] <= write_q[trk] ? STEP_WR_SEND : STEP_CPL;
+            if (filled[trk]) begin
+              log_q[trk]  <= fill_hbm_poison;
+              step_q[trk] <= write_q[trk] ? STEP_WR_SEND : STEP_CPL;
+            end
           end
           STEP_WR_SEND: begin
             if (wr_sent[trk]) step_q[trk] <= STEP_WR_WAIT;
           end
           STEP_WR_WAIT: begin
             if (wr_answer[trk]) begin
-              error_q[trk] <= wr_rsp_q.error;
-              log_q[trk]   <= wr_rsp_q.error;
+              error_q[trk] <= wr_answer_error;
+              log_q[trk]   <= wr_answer_error;
               step_q[trk]  <= locked_q[trk] ? STEP_UNLOCK : STEP_CPL;
             end
           end
@@ -699,15 +574,6 @@ module hdc_hostmem
     end
   end
 
-  // COUNTS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_count_q <= '0;
-    end else begin
-      read_count_q <= read_count_q + count_t'(rd_accept) - count_t'(rd_done_valid);
-    end
-  end
-
   // FLIP VIEW
   trk_vec_t rd_busy;
   trk_vec_t wr_busy;
@@ -722,52 +588,48 @@ module hdc_hostmem
 
   // CHECKS
 `ifndef SYNTHESIS
-  count_t   busy_count;
-  count_t   read_busy_count;
-  trk_vec_t retired_last_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retired_last_q <= '0;
-    end else begin
-      retired_last_q <= retired;
-    end
-  end
+  trk_vec_t wr_waiting;
+  trk_vec_t cpl_step;
+  trk_vec_t cpl_out_step;
+  trk_vec_t lock_step;  // steps that may hold a line lock
 
   always_comb begin
-    busy_count = '0;
-    read_busy_count = '0;
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-      busy_count = busy_count + count_t'(busy_q[trk]);
-      read_busy_count = read_busy_count + count_t'(busy_q[trk] && !write_q[trk]);
+      wr_waiting[trk] = (step_q[trk] == STEP_WR_WAIT);
+      cpl_step[trk] = (step_q[trk] == STEP_CPL);
+      cpl_out_step[trk] = (step_q[trk] == STEP_CPL_OUT);
+      lock_step[trk] = (step_q[trk] inside {STEP_FILL, STEP_WR_SEND, STEP_WR_WAIT, STEP_UNLOCK});
     end
   end
 
-  // Tracker allocation and the trackers kept for writes
-  `HDC_ASSERT_NEVER(alloc_busy_a, (rd_accept && busy_q[rd_slot]) || (wr_accept && busy_q[wr_slot]))
-  `HDC_ASSERT_NEVER(alloc_same_a, rd_accept && wr_accept && (rd_slot == wr_slot))
-  `HDC_ASSERT(busy_count_a, 32'(busy_count) <= TRACKERS)
-  `HDC_ASSERT(rd_pick_lowest_a, rd_pick_q == lowest_of(~busy_q & ~retired_last_q))
-  `HDC_ASSERT(wr_pick_highest_a, wr_pick_q == highest_of(~busy_q & ~retired_last_q))
+  // Tracker allocation, checked further in the allocator
+  `HDC_ASSERT_NEVER(alloc_busy_a, |((rd_alloc | wr_alloc) & busy_q))
   `HDC_ASSERT_NEVER(link_ahead_twice_a, !$onehot0(link_rd_hit) || !$onehot0(link_wr_hit))
-  `HDC_ASSERT(read_count_a, read_count_q == read_busy_count)
-  `HDC_ASSERT(read_limit_a, 32'(read_count_q) <= READ_LIMIT)
-  `HDC_ASSERT_NEVER(ready_before_enable_a, (rd_req_ready_o || wr_req_ready_o) && !enable_i)
 
   // One answer, one completion and one retirement per access
   `HDC_ASSERT_NEVER(bias_answer_unasked_a,
                     |(bias_answer & ~(busy_q & devmem_q & ~bias_pend_q & ~bias_done_q)))
   `HDC_ASSERT_NEVER(ss_answer_unasked_a, |(ss_answer & ~busy_q))
   `HDC_ASSERT_NEVER(fill_unasked_a, fill_valid && (step_q[fill_trk] != STEP_FILL))
-  `HDC_ASSERT_NEVER(write_answer_unasked_a,
-                    wr_rsp_valid_q && (step_q[wr_rsp_q.id[SLOT_W-1:0]] != STEP_WR_WAIT))
+  `HDC_ASSERT_NEVER(fill_log_write_a, fill_hbm_poison && write_q[fill_trk])
+  `HDC_ASSERT_NEVER(write_answer_unasked_a, |(wr_answer & ~wr_waiting))
   `HDC_ASSERT_NEVER(retire_unsent_a, |(retired & ~presented & ~shown_q))
   `HDC_ASSERT_NEVER(retire_twice_a,
                     wr_cpl_done && rd_done_valid && (wr_cpl_done_trk == rd_done_trk))
   `HDC_ASSERT_NEVER(present_twice_a, |(presented & shown_q))
   `HDC_ASSERT_NEVER(retry_shown_a, |(rd_retry & (shown_q | presented)))
+  `HDC_ASSERT_NEVER(cpl_unasked_a, |((rd_cpl_sent | wr_cpl_sent) & ~(busy_q & cpl_step)))
+  `HDC_ASSERT_NEVER(cpl_kind_a, |(rd_cpl_sent & write_q) || |(wr_cpl_sent & ~write_q))
+  `HDC_ASSERT_NEVER(cpl_before_log_a, |((rd_cpl_sent | wr_cpl_sent) & log_q))
+  `HDC_ASSERT_NEVER(present_free_a, |(presented & ~busy_q))
+  `HDC_ASSERT_NEVER(retire_early_a, |(retired & ~cpl_out_step))
+  `HDC_ASSERT_NEVER(log_unasked_a, |(logged & ~log_q))
 
-  // Every lock is given back before its tracker retires
+  // A line lock is held by a write alone, from its self-snoop answer until the unlock
+  // that follows its HBM answer, and is given back before the write completes.
+  `HDC_ASSERT_NEVER(lock_read_a, |(locked_q & ~write_q))
+  `HDC_ASSERT_NEVER(lock_step_a, |(locked_q & ~lock_step))
+  `HDC_ASSERT_NEVER(cpl_locked_a, |(wr_cpl_sent & locked_q))
   `HDC_ASSERT_NEVER(retire_locked_a, |(retired & locked_q))
   `HDC_ASSERT_NEVER(unlock_unlocked_a, |(unlock_sent & ~locked_q))
 
@@ -780,9 +642,9 @@ module hdc_hostmem
   `HDC_ASSERT_KNOWN(ready_known_a, {rd_req_ready_o, wr_req_ready_o})
   `HDC_ASSERT_KNOWN(valid_known_a, {rd_cpl_valid_o, wr_cpl_valid_o, hbm_rd_valid_o, hbm_wr_valid_o})
 
-  `HDC_COVER(reads_full_c, read_count_q == count_t'(READ_LIMIT))
   `HDC_COVER(all_busy_c, busy_q == '1)
   `HDC_COVER(same_cycle_line_c, rd_accept && wr_accept && same_line)
+  `HDC_COVER(read_error_logged_c, |(logged & ~write_q))
 `endif
 
   `HDC_ASSERT_INIT(trackers_a, TRACKERS >= 4 && TRACKERS <= MAX_HM_TRACKERS && TRACKERS % 4 == 0)

@@ -39,6 +39,7 @@ module hdc_hostmem_buf
     output logic        [BANKS-1:0] stage_pop_o,
     output logic                    fill_valid_o,
     output logic        [ROW_W-1:0] fill_trk_o,
+    output logic                    fill_hbm_poison_o, // poisoned or failed HBM read
 
     // Read completions
     input  logic                   cpl_req_valid_i,
@@ -114,6 +115,7 @@ module hdc_hostmem_buf
   logic                   f1_valid_q;
   logic                   f1_pend_q;  // merge whose host bytes are not yet read
   logic                   f1_merge_q;  // host bytes of the merge arrive
+  logic                   f1_hbm_q;  // read from HBM
   ss_data_t               f1_q;
   logic                   f1_write;
   logic                   host_turn_q;  // a host write was held for the fill last time
@@ -168,10 +170,12 @@ module hdc_hostmem_buf
       f1_valid_q <= 1'b0;
       f1_pend_q  <= 1'b0;
       f1_merge_q <= 1'b0;
+      f1_hbm_q   <= 1'b0;
     end else if (f0_go) begin
       f1_valid_q <= 1'b1;
       f1_pend_q  <= winner_merge;
       f1_merge_q <= 1'b0;
+      f1_hbm_q   <= source_grant[SOURCE_HBM];
     end else begin
       if (f1_write) f1_valid_q <= 1'b0;
       if (merge_read) f1_pend_q <= 1'b0;
@@ -232,7 +236,8 @@ module hdc_hostmem_buf
   );
 
   assign fill_valid_o = f1_write;
-  assign fill_trk_o   = f1_q.trk[ROW_W-1:0];
+  assign fill_trk_o = f1_q.trk[ROW_W-1:0];
+  assign fill_hbm_poison_o = f1_write && f1_hbm_q && f1_q.poison;
 
   // READ PORT
   // A merge has the port first. Completions and HBM writes take turns for the rest, and

@@ -20,22 +20,30 @@ module hdc_hostmem_issue
     input hm_tag_t    [TRACKERS-1:0] trk_tag_i,
     input trk_idx_t   [TRACKERS-1:0] trk_lock_i,
     input logic       [TRACKERS-1:0] trk_write_i,
+    input logic       [TRACKERS-1:0] trk_devmem_i,
+    input logic       [TRACKERS-1:0] trk_device_i,
     input logic       [TRACKERS-1:0] trk_error_i,
 
     // Trackers asking for each channel, and those served in this cycle
     input  logic [TRACKERS-1:0] bias_ask_i,
     input  logic [TRACKERS-1:0] ss_ask_i,
     input  logic [TRACKERS-1:0] rd_ask_i,
+    input  logic [TRACKERS-1:0] wr_ask_i,
     input  logic [TRACKERS-1:0] unlock_ask_i,
+    input  logic [TRACKERS-1:0] rd_cpl_ask_i,
     input  logic [TRACKERS-1:0] wr_cpl_ask_i,
     input  logic [TRACKERS-1:0] log_ask_i,
     output logic [TRACKERS-1:0] bias_sent_o,
     output logic [TRACKERS-1:0] ss_sent_o,
     output logic [TRACKERS-1:0] rd_sent_o,
+    output logic [TRACKERS-1:0] wr_sent_o,
     output logic [TRACKERS-1:0] unlock_sent_o,
+    output logic [TRACKERS-1:0] rd_cpl_sent_o,
     output logic [TRACKERS-1:0] wr_cpl_sent_o,
     output logic [TRACKERS-1:0] logged_o,
     output logic [TRACKERS-1:0] ss_answer_o,
+    output logic [TRACKERS-1:0] wr_answer_o,
+    output logic                wr_answer_error_o,
     output logic                wr_cpl_done_o,
     output logic [  SLOT_W-1:0] wr_cpl_done_trk_o,
 
@@ -59,6 +67,18 @@ module hdc_hostmem_issue
     input  logic        hbm_rd_ready_i,
     output hbm_rd_req_t hbm_rd_o,
 
+    // HBM write answers
+    input logic        hbm_wr_rsp_valid_i,
+    input hbm_wr_rsp_t hbm_wr_rsp_i,
+
+    // Line buffer reads for HBM writes and read completions
+    output logic         wr_pick_valid_o,
+    input  logic         wr_pick_ready_i,
+    output hbm_wr_pick_t wr_pick_o,
+    output logic         cpl_req_valid_o,
+    input  logic         cpl_req_ready_i,
+    output cpl_req_t     cpl_req_o,
+
     // Write completions
     output logic       wr_cpl_valid_o,
     input  logic       wr_cpl_ready_i,
@@ -77,7 +97,7 @@ module hdc_hostmem_issue
   localparam int unsigned BANK_BITS = CFG.bank_bits;
   localparam int unsigned STAGE_DEPTH = CFG.self_snoop_trackers;
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
-  localparam int unsigned EVENT_SOURCES = 3;  // line buffer, poisoned host writes, HBM write errors
+  localparam int unsigned EVENT_SOURCES = 3;  // line buffer, poisoned host writes, HBM errors
   localparam int unsigned POISON_DEPTH = 2;
 
   typedef logic [TRACKERS-1:0] trk_vec_t;
@@ -247,6 +267,102 @@ module hdc_hostmem_issue
   assign hbm_rd_valid_o = hbm_rd_valid_q;
   assign hbm_rd_o = hbm_rd_q;
 
+  // HBM WRITES
+  // The picked write waits in a register for the line buffer's read port, and HBM write
+  // answers are registered before they reach the trackers.
+  logic         wr_pick_valid_q;
+  hbm_wr_pick_t wr_pick_q;  // line address, made relative to the window on its way out
+  hbm_wr_pick_t wr_pick;
+  trk_vec_t     wr_grant;
+  slot_t        wr_trk;
+  logic         wr_load;
+  logic         wr_rsp_valid_q;
+  hbm_wr_rsp_t  wr_rsp_q;
+
+  hdc_rr_arb #(
+      .N(TRACKERS)
+  ) u_wr_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (wr_ask_i),
+      .gnt_o    (wr_grant),
+      .advance_i(wr_load)
+  );
+
+  assign wr_trk = slot_of(wr_grant);
+  assign wr_pick.trk = hm_trk_t'(wr_trk);
+  assign wr_pick.hbm_addr = trk_addr_i[wr_trk];
+  assign wr_load = (|wr_ask_i) && (!wr_pick_valid_q || wr_pick_ready_i);
+  assign wr_sent_o = wr_load ? wr_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_pick_valid_q <= 1'b0;
+      wr_pick_q <= '0;
+      wr_rsp_valid_q <= 1'b0;
+      wr_rsp_q <= '0;
+    end else begin
+      if (wr_load) begin
+        wr_pick_valid_q <= 1'b1;
+        wr_pick_q <= wr_pick;
+      end else if (wr_pick_ready_i) begin
+        wr_pick_valid_q <= 1'b0;
+      end
+      wr_rsp_valid_q <= hbm_wr_rsp_valid_i;
+      if (hbm_wr_rsp_valid_i) wr_rsp_q <= hbm_wr_rsp_i;
+    end
+  end
+
+  assign wr_pick_valid_o = wr_pick_valid_q;
+  assign wr_pick_o.trk = wr_pick_q.trk;
+  assign wr_pick_o.hbm_addr = wr_pick_q.hbm_addr - window_base_i;
+  assign wr_answer_o = wr_rsp_valid_q ? (trk_vec_t'(1) << wr_rsp_q.id[SLOT_W-1:0]) : '0;
+  assign wr_answer_error_o = wr_rsp_q.error;
+
+  // READ COMPLETIONS
+  // The picked completion waits in a register for the line buffer's read port, so the
+  // port's choice does not follow the tracker search.
+  logic     cpl_valid_q;
+  cpl_req_t cpl_q;
+  cpl_req_t cpl_pick;
+  trk_vec_t cpl_grant;
+  slot_t    cpl_trk;
+  logic     cpl_load;
+
+  hdc_rr_arb #(
+      .N(TRACKERS)
+  ) u_rd_cpl_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_cpl_ask_i),
+      .gnt_o    (cpl_grant),
+      .advance_i(cpl_load)
+  );
+
+  assign cpl_trk = slot_of(cpl_grant);
+  assign cpl_pick.trk = hm_trk_t'(cpl_trk);
+  assign cpl_pick.tag = trk_tag_i[cpl_trk];
+  assign cpl_pick.keep = trk_devmem_i[cpl_trk] && !trk_device_i[cpl_trk];
+  assign cpl_pick.zero = !trk_devmem_i[cpl_trk];
+  assign cpl_pick.addr = trk_addr_i[cpl_trk];
+  assign cpl_load = (|rd_cpl_ask_i) && (!cpl_valid_q || cpl_req_ready_i);
+  assign rd_cpl_sent_o = cpl_load ? cpl_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+      cpl_q <= '0;
+    end else if (cpl_load) begin
+      cpl_valid_q <= 1'b1;
+      cpl_q <= cpl_pick;
+    end else if (cpl_req_ready_i) begin
+      cpl_valid_q <= 1'b0;
+    end
+  end
+
+  assign cpl_req_valid_o = cpl_valid_q;
+  assign cpl_req_o = cpl_q;
+
   // UNLOCKS
   // One unlock a cycle, sent after the write's HBM answer.
   logic     [BANKS-1:0] unlock_valid_q;
@@ -334,7 +450,8 @@ module hdc_hostmem_issue
 
   // ERROR EVENTS
   // Poisoned host writes queue here, and the engine accepts a write only with room. HBM
-  // write errors wait in their trackers.
+  // errors wait in their trackers. A failed HBM write is uncorrectable, while a poisoned or
+  // failed HBM read is a poisoned input, as for a fill of the cache.
   err_event_t                              poison_in;
   err_event_t                              poison_head;
   logic                                    poison_valid;
@@ -385,7 +502,7 @@ module hdc_hostmem_issue
   always_comb begin
     log_event = '0;
     log_event.valid = 1'b1;
-    log_event.cls = ERR_UNCORRECTABLE;
+    log_event.cls = trk_write_i[log_trk] ? ERR_UNCORRECTABLE : ERR_POISON_IN;
     log_event.src = ESRC_HOSTMEM;
     log_event.addr = trk_addr_i[log_trk];
   end
@@ -432,6 +549,11 @@ module hdc_hostmem_issue
   `HDC_ASSERT_STABLE(bias_stable_a, bias_req_valid_o, bias_req_ready_i, bias_req_o)
   `HDC_ASSERT_STABLE(hbm_rd_stable_a, hbm_rd_valid_o, hbm_rd_ready_i, hbm_rd_o)
   `HDC_ASSERT_STABLE(wr_cpl_stable_a, wr_cpl_valid_o, wr_cpl_ready_i, wr_cpl_o)
+  `HDC_ASSERT_STABLE(wr_pick_stable_a, wr_pick_valid_o, wr_pick_ready_i, wr_pick_o)
+  `HDC_ASSERT_STABLE(cpl_req_stable_a, cpl_req_valid_o, cpl_req_ready_i, cpl_req_o)
+  `HDC_ASSERT(wr_sent_once_a, $onehot0(wr_sent_o))
+  `HDC_ASSERT(rd_cpl_sent_once_a, $onehot0(rd_cpl_sent_o))
+  `HDC_ASSERT(logged_once_a, $onehot0(logged_o))
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_checks
     `HDC_ASSERT_STABLE(ss_stable_a, ss_valid_o[bank], ss_ready_i[bank], ss_o[bank])
     `HDC_ASSERT(ss_out_limit_a, 32'(ss_out_q[bank]) <= STAGE_DEPTH)
