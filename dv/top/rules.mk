@@ -48,6 +48,9 @@ TOP_TESTS += $(TOP_TESTS_SNOOP_HM) $(TOP_TESTS_FLIP_MAINT)
 # Device memory bandwidth and bank backlog tests, both builds
 TOP_TESTS_DEVMEM := devmem_read_bandwidth:1 devmem_one_bank_backlog:1
 TOP_TESTS += $(TOP_TESTS_DEVMEM)
+# Error log, scrubber and error class cases, both builds
+TOP_TESTS_ERRLOG_CASES := tag_single_bit_logged:1 snoop_data_error_logged:1 scrub_tag_uncorrectable:1 errlog_host_read_hbm_error:1
+TOP_TESTS += $(TOP_TESTS_ERRLOG_CASES)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 
 # The plain Verilator build of the same testbench serves coverage runs.
