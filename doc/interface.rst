@@ -1294,12 +1294,13 @@ The error log counts and records events in the registers of
   DECERR (other than a bias table write).
 - Fatal: an uncorrectable tag error, a poisoned or failed bias table read,
   and a failed bias table write.
-- Poisoned input: H2D data with poison set, an HBM read of a fill returning
-  a RUSER bit set or an error response (the device memory interface passes
-  both to the bank as poison), an accelerator write with a WUSER bit set,
-  and a host memory port write with poison set, one event per line. An HBM
-  read for a host memory access that returns poison or an error is not
-  logged, and its completion carries poison.
+- Poisoned input: H2D data with poison set, an HBM read of a fill or of a
+  host memory access returning a RUSER bit set or an error response (the
+  device memory interface passes both to the bank or the host memory engine
+  as poison), an accelerator write with a WUSER bit set, and a host memory
+  port write with poison set, one event per line. The completion of such a
+  host memory read carries poison and is presented after its event is
+  logged.
 
 An uncorrectable bias cache entry is dropped and read again. It is logged as
 uncorrectable, although no data is lost, because the entry's check bits

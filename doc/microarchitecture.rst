@@ -623,9 +623,14 @@ round-robin order:
 - HBM write errors (uncorrectable, source ESRC_HOSTMEM), held as a flag in
   the write's tracker. The write completion waits until the event has left,
   so the tracker is never reused before it.
+- Poisoned or failed HBM reads (ERR_POISON_IN, source ESRC_HOSTMEM), held
+  as the same tracker flag. The read completion waits until the event has
+  left.
 
 The merged poison bit of ``hbm_rd_rsp_t`` does not tell an RUSER bit from an
-error response, so the engine logs neither kind of HBM read.
+error response, so the engine logs both as poisoned input, as the bank does
+for its fills. A host read of a line that a poisoned write left in HBM
+therefore logs one event too.
 
 Flow control
 ------------

@@ -634,8 +634,11 @@ keep, poison and error, each HBM write and the error events.
      - Order and flow control
      - Passes
    * - ``hostmem-hbm-errors-{large,small}``
-     - Failed HBM reads and writes on lines of both homes
-     - Poison and the error bit of every completion
+     - Failed HBM reads and writes on lines of both homes alongside
+       poisoned host writes, then reads of the lines written poisoned
+     - Poison and the error bit of every completion, one event per failed
+       or poisoned HBM read (poisoned input), per failed HBM write
+       (uncorrectable) and per poisoned host write
      - HP-X-03
      - Passes
    * - ``hostmem-lb-flips-{large,small}``
