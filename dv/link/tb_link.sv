@@ -79,6 +79,8 @@ module tb_link;
   logic                         vb_data_valid = 1'b0;
   logic                         vb_data_ready;
   d2h_data_t                    vb_data = '0;
+  d2h_data_t                    vb_offer = '0;  // line behind vb_data_valid
+  bit                           vb_data_due = 0;  // vb_data holds the line taken last cycle
   logic                         snp_valid;
   h2d_snp_t                     snp;
   logic                         snp_free = 1'b0;
@@ -431,11 +433,19 @@ module tb_link;
         expected_req.push_back(vb_req);
         vb_req_valid <= 1'b0;
       end
-      if (vb_data_valid && vb_data_ready) begin
+      // The victim buffer hands its line over in the cycle after the handshake, and drives a
+      // random line in the other cycles.
+      if (vb_data_due) begin
         d2h_data_t sent;
         sent = vb_data;
         sent.poison = vb_data.poison || contain;
         expected_data.push_back(sent);
+      end
+      vb_data_due = vb_data_valid && vb_data_ready;
+      vb_data.data   <= random_line();
+      vb_data.poison <= 1'($urandom);
+      if (vb_data_valid && vb_data_ready) begin
+        vb_data <= vb_offer;
         vb_data_valid <= 1'b0;
       end
       check(!(vb_data_valid && vb_data_ready && snp_data_valid && snp_data_ready),
@@ -554,7 +564,7 @@ module tb_link;
           offer.tag = {1'b1, 3'b000, 5'($urandom)};
           offer.poison = ($urandom_range(9) == 0);
           offer.data = random_line();
-          vb_data <= offer;
+          vb_offer = offer;
           vb_data_valid <= 1'b1;
           data_offered++;
         end

@@ -41,6 +41,7 @@ module tb_victim_buf;
   h2d_rsp_t                  rsp = '0;
   logic                      d2h_data_valid;
   logic                      d2h_data_ready = 1'b0;
+  bit                        d2h_data_due = 0;
   d2h_data_t                 d2h_data;
   logic                      hbm_valid;
   logic                      hbm_ready = 1'b0;
@@ -335,7 +336,8 @@ module tb_victim_buf;
       req_ready <= ($urandom_range(99) < ready_rate);
 
       // EVICT DATA TO THE HOST
-      if (d2h_data_valid && d2h_data_ready) begin
+      // The line follows its handshake by a cycle
+      if (d2h_data_due) begin
         int idx;
         idx = int'(d2h_data.tag[4:0]);
         check(d2h_data.tag[8:5] == 4'b1000 && d2h_data.kind == D2H_DATA_EVICT, "data tag form");
@@ -354,6 +356,7 @@ module tb_victim_buf;
           victims[idx].step   = STEP_DONE;
         end
       end
+      d2h_data_due = d2h_data_valid && d2h_data_ready;
       d2h_data_ready <= ($urandom_range(99) < ready_rate);
 
       // HBM WRITE-BACK

@@ -67,7 +67,7 @@ module hdc_link
     output h2d_rsp_t  vb_rsp_o,
     input  logic      vb_data_valid_i,
     output logic      vb_data_ready_o,
-    input  d2h_data_t vb_data_i,
+    input  d2h_data_t vb_data_i,        // line taken in the cycle before
 
     // Snoop engine
     output logic      snp_valid_o,
@@ -86,17 +86,10 @@ module hdc_link
   localparam int unsigned POOL_ENTRIES = CFG.rx_pool_entries;
   localparam int unsigned POOL_ADDR_W = $clog2(POOL_ENTRIES);
   localparam int unsigned RSP_CREDITS = CFG.h2d_rsp_credits;
-  localparam int unsigned REQUESTERS = BANKS + 1;  // banks, then the victim buffer
-  localparam int unsigned VB_REQUESTER = BANKS;
-
-  // Credits the host may hand the device on each D2H channel
-  localparam int unsigned HOST_CREDIT_MAX = 255;
-  localparam int unsigned HOST_CREDIT_W = $clog2(HOST_CREDIT_MAX + 1);
   localparam int unsigned H2D_CREDIT_W = 8;
 
   localparam int unsigned POOL_WIDTH = LINE_BITS + LINE_CHECK_BITS + 1;  // data, check, poison
 
-  typedef logic [HOST_CREDIT_W-1:0] host_credit_t;
   typedef logic [H2D_CREDIT_W-1:0] h2d_credit_t;
   typedef logic [POOL_ADDR_W-1:0] pool_addr_t;
 
@@ -120,156 +113,44 @@ module hdc_link
 
   assign enable_rise = enable_i && !enabled_q;
 
-  // D2H CREDITS FROM THE HOST
-  host_credit_t req_credits_q;
-  host_credit_t rsp_credits_q;
-  host_credit_t data_credits_q;
-  logic req_send;
-  logic rsp_send;
-  logic data_send;
-
-  // Each count is stepped by a choice among values formed from the count alone, since the send
-  // comes late from the requesters' valids
-  function automatic host_credit_t credit_step(host_credit_t count, logic given, logic taken);
-    host_credit_t up;
-    host_credit_t down;
-    up   = count + host_credit_t'(1);
-    down = count - host_credit_t'(1);
-    unique case ({
-      given, taken
-    })
-      2'b10:   return up;
-      2'b01:   return down;
-      default: return count;
-    endcase
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_credits_q  <= '0;
-      rsp_credits_q  <= '0;
-      data_credits_q <= '0;
-    end else begin
-      req_credits_q  <= credit_step(req_credits_q, host_d2h_req_credit_i, req_send);
-      rsp_credits_q  <= credit_step(rsp_credits_q, host_d2h_rsp_credit_i, rsp_send);
-      data_credits_q <= credit_step(data_credits_q, host_d2h_data_credit_i, data_send);
-    end
-  end
-
-  // D2H REQUEST ARBITRATION
-  logic [REQUESTERS-1:0] req_valid;
-  logic [REQUESTERS-1:0] req_grant;
-  d2h_req_t [REQUESTERS-1:0] req_payload;
-  d2h_req_t req_winner;
-  logic req_credit_ok;
-
-  assign req_valid = {vb_req_valid_i, bank_req_valid_i};
-  assign req_payload = {vb_req_i, bank_req_i};
-  assign req_credit_ok = (req_credits_q != '0);
-  assign req_send = req_credit_ok && (|req_valid);
-
-  hdc_rr_arb #(
-      .N(REQUESTERS)
-  ) u_req_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (req_valid),
-      .gnt_o    (req_grant),
-      .advance_i(req_send)
+  // D2H CHANNELS
+  hdc_link_d2h #(
+      .BANKS(BANKS)
+  ) u_d2h (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .contain_i             (contain_i),
+      .host_d2h_req_valid_o  (host_d2h_req_valid_o),
+      .host_d2h_req_op_o     (host_d2h_req_op_o),
+      .host_d2h_req_tag_o    (host_d2h_req_tag_o),
+      .host_d2h_req_addr_o   (host_d2h_req_addr_o),
+      .host_d2h_req_credit_i (host_d2h_req_credit_i),
+      .host_d2h_rsp_valid_o  (host_d2h_rsp_valid_o),
+      .host_d2h_rsp_op_o     (host_d2h_rsp_op_o),
+      .host_d2h_rsp_tag_o    (host_d2h_rsp_tag_o),
+      .host_d2h_rsp_credit_i (host_d2h_rsp_credit_i),
+      .host_d2h_data_valid_o (host_d2h_data_valid_o),
+      .host_d2h_data_kind_o  (host_d2h_data_kind_o),
+      .host_d2h_data_tag_o   (host_d2h_data_tag_o),
+      .host_d2h_data_poison_o(host_d2h_data_poison_o),
+      .host_d2h_data_data_o  (host_d2h_data_data_o),
+      .host_d2h_data_credit_i(host_d2h_data_credit_i),
+      .bank_req_valid_i      (bank_req_valid_i),
+      .bank_req_ready_o      (bank_req_ready_o),
+      .bank_req_i            (bank_req_i),
+      .vb_req_valid_i        (vb_req_valid_i),
+      .vb_req_ready_o        (vb_req_ready_o),
+      .vb_req_i              (vb_req_i),
+      .vb_data_valid_i       (vb_data_valid_i),
+      .vb_data_ready_o       (vb_data_ready_o),
+      .vb_data_i             (vb_data_i),
+      .snp_rsp_valid_i       (snp_rsp_valid_i),
+      .snp_rsp_ready_o       (snp_rsp_ready_o),
+      .snp_rsp_i             (snp_rsp_i),
+      .snp_data_valid_i      (snp_data_valid_i),
+      .snp_data_ready_o      (snp_data_ready_o),
+      .snp_data_i            (snp_data_i)
   );
-
-  always_comb begin
-    req_winner = '0;
-    for (int unsigned index = 0; index < REQUESTERS; index++) begin
-      if (req_grant[index]) req_winner = req_winner | req_payload[index];
-    end
-  end
-
-  assign bank_req_ready_o = req_grant[BANKS-1:0] & {BANKS{req_credit_ok}};
-  assign vb_req_ready_o   = req_grant[VB_REQUESTER] && req_credit_ok;
-
-  // D2H DATA
-  // EVICT and SNOOP data share the data credits and take turns. The snoop ready does not look
-  // at the snoop valid, so the snoop engine reads its protected buffer only when a line can go,
-  // and lines do not wait for a credit outside the RAM.
-  logic      data_credit_ok;
-  logic      snoop_turn_q;
-  logic      vb_data_fire;
-  logic      snp_data_fire;
-  d2h_data_t data_winner;
-
-  assign data_credit_ok = (data_credits_q != '0);
-  assign vb_data_ready_o = data_credit_ok && (!snoop_turn_q || !snp_data_valid_i);
-  assign snp_data_ready_o = data_credit_ok && (snoop_turn_q || !vb_data_valid_i);
-  assign vb_data_fire = vb_data_valid_i && vb_data_ready_o;
-  assign snp_data_fire = snp_data_valid_i && snp_data_ready_o;
-  assign data_send = vb_data_fire || snp_data_fire;
-  assign data_winner = snp_data_fire ? snp_data_i : vb_data_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snoop_turn_q <= 1'b0;
-    end else if (data_send) begin
-      snoop_turn_q <= vb_data_fire;
-    end
-  end
-
-  // D2H RESPONSES
-  // The response channel carries snoop responses only, so its credits are never shared.
-  logic rsp_credit_ok;
-
-  assign rsp_credit_ok = (rsp_credits_q != '0);
-  assign snp_rsp_ready_o = rsp_credit_ok;
-  assign rsp_send = snp_rsp_valid_i && rsp_credit_ok;
-
-  // D2H OUTPUT REGISTERS
-  logic      d2h_req_valid_q;
-  d2h_req_t  d2h_req_q;
-  logic      d2h_rsp_valid_q;
-  d2h_rsp_t  d2h_rsp_q;
-  logic      d2h_data_valid_q;
-  d2h_data_t d2h_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d2h_req_valid_q  <= 1'b0;
-      d2h_rsp_valid_q  <= 1'b0;
-      d2h_data_valid_q <= 1'b0;
-    end else begin
-      d2h_req_valid_q  <= req_send;
-      d2h_rsp_valid_q  <= rsp_send;
-      d2h_data_valid_q <= data_send;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_send) begin
-      d2h_req_q <= req_winner;
-    end
-    if (rsp_send) begin
-      d2h_rsp_q <= snp_rsp_i;
-    end
-    // Containment poisons the line as it is first presented to the host.
-    if (data_send) begin
-      d2h_data_q <= data_winner;
-      d2h_data_q.poison <= data_winner.poison || contain_i;
-    end
-  end
-
-  assign host_d2h_req_valid_o = d2h_req_valid_q;
-  assign host_d2h_req_op_o = d2h_req_q.op;
-  assign host_d2h_req_tag_o = d2h_req_q.tag;
-  assign host_d2h_req_addr_o = d2h_req_q.addr;
-
-  assign host_d2h_rsp_valid_o = d2h_rsp_valid_q;
-  assign host_d2h_rsp_op_o = d2h_rsp_q.op;
-  assign host_d2h_rsp_tag_o = d2h_rsp_q.tag;
-
-  assign host_d2h_data_valid_o = d2h_data_valid_q;
-  assign host_d2h_data_kind_o = d2h_data_q.kind;
-  assign host_d2h_data_tag_o = d2h_data_q.tag;
-  assign host_d2h_data_poison_o = d2h_data_q.poison;
-  assign host_d2h_data_data_o = d2h_data_q.data;
 
   // H2D RESPONSE ROUTING
   logic                 rsp_valid_q;
@@ -691,18 +572,6 @@ module hdc_link
   `HDC_ASSERT_NEVER(
       host_rsp_victim_tag_a,
       host_h2d_rsp_valid_i && host_h2d_rsp_tag_i[REQ_TAG_W-1] && (host_h2d_rsp_tag_i[TRK_IDX_W+:BANK_W] != '0))
-  `HDC_ASSERT_NEVER(host_d2h_req_credit_overflow_a,
-                    host_d2h_req_credit_i && (req_credits_q == host_credit_t'(HOST_CREDIT_MAX)))
-  `HDC_ASSERT_NEVER(host_d2h_rsp_credit_overflow_a,
-                    host_d2h_rsp_credit_i && (rsp_credits_q == host_credit_t'(HOST_CREDIT_MAX)))
-  `HDC_ASSERT_NEVER(host_d2h_data_credit_overflow_a,
-                    host_d2h_data_credit_i && (data_credits_q == host_credit_t'(HOST_CREDIT_MAX)))
-
-  // No send without a credit, one per channel
-  `HDC_ASSERT_NEVER(d2h_req_without_credit_a, req_send && (req_credits_q == '0))
-  `HDC_ASSERT_NEVER(d2h_rsp_without_credit_a, rsp_send && (rsp_credits_q == '0))
-  `HDC_ASSERT_NEVER(d2h_data_without_credit_a, data_send && (data_credits_q == '0))
-  `HDC_ASSERT(d2h_req_one_grant_a, $onehot0(req_grant))
 
   // Credits given never exceed the slots behind them
   `HDC_ASSERT(
@@ -744,26 +613,13 @@ module hdc_link
 
   // Handshakes
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_handshake_checks
-    `HDC_ASSERT_STABLE(bank_req_stable_a, bank_req_valid_i[bank], bank_req_ready_o[bank],
-                       bank_req_i[bank])
     `HDC_ASSERT_STABLE(bank_pool_rd_stable_a, bank_pool_rd_valid_i[bank],
                        bank_pool_rd_ready_o[bank], bank_pool_rd_i[bank])
   end
-  `HDC_ASSERT_STABLE(vb_req_stable_a, vb_req_valid_i, vb_req_ready_o, vb_req_i)
-  `HDC_ASSERT_STABLE(vb_data_stable_a, vb_data_valid_i, vb_data_ready_o, vb_data_i)
-  `HDC_ASSERT_STABLE(snp_rsp_stable_a, snp_rsp_valid_i, snp_rsp_ready_o, snp_rsp_i)
-  `HDC_ASSERT_STABLE(snp_data_stable_a, snp_data_valid_i, snp_data_ready_o, snp_data_i)
-  `HDC_ASSERT_NEVER(snp_data_kind_a, snp_data_valid_i && (snp_data_i.kind != D2H_DATA_SNOOP))
-  `HDC_ASSERT_NEVER(vb_data_kind_a, vb_data_valid_i && (vb_data_i.kind != D2H_DATA_EVICT))
-  `HDC_ASSERT_NEVER(d2h_data_two_sends_a, vb_data_fire && snp_data_fire)
   `HDC_ASSERT_KNOWN(host_valid_known_a, {host_h2d_snp_valid_i, host_h2d_rsp_valid_i,
-                                         host_h2d_data_valid_i, host_d2h_req_credit_i,
-                                         host_d2h_rsp_credit_i, host_d2h_data_credit_i})
-  `HDC_ASSERT_KNOWN(d2h_valid_known_a, {host_d2h_req_valid_o, host_d2h_rsp_valid_o,
-                                        host_d2h_data_valid_o})
+                                         host_h2d_data_valid_i})
 
   `HDC_COVER(pool_full_c, pool_free_q == '0)
-  `HDC_COVER(req_stall_c, (|req_valid) && !req_credit_ok)
 `endif
 
   `HDC_ASSERT_INIT(pool_depth_a, POOL_ENTRIES <= (1 << POOL_IDX_W) && POOL_ENTRIES >= 2)

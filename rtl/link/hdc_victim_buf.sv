@@ -34,7 +34,7 @@ module hdc_victim_buf
     input  h2d_rsp_t  h2d_rsp_i,
     output logic      d2h_data_valid_o,
     input  logic      d2h_data_ready_i,
-    output d2h_data_t d2h_data_o,
+    output d2h_data_t d2h_data_o,        // line taken in the cycle before
 
     // Device memory write-back
     output logic        hbm_wr_valid_o,
@@ -307,6 +307,13 @@ module hdc_victim_buf
                                   state_q[entry].data_here;
   end
 
+  // EVICT line reports
+  logic                                evict_err_valid;
+  vb_idx_t                             evict_err_idx;
+  entry_t                              evict_err_entry;
+  err_class_e                          evict_err_cls;
+  logic       [GRANULE_CHECK_BITS-1:0] evict_err_syndrome;
+
   hdc_victim_read #(
       .DIRTY  (DIRTY),
       .ENTRIES(ENTRIES)
@@ -335,15 +342,20 @@ module hdc_victim_buf
       .decode_corrected_o    (read_corrected),
       .decode_uncorrectable_o(read_uncorrectable),
       .decode_syndrome_o     (read_first_syndrome),
+      .evict_err_valid_o     (evict_err_valid),
+      .evict_err_idx_o       (evict_err_idx),
+      .evict_err_cls_o       (evict_err_cls),
+      .evict_err_syndrome_o  (evict_err_syndrome),
       .d2h_data_valid_o      (d2h_data_valid_o),
       .d2h_data_ready_i      (d2h_data_ready_i),
+      .d2h_data_sent_o       (host_fire),
       .d2h_data_o            (d2h_data_o),
       .hbm_wr_valid_o        (hbm_wr_valid_o),
       .hbm_wr_ready_i        (hbm_wr_ready_i),
       .hbm_wr_o              (hbm_wr_o)
   );
 
-  assign host_fire = d2h_data_valid_o && d2h_data_ready_i;
+  assign evict_err_entry = entry_of(evict_err_idx);
 
   entry_t host_sent_entry;
   entry_t hbm_done_entry;
@@ -492,12 +504,14 @@ module hdc_victim_buf
                        csr_i.scrub_en};
 
   // ERRORS
-  // A read error and an HBM write error can report in one cycle, so both are queued. Reads
-  // start only while the queue has room for their report.
+  // A read error, an EVICT line error and an HBM write error can report in one cycle, so all
+  // are queued. Reads start and EVICT lines leave only while the queue has room for their report.
   localparam int unsigned ERR_READ = 0;
   localparam int unsigned ERR_HBM_WRITE = 1;
+  localparam int unsigned ERR_EVICT = 2;
+  localparam int unsigned ERR_SOURCES = 3;
 
-  err_event_t [1:0] err_event;
+  err_event_t [ERR_SOURCES-1:0] err_event;
 
   always_comb begin
     err_event = '0;
@@ -510,11 +524,16 @@ module hdc_victim_buf
     err_event[ERR_HBM_WRITE].cls = ERR_UNCORRECTABLE;
     err_event[ERR_HBM_WRITE].src = ESRC_VICTIM;
     err_event[ERR_HBM_WRITE].addr = addr_q[hbm_done_entry];
+    err_event[ERR_EVICT].valid = evict_err_valid;
+    err_event[ERR_EVICT].cls = evict_err_cls;
+    err_event[ERR_EVICT].src = ESRC_VICTIM;
+    err_event[ERR_EVICT].syndrome = evict_err_syndrome;
+    err_event[ERR_EVICT].addr = addr_q[evict_err_entry];
   end
 
   hdc_err_queue #(
-      .SOURCES(2),
-      .DEPTH  (4)
+      .SOURCES(ERR_SOURCES),
+      .DEPTH  (8)
   ) u_err_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -579,7 +598,7 @@ module hdc_victim_buf
 
   // Handshakes
   `HDC_ASSERT_STABLE(req_stable_a, d2h_req_valid_o, d2h_req_ready_i, d2h_req_o)
-  `HDC_ASSERT_STABLE(data_stable_a, d2h_data_valid_o, d2h_data_ready_i, d2h_data_o)
+  `HDC_ASSERT_NEVER(evict_error_of_idle_entry_a, evict_err_valid && !state_q[evict_err_entry].valid)
   `HDC_ASSERT_STABLE(hbm_stable_a, hbm_wr_valid_o, hbm_wr_ready_i, hbm_wr_o)
   `HDC_ASSERT_KNOWN(valid_known_a, {d2h_req_valid_o, d2h_data_valid_o, hbm_wr_valid_o,
                                     retire_valid_o})

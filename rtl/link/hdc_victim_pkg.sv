@@ -13,6 +13,12 @@ package hdc_victim_pkg;
     line_data_t  data;
   } victim_word_t;
 
+  // EVICT queue entry, the word exactly as the data RAM gave it
+  typedef struct packed {
+    vb_idx_t      idx;
+    victim_word_t word;
+  } victim_evict_t;
+
   // Entries are numbered with the dirty victims first and the notices packed after them
   function automatic int unsigned vb_entry_of(vb_idx_t idx, int unsigned dirty);
     return (32'(idx) >= VB_NOTICE_BASE) ? 32'(idx) - VB_NOTICE_BASE + dirty : 32'(idx);

@@ -19,7 +19,7 @@ module hdc_victim_read
     input logic       [  DIRTY-1:0] host_want_i,  // data owed to the host and in the RAM
     input logic       [  DIRTY-1:0] hbm_want_i,   // write-back owed and data in the RAM
     input line_addr_t [ENTRIES-1:0] addr_i,
-    input logic                     read_hold_i,  // no read may start
+    input logic                     read_hold_i,  // no read may start and no line leave
 
     // Snoop reads, ahead of the other readers
     input  logic                     snoop_want_i,
@@ -43,9 +43,16 @@ module hdc_victim_read
     output logic [          GRANULES-1:0] decode_uncorrectable_o,
     output logic [GRANULE_CHECK_BITS-1:0] decode_syndrome_o,       // first granule in error
 
-    // Host data and device memory writes
+    // Decoded EVICT line, for error reports
+    output logic                                evict_err_valid_o,
+    output vb_idx_t                             evict_err_idx_o,
+    output err_class_e                          evict_err_cls_o,
+    output logic       [GRANULE_CHECK_BITS-1:0] evict_err_syndrome_o,
+
+    // Host data, the line one cycle after its handshake, and device memory writes
     output logic        d2h_data_valid_o,
     input  logic        d2h_data_ready_i,
+    output logic        d2h_data_sent_o,   // d2h_data_o holds the line taken last cycle
     output d2h_data_t   d2h_data_o,
     output logic        hbm_wr_valid_o,
     input  logic        hbm_wr_ready_i,
@@ -64,6 +71,16 @@ module hdc_victim_read
 
   function automatic vb_idx_t idx_of(entry_t entry);
     return vb_idx_of(32'(entry), DIRTY);
+  endfunction
+
+  function automatic logic [GRANULE_CHECK_BITS-1:0] first_syndrome(
+      logic [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] syndrome, logic [GRANULES-1:0] in_error);
+    logic [GRANULE_CHECK_BITS-1:0] first;
+    first = '0;
+    for (int granule = GRANULES - 1; granule >= 0; granule--) begin
+      if (in_error[granule]) first = syndrome[granule];
+    end
+    return first;
   endfunction
 
   // READ PORT
@@ -199,62 +216,126 @@ module hdc_victim_read
 
   assign read_poison = read_poison_bit || (|decode_uncorrectable_o) || contain_i;
 
-  always_comb begin
-    decode_syndrome_o = '0;
-    for (int granule = GRANULES - 1; granule >= 0; granule--) begin
-      if (decode_corrected_o[granule] || decode_uncorrectable_o[granule]) begin
-        decode_syndrome_o = read_syndrome[granule];
-      end
-    end
-  end
+  assign decode_syndrome_o = first_syndrome(
+      read_syndrome, decode_corrected_o | decode_uncorrectable_o
+  );
 
-  assign decode_valid_o = read_valid_q;
+  // Host lines are reported as they leave the EVICT queue
+  assign decode_valid_o = read_valid_q && !read_to_host_q;
   assign decode_entry_o = read_entry_q;
 
-  assign snoop_valid_o  = read_valid_q && read_to_snoop_q;
+  assign snoop_valid_o = read_valid_q && read_to_snoop_q;
   assign snoop_poison_o = read_poison;
-  assign snoop_data_o   = read_data;
+  assign snoop_data_o = read_data;
 
-  // OUTPUT QUEUES
-  d2h_data_t   host_out;
-  hbm_wr_req_t hbm_out;
-  logic        host_push;
-  logic        hbm_push;
-  logic        host_push_ready;
-  logic        hbm_push_ready;
-  logic        host_fire;
-  logic        hbm_fire;
-  out_count_t  host_count;
-  out_count_t  hbm_count;
+  // EVICT QUEUE
+  // Host lines wait for a D2H credit as the RAM gave them, with check bits and poison, and are
+  // corrected as they leave. A line leaves only on a credit the link has committed to it, and
+  // the link takes it from the output register in the next cycle, so no line waits for a credit
+  // unprotected. The RAM and the queue hold one code word, so the line is reported once, at the
+  // exit.
+  victim_evict_t evict_in;
+  victim_evict_t evict_head;
+  logic          evict_head_valid;
+  logic          host_push;
+  logic          host_push_ready;
+  logic          host_pop;
+  out_count_t    host_count;
 
   assign host_push = read_valid_q && read_to_host_q;
-  assign hbm_push = read_valid_q && !read_to_host_q && !read_to_snoop_q;
-
-  assign host_out.kind = D2H_DATA_EVICT;
-  assign host_out.tag = {TAG_SRC_VICTIM, 3'b000, idx_of(read_entry_q)};
-  assign host_out.poison = read_poison;
-  assign host_out.data = read_data;
-
-  assign hbm_out.id = hbm_local_id_t'(idx_of(read_entry_q));
-  assign hbm_out.addr = addr_i[dirty_addr_t'(read_entry_q)] - {devmem_base_i, {PAGE_LINE_W{1'b0}}};
-  assign hbm_out.poison = read_poison;
-  assign hbm_out.mask = '1;
-  assign hbm_out.data = read_data;
+  assign evict_in.idx = idx_of(read_entry_q);
+  assign evict_in.word = ram_rdata;
 
   hdc_fifo #(
-      .T    (d2h_data_t),
+      .T    (victim_evict_t),
       .DEPTH(OUT_DEPTH)
   ) u_host_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (host_push),
       .in_ready_o (host_push_ready),
-      .in_data_i  (host_out),
-      .out_valid_o(d2h_data_valid_o),
-      .out_ready_i(d2h_data_ready_i),
-      .out_data_o (d2h_data_o),
+      .in_data_i  (evict_in),
+      .out_valid_o(evict_head_valid),
+      .out_ready_i(host_pop),
+      .out_data_o (evict_head),
       .count_o    (host_count)
   );
+
+  assign d2h_data_valid_o = evict_head_valid && !read_hold_i;
+  assign host_pop = d2h_data_valid_o && d2h_data_ready_i;
+
+  // EVICT DECODE
+  line_data_t                                        evict_data;
+  logic                                              evict_poison_bit;
+  logic       [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] evict_syndrome;
+  logic       [GRANULES-1:0]                         evict_corrected;
+  logic       [GRANULES-1:0]                         evict_uncorrectable;
+
+  hdc_line_pecc_dec u_evict_decode (
+      .data_i         (evict_head.word.data),
+      .poison_i       (evict_head.word.poison),
+      .check_i        (evict_head.word.check),
+      .data_o         (evict_data),
+      .poison_o       (evict_poison_bit),
+      .syndrome_o     (evict_syndrome),
+      .corrected_o    (evict_corrected),
+      .uncorrectable_o(evict_uncorrectable)
+  );
+
+  // EVICT OUTPUT REGISTER
+  logic                               evict_valid_q;
+  d2h_data_t                          evict_q;
+  logic                               evict_report_valid_q;
+  vb_idx_t                            evict_report_idx_q;
+  logic                               evict_report_uncorrectable_q;
+  logic      [GRANULE_CHECK_BITS-1:0] evict_report_syndrome_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_valid_q        <= 1'b0;
+      evict_report_valid_q <= 1'b0;
+    end else begin
+      evict_valid_q        <= host_pop;
+      evict_report_valid_q <= host_pop && ((|evict_corrected) || (|evict_uncorrectable));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (host_pop) begin
+      evict_q.kind <= D2H_DATA_EVICT;
+      evict_q.tag <= {TAG_SRC_VICTIM, 3'b000, evict_head.idx};
+      evict_q.poison <= evict_poison_bit || (|evict_uncorrectable) || contain_i;
+      evict_q.data <= evict_data;
+      evict_report_idx_q <= evict_head.idx;
+      evict_report_uncorrectable_q <= |evict_uncorrectable;
+      evict_report_syndrome_q <= first_syndrome(
+          evict_syndrome, evict_corrected | evict_uncorrectable
+      );
+    end
+  end
+
+  assign d2h_data_sent_o = evict_valid_q;
+  assign d2h_data_o = evict_q;
+
+  assign evict_err_valid_o = evict_report_valid_q;
+  assign evict_err_idx_o = evict_report_idx_q;
+  assign evict_err_cls_o = evict_report_uncorrectable_q ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+  assign evict_err_syndrome_o = evict_report_syndrome_q;
+
+  // WRITE-BACK QUEUE
+  hbm_wr_req_t hbm_out;
+  logic        hbm_push;
+  logic        hbm_push_ready;
+  logic        hbm_fire;
+  out_count_t  hbm_count;
+
+  assign hbm_push = read_valid_q && !read_to_host_q && !read_to_snoop_q;
+
+  assign hbm_out.id = hbm_local_id_t'(idx_of(read_entry_q));
+  assign hbm_out.addr = addr_i[dirty_addr_t'(read_entry_q)] - {devmem_base_i, {PAGE_LINE_W{1'b0}}};
+  assign hbm_out.poison = read_poison;
+  assign hbm_out.mask = '1;
+  assign hbm_out.data = read_data;
 
   hdc_fifo #(
       .T    (hbm_wr_req_t),
@@ -271,15 +352,15 @@ module hdc_victim_read
       .count_o    (hbm_count)
   );
 
-  assign host_fire = d2h_data_valid_o && d2h_data_ready_i;
-  assign hbm_fire  = hbm_wr_valid_o && hbm_wr_ready_i;
+  assign hbm_fire = hbm_wr_valid_o && hbm_wr_ready_i;
 
+  // A host line gives back its place in the queue as it leaves
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       host_reserved_q <= '0;
       hbm_reserved_q  <= '0;
     end else begin
-      host_reserved_q <= host_reserved_q + out_count_t'(host_read_go) - out_count_t'(host_fire);
+      host_reserved_q <= host_reserved_q + out_count_t'(host_read_go) - out_count_t'(host_pop);
       hbm_reserved_q  <= hbm_reserved_q + out_count_t'(hbm_read_go) - out_count_t'(hbm_fire);
     end
   end
@@ -294,6 +375,11 @@ module hdc_victim_read
   `HDC_ASSERT_NEVER(read_held_a, read_hold_i && read_issue)
   `HDC_ASSERT_NEVER(snoop_read_range_a, snoop_go_o && (32'(snoop_entry_i) >= DIRTY))
   `HDC_ASSERT_NEVER(write_range_a, write_i && (32'(write_entry_i) >= DIRTY))
+  `HDC_ASSERT_NEVER(evict_pop_held_a, host_pop && read_hold_i)
+  `HDC_ASSERT_KNOWN(evict_valid_known_a, {d2h_data_valid_o, d2h_data_sent_o})
+  `HDC_COVER(evict_queue_full_c, host_count == out_count_t'(OUT_DEPTH))
+  `HDC_COVER(evict_corrected_c, evict_report_valid_q && !evict_report_uncorrectable_q)
+  `HDC_COVER(evict_uncorrectable_c, evict_report_valid_q && evict_report_uncorrectable_q)
 `endif
 
   `HDC_ASSERT_INIT(dirty_count_a, DIRTY >= 2 && DIRTY <= ENTRIES)

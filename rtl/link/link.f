@@ -1,6 +1,7 @@
 rtl/link/hdc_victim_pkg.sv
 rtl/link/hdc_flip_pkg.sv
 rtl/link/hdc_err_queue.sv
+rtl/link/hdc_link_d2h.sv
 rtl/link/hdc_link.sv
 rtl/link/hdc_victim_grant.sv
 rtl/link/hdc_victim_read.sv
