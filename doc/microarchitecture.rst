@@ -343,6 +343,12 @@ presents the response, and for a forward the line and its poison straight
 from the decode. A later WritePull of a forwarded entry is a host error and
 is asserted against.
 
+EVICT data of host lines waits for a D2H data credit in a two-entry queue
+as the victim data RAM gave it, with check bits and poison. A line leaves
+the queue only on a credit the link has committed to it, and is corrected
+and reported there, once. The link takes the corrected line in the next
+cycle and holds snoop data back for that cycle.
+
 The victim buffer's DirtyEvict and CleanEvict requests wait for the link in
 a two-place queue, loaded by a round-robin pick over the entries that still
 have to send one. The link's ready only moves the queue, and one request a

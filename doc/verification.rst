@@ -526,6 +526,16 @@ and two sources can report in one cycle.
      - HP-E-06, HP-E-07, HP-T-05, HP-T-06, HP-L-07, HP-X-02, HP-X-08, second
        review rows 7 and 18
      - Passes
+   * - ``link_victim_queue_{large,small}``
+     - Dirty victims pulled while the D2H data credit is held back, single
+       and double flips in the two EVICT queue entries (data, check and
+       poison bits, two granules, a RAM flip with a queue flip), clean and
+       poisoned lines, containment
+     - Each entry against the test's own encoding, corrected data, poison,
+       event class, source, syndrome and address of each line, no line sent
+       without a credit, retirement
+     - Errors inside the block, second review row 7
+     - Passes
    * - ``link_dmi_{large,small}``
      - Random reads and writes from every client against an AXI4 slave model
        with latency up to 200 cycles, responses in any order, poisoned
