@@ -14,7 +14,7 @@ const char* d2h_rsp_name(unsigned op) {
   return names[op & 7];
 }
 
-static const char* go_name(unsigned op) {
+const char* h2d_rsp_name(unsigned op) {
   static const char* names[] = {"GO-I", "GO-S", "GO-E", "GO-M", "WritePull", "WritePullDrop", "Reserved6", "Reserved7"};
   return names[op & 7];
 }
@@ -44,6 +44,9 @@ void HostLink::reset() {
   data_queue_.clear();
   snp_queue_.clear();
   sent_.clear();
+  in_link_.clear();
+  flagged_waits_.clear();
+  h2d_credit_pulses = {0, 0, 0};
   d2h_credits_ = {0, 0, 0};
   d2h_owed_ = {knobs.req_credits, knobs.rsp_credits, knobs.data_credits};
   d2h_extra_ = {0, 0, 0};
@@ -145,6 +148,12 @@ unsigned HostLink::check_invariants(const std::function<bool(uint64_t)>& device_
     }
   }
   return wrong;
+}
+
+size_t HostLink::data_waiting() const {
+  size_t n = 0;
+  for (const Message& m : data_queue_) n += m.due <= chk_.cycle;
+  return n;
 }
 
 bool HostLink::response_open(uint64_t line, unsigned op) const {
@@ -528,17 +537,25 @@ void HostLink::edge(const LinkIn& in) {
     if (!pulses[c]) continue;
     link_up_ = true;
     h2d_credits_[c]++;
+    h2d_credit_pulses[c]++;
     if (c != kChanResponse) chk_.debug("H2D %s credit returned, host holds %u", h2d_names[c], h2d_credits_[c]);
     chk_.check(h2d_credits_[c] <= h2d_limit_[c], "device returned H2D %s credits beyond its %u", h2d_names[c], h2d_limit_[c]);
   }
 
   // H2D MESSAGES SEEN BY THE DEVICE AT THIS EDGE
+  // Responses leave the link first, because a snoop may meet a response of its line in one cycle (HP-E-14).
+  for (auto& [channel, m] : sent_) {
+    if (channel != kChanResponse) continue;
+    in_link_.erase(m.tag);
+    flagged_waits_.erase(m.tag);
+  }
   for (auto& [channel, m] : sent_) {
     handshakes++;
     if (channel == kChanSnoop) {
       snoops_sent++;
       Snoop& s = snoops_[m.tag];
       s.t_sent = chk_.cycle;
+      check_snoop_order(m.tag, m.line, s.created);
       for (const Request& q : requests_) s.conflict |= q.live && q.line == m.line && q.op <= kRdOwnNoData;
       if (response_open(m.line, kDirtyEvict)) snoops_to_victims++;
       continue;
@@ -578,8 +595,55 @@ void HostLink::edge(const LinkIn& in) {
   drive();
 }
 
+// HOST DUTY CHECKS
+
+// A response enters the link when the home sends it, which a held GO does only once the hold is cleared
+bool HostLink::held_by_home(const Message& response) const {
+  return knobs.hold_go && response.op <= kGoM && requests_[response.tag].op <= kRdOwnNoData;
+}
+
+// A due response also waits for a snoop of its line that the host sent first, for a host memory access
+// of the line, or for the write-back of the line's dirty data (HP-E-22)
+bool HostLink::response_blocked(const Message& response) const {
+  auto it = records_.find(response.line);
+  if (it == records_.end()) return false;
+  const HostLine& r = it->second;
+  return (r.snooped && snoop_ahead(response)) || r.host_memory_accesses || r.dirty;
+}
+
+// HP-E-26 from the link's own record of responses, not from the queues that order the snoops
+void HostLink::check_snoop_order(unsigned tag, uint64_t line, uint64_t queued) {
+  const Pending* earliest = nullptr;
+  unsigned earliest_tag = 0;
+  for (auto& [response_tag, p] : in_link_) {
+    if (p.line != line || p.queued > queued) continue;
+    if (earliest && earliest->queued <= p.queued) continue;
+    earliest = &p;
+    earliest_tag = response_tag;
+  }
+  if (!earliest) return;
+  LinkFlag flag;
+  flag.cycle = chk_.cycle;
+  flag.line = line;
+  flag.response_tag = earliest_tag;
+  flag.response_op = earliest->op;
+  flag.queued = earliest->queued;
+  flag.snoop_tag = tag;
+  flag.snoop_op = snoops_[tag & 255].op;
+  flag.snoop_queued = queued;
+  overtaking_snoops.push_back(flag);
+  chk_.error("snoop tag 0x%02x of line 0x%llx, queued at %llu, reached the device ahead of %s tag 0x%03x queued at %llu, "
+             "against HP-E-26",
+             tag, (unsigned long long)line, (unsigned long long)queued, h2d_rsp_name(earliest->op), earliest_tag,
+             (unsigned long long)earliest->queued);
+}
+
 void HostLink::drive() {
   uint64_t now = chk_.cycle;
+
+  // LINK ENTRY OF RESPONSES
+  for (const Message& m : rsp_queue_)
+    if (m.due <= now && !held_by_home(m) && !in_link_.count(m.tag)) in_link_[m.tag] = {m.line, m.op, now};
 
   // D2H CREDIT PULSES
   // The host gives no D2H credit before the device has returned its first H2D credit, as the
@@ -599,16 +663,14 @@ void HostLink::drive() {
   }
 
   // H2D RESPONSE
-  // The earliest due message goes first. A WritePull turns into WritePullDrop
-  // once the line's data has been forwarded by a snoop.
+  // The earliest due message goes first
   auto pick = [&](std::deque<Message>& queue, bool gated) -> int {
     int best = -1;
     for (size_t i = 0; i < queue.size(); i++) {
       if (queue[i].due > now || (best >= 0 && queue[i].due >= queue[best].due)) continue;
       if (gated) {
-        const HostLine& r = rec(queue[i].line);
-        bool wait = (r.snooped && snoop_ahead(queue[i])) || r.host_memory_accesses || r.dirty;
-        if (wait) {
+        if (queue[i].due + knobs.response_delay > now || held_by_home(queue[i])) continue;
+        if (response_blocked(queue[i])) {
           response_wait_cycles++;
           continue;
         }
@@ -618,36 +680,16 @@ void HostLink::drive() {
     return best;
   };
   out.rsp_valid = false;
-  int i = pick(rsp_queue_, true);
-  if (i >= 0 && h2d_credits_[kChanResponse] && !rng_.chance(knobs.send_stall)) {
-    Message m = rsp_queue_[i];
-    rsp_queue_.erase(rsp_queue_.begin() + i);
-    if (m.op == kWritePull && rec(m.line).forwarded) {
-      m.op = kWritePullDrop;
-      requests_[m.tag].drop_data = true;
-    }
-    h2d_credits_[kChanResponse]--;
-    out.rsp_valid = true;
-    out.rsp_op = m.op;
-    out.rsp_tag = m.tag;
-    sent_.push_back({kChanResponse, m});
-    chk_.debug("H2D %s tag 0x%03x", go_name(m.op), m.tag);
-  }
-
-  // H2D DATA
   out.data_valid = false;
-  i = pick(data_queue_, false);
-  if (i >= 0 && h2d_credits_[kChanData] && !rng_.chance(knobs.send_stall)) {
-    Message m = data_queue_[i];
-    data_queue_.erase(data_queue_.begin() + i);
-    h2d_credits_[kChanData]--;
-    MemLine l = read(m.line);
-    out.data_valid = true;
-    out.data_tag = m.tag;
-    out.data = l.data;
-    out.data_poison = l.poison || poison_fills.count(m.line);
-    sent_.push_back({kChanData, m});
-    chk_.debug("H2D data tag 0x%03x line 0x%llx", m.tag, (unsigned long long)m.line);
+  if (knobs.one_h2d_queue) {
+    send_in_order();
+  } else {
+    int i = pick(rsp_queue_, true);
+    if (i >= 0 && h2d_credits_[kChanResponse] && !rng_.chance(knobs.send_stall)) send_response(size_t(i));
+
+    // H2D DATA
+    i = pick(data_queue_, false);
+    if (i >= 0 && h2d_credits_[kChanData] && !rng_.chance(knobs.send_stall)) send_data(size_t(i));
   }
 
   // H2D SNOOPS
@@ -667,7 +709,8 @@ void HostLink::drive() {
     Snoop& s = snoops_[it->tag];
     bool pull_now = false;
     for (auto& [channel, sent] : sent_) pull_now |= channel == kChanResponse && sent.line == it->line && sent.op == kWritePull;
-    if (response_ahead(*it) || evict_data_owed(it->line) || pull_now) {
+    bool behind = response_ahead(*it) && !knobs.fault_snoop_passes;
+    if (behind || evict_data_owed(it->line) || pull_now) {
       if (!s.held) snoops_held++;
       s.held = true;
       continue;
@@ -694,6 +737,98 @@ void HostLink::drive() {
     out.snp_tag = m.tag;
     out.snp_addr = m.line;
     sent_.push_back({kChanSnoop, m});
+    return;
+  }
+}
+
+// A WritePull turns into WritePullDrop once the line's data has been forwarded by a snoop
+void HostLink::send_response(size_t index) {
+  Message m = rsp_queue_[index];
+  rsp_queue_.erase(rsp_queue_.begin() + long(index));
+  if (m.op == kWritePull && rec(m.line).forwarded) {
+    m.op = kWritePullDrop;
+    requests_[m.tag].drop_data = true;
+  }
+  h2d_credits_[kChanResponse]--;
+  out.rsp_valid = true;
+  out.rsp_op = m.op;
+  out.rsp_tag = m.tag;
+  sent_.push_back({kChanResponse, m});
+  chk_.debug("H2D %s tag 0x%03x", h2d_rsp_name(m.op), m.tag);
+}
+
+void HostLink::send_data(size_t index) {
+  Message m = data_queue_[index];
+  data_queue_.erase(data_queue_.begin() + long(index));
+  h2d_credits_[kChanData]--;
+  MemLine l = read(m.line);
+  out.data_valid = true;
+  out.data_tag = m.tag;
+  out.data = l.data;
+  out.data_poison = l.poison || poison_fills.count(m.line);
+  sent_.push_back({kChanData, m});
+  chk_.debug("H2D data tag 0x%03x line 0x%llx", m.tag, (unsigned long long)m.line);
+}
+
+// ONE H2D QUEUE
+// Responses and data leave in the order they entered the link, at most one of each a cycle, and the head
+// waits for its own credit. A data message without a data credit then holds up every response behind
+// it, which HP-E-24 forbids, so such a response is flagged once.
+void HostLink::send_in_order() {
+  uint64_t now = chk_.cycle;
+  if (rng_.chance(knobs.send_stall)) return;
+  struct Entry {
+    uint64_t entered;
+    bool data;
+    size_t index;
+  };
+  std::vector<Entry> order;
+  for (size_t i = 0; i < rsp_queue_.size(); i++) {
+    auto it = in_link_.find(rsp_queue_[i].tag);
+    if (it != in_link_.end() && it->second.queued + knobs.response_delay <= now) order.push_back({it->second.queued, false, i});
+  }
+  for (size_t i = 0; i < data_queue_.size(); i++)
+    if (data_queue_[i].due <= now) order.push_back({data_queue_[i].due, true, i});
+  std::stable_sort(order.begin(), order.end(), [](const Entry& a, const Entry& b) {
+    return a.entered != b.entered ? a.entered < b.entered : !a.data && b.data;
+  });
+
+  bool used[2] = {false, false};
+  for (size_t k = 0; k < order.size(); k++) {
+    const Entry& e = order[k];
+    if (!e.data) {
+      if (used[0] || !h2d_credits_[kChanResponse] || response_blocked(rsp_queue_[e.index])) return;
+      send_response(e.index);
+      used[0] = true;
+      continue;
+    }
+    if (used[1]) return;
+    if (h2d_credits_[kChanData]) {
+      send_data(e.index);
+      used[1] = true;
+      continue;
+    }
+
+    // The head is data with no credit. The first response behind it that could go now is held for it.
+    if (used[0] || !h2d_credits_[kChanResponse]) return;
+    for (size_t j = k + 1; j < order.size(); j++) {
+      if (order[j].data) continue;
+      const Message& m = rsp_queue_[order[j].index];
+      if (response_blocked(m)) continue;
+      if (flagged_waits_.insert(m.tag).second) {
+        LinkFlag flag;
+        flag.cycle = now;
+        flag.line = m.line;
+        flag.response_tag = m.tag;
+        flag.response_op = m.op;
+        flag.queued = order[j].entered;
+        responses_behind_data.push_back(flag);
+        chk_.error("%s tag 0x%03x of line 0x%llx waits behind H2D data for a data credit while the host holds %u response "
+                   "credits, against HP-E-24",
+                   h2d_rsp_name(m.op), m.tag, (unsigned long long)m.line, h2d_credits_[kChanResponse]);
+      }
+      return;
+    }
     return;
   }
 }

@@ -32,6 +32,7 @@ enum Home : unsigned { kHostMemory = 0, kHostBiasDevice = 1, kDeviceBias = 2 };
 
 const char* d2h_req_name(unsigned op);
 const char* d2h_rsp_name(unsigned op);
+const char* h2d_rsp_name(unsigned op);
 
 struct LinkIn {  // block outputs
   bool req_valid = false;
@@ -74,6 +75,20 @@ struct LinkKnobs {
   unsigned evict_latency = 40;  // eviction to WritePull or WritePullDrop
   bool hold_write_backs = false;  // keep dirty host-bias data until the device asks for the line again
   bool hold_data_credits = false;  // give back no D2H data credit the device spends
+  unsigned response_delay = 0;  // cycles a response spends in the link after the home sends it
+  bool hold_go = false;  // the home sends no GO of a device read until this is cleared
+  bool one_h2d_queue = false;  // responses and data leave from one queue in order, against HP-E-24
+  bool fault_snoop_passes = false;  // testbench fault: a snoop passes earlier responses of its line, against HP-E-26
+};
+
+// One breach of a host duty that the link model flagged
+struct LinkFlag {
+  uint64_t cycle = 0;  // cycle the device saw the snoop, or the response waited
+  uint64_t line = 0;
+  unsigned response_tag = 0, response_op = 0;
+  uint64_t queued = 0;  // cycle the response entered the link
+  unsigned snoop_tag = 0, snoop_op = 0;
+  uint64_t snoop_queued = 0;
 };
 
 struct LinkLimits {  // the device's H2D credits, from the build
@@ -172,6 +187,13 @@ class HostLink {
   uint64_t snoops_held = 0;  // snoops that waited for an earlier response to their line
   std::vector<uint64_t> data_cycles;  // cycle of every H2D data message
   std::array<uint64_t, 8> request_count{};
+  std::array<uint64_t, 3> h2d_credit_pulses{};  // snoop, response and data credits returned by the device
+  unsigned h2d_data_credits() const { return h2d_credits_[2]; }
+  size_t data_waiting() const;  // H2D data messages due and not yet sent
+
+  // HOST DUTY CHECKS
+  std::vector<LinkFlag> overtaking_snoops;  // snoop seen ahead of an earlier response of its line (HP-E-26)
+  std::vector<LinkFlag> responses_behind_data;  // response held for an H2D data credit (HP-E-24)
 
  private:
   struct Message {
@@ -219,6 +241,12 @@ class HostLink {
   void grant(uint64_t line, unsigned op);
   void send_write_back(uint64_t line);
   void drive();
+  void send_in_order();
+  void send_response(size_t index);
+  void send_data(size_t index);
+  bool response_blocked(const Message& response) const;
+  bool held_by_home(const Message& response) const;
+  void check_snoop_order(unsigned tag, uint64_t line, uint64_t queued);
   HostLine& rec(uint64_t line) { return records_[line]; }
 
   Checker& chk_;
@@ -237,6 +265,15 @@ class HostLink {
   std::array<unsigned, 3> h2d_credits_{};  // held by the host: snoop, response, data
   std::array<unsigned, 3> h2d_limit_{};
   unsigned next_snoop_tag_ = 0;
+
+  // Responses in the link, by request tag, kept apart from the queues that order them
+  struct Pending {
+    uint64_t line;
+    unsigned op;
+    uint64_t queued;
+  };
+  std::map<unsigned, Pending> in_link_;
+  std::set<unsigned> flagged_waits_;
 };
 
 }  // namespace hdc

@@ -49,6 +49,10 @@ TOP_TESTS += $(TOP_TESTS_SNOOP_HM) $(TOP_TESTS_FLIP_MAINT)
 TOP_TESTS_DEVMEM := devmem_read_bandwidth:1 devmem_one_bank_backlog:1
 TOP_TESTS += $(TOP_TESTS_DEVMEM)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
+# Host link duties of the design review, both builds
+TOP_TESTS_LINK_REVIEW := snoop_overtakes_go_flagged:1 snoops_behind_delayed_responses:1 h2d_one_queue_flagged:1 \
+  h2d_pool_full_before_go:1
+TOP_TESTS += $(TOP_TESTS_LINK_REVIEW)
 
 # The plain Verilator build of the same testbench serves coverage runs.
 # The build is serialized by a lock, because make test runs one make per test in parallel.
