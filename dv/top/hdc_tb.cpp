@@ -314,6 +314,7 @@ void Env::step() {
 
   if (!in_reset_) {
     for (unsigned p = 0; p < kPorts; p++) ports[p]->edge(port_in_[p]);
+    if (link_tap) link_tap(link_in_);
     host.edge(link_in_);
     hbm.edge(hbm_in_);
     hm.edge(hm_in_);
@@ -463,7 +464,7 @@ std::vector<uint64_t> Env::lines_of(const AxiTxn& t) const {
 // write waits while a host write of any of its lines is queued or open.
 bool Env::may_issue(unsigned port, const AxiTxn& t) {
   std::vector<uint64_t> lines = lines_of(t);
-  if (t.write && !hm.idle())
+  if (hold_writes_behind_host_writes && t.write && !hm.idle())
     for (uint64_t line : lines)
       if (hm.write_pending(line, kHmTest)) return false;
   if (!serialize_conflicts) {

@@ -101,6 +101,7 @@ class Env {
                   double poison = 0.0, bool full_strobes = true);
   AxiTxnPtr random_burst(unsigned port, bool write, const std::vector<uint64_t>& lines, double poison = 0.0);
   bool serialize_conflicts = true;  // hold a burst that shares a line with another port's burst and either writes
+  bool hold_writes_behind_host_writes = true;  // hold a write while a host write of one of its lines is open
   bool host_write_allowed(uint64_t line) const;  // no accelerator write of the line in flight, and the host's duties
   bool host_read_allowed(uint64_t line) const;
 
@@ -113,6 +114,7 @@ class Env {
   std::array<uint64_t, 4> hbm_writes_by_client{};  // bank fill, victim, bias, host memory engine
   void print_figure(const char* name, double value, const char* unit, const char* target);
   std::vector<uint64_t> lines_of(const AxiTxn& t) const;
+  std::function<void(LinkIn&)> link_tap;  // sees, and may hold back, what the host link model samples each cycle
 
  private:
   void sample();

@@ -49,6 +49,10 @@ TOP_TESTS += $(TOP_TESTS_SNOOP_HM) $(TOP_TESTS_FLIP_MAINT)
 TOP_TESTS_DEVMEM := devmem_read_bandwidth:1 devmem_one_bank_backlog:1
 TOP_TESTS += $(TOP_TESTS_DEVMEM)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
+# Review rows and replays of the protocol-model cases, both builds
+TOP_TESTS_REVIEW := two_port_partial_writes:1 write_slow_wdata:1 line_ram_poison_upsets:1 model_case_01:1 model_case_02:1 \
+  model_case_03:1 model_case_04:1
+TOP_TESTS += $(TOP_TESTS_REVIEW)
 
 # The plain Verilator build of the same testbench serves coverage runs.
 # The build is serialized by a lock, because make test runs one make per test in parallel.
