@@ -57,6 +57,11 @@ TOP_TESTS_LINK_REVIEW := snoop_overtakes_go_flagged:1 snoops_behind_delayed_resp
   h2d_pool_full_before_go:1
 TOP_TESTS += $(TOP_TESTS_LINK_REVIEW)
 
+# Review rows and replays of the protocol-model cases, both builds
+TOP_TESTS_REVIEW := two_port_partial_writes:1 write_slow_wdata:1 line_ram_poison_upsets:1 model_case_01:1 model_case_02:1 \
+  model_case_03:1 model_case_04:1
+TOP_TESTS += $(TOP_TESTS_REVIEW)
+
 # The plain Verilator build of the same testbench serves coverage runs.
 # The build is serialized by a lock, because make test runs one make per test in parallel.
 define top_build_rule
