@@ -51,16 +51,15 @@ TOP_TESTS += $(TOP_TESTS_DEVMEM)
 # Error log, scrubber and error class cases, both builds
 TOP_TESTS_ERRLOG_CASES := tag_single_bit_logged:1 snoop_data_error_logged:1 scrub_tag_uncorrectable:1 errlog_host_read_hbm_error:1
 TOP_TESTS += $(TOP_TESTS_ERRLOG_CASES)
-TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 # Host link duties of the design review, both builds
 TOP_TESTS_LINK_REVIEW := snoop_overtakes_go_flagged:1 snoops_behind_delayed_responses:1 h2d_one_queue_flagged:1 \
   h2d_pool_full_before_go:1
 TOP_TESTS += $(TOP_TESTS_LINK_REVIEW)
-
 # Review rows and replays of the protocol-model cases, both builds
 TOP_TESTS_REVIEW := two_port_partial_writes:1 write_slow_wdata:1 line_ram_poison_upsets:1 model_case_01:1 model_case_02:1 \
   model_case_03:1 model_case_04:1
 TOP_TESTS += $(TOP_TESTS_REVIEW)
+TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 
 # The plain Verilator build of the same testbench serves coverage runs.
 # The build is serialized by a lock, because make test runs one make per test in parallel.
