@@ -33,7 +33,8 @@ in make test, and a part marked planned says what is still missing.
        ``bank-write-snoop-same-line-large`` and
        ``bank-write-snoop-same-line-small``, and top-level test
        ``top_write_snoop_m_line`` in both builds. Top-level test
-       ``top_two_port_partial_writes`` (planned, not yet written).
+       ``top_two_port_partial_writes`` in both builds, two ports one cycle
+       apart.
    * - 2
      - A partial write misses and sends RdOwn. The host sends GO, a
        snoop-invalidate, then data. The install writes the fill without the
@@ -251,8 +252,8 @@ in make test, and a part marked planned says what is still missing.
        ``hostmem-lb-flips-large`` and ``hostmem-lb-flips-small`` flip the
        poison bit alone and with a mask bit. Snoop data buffer:
        ``snoop_engine_large`` and ``snoop_engine_small`` flip it alone and
-       with another bit. Top-level test ``top_line_ram_poison_upsets``
-       (planned, not yet written).
+       with another bit. Top-level test ``top_line_ram_poison_upsets`` in
+       both builds.
    * - 19
      - Every tracker of a bank waits for GO on a RdOwnNoData whose answer
        needs a host write-back over the host memory port. Every host-memory
@@ -269,7 +270,7 @@ in make test, and a part marked planned says what is still missing.
        tracker of a bank whose trackers all wait on slow fills. The stress
        test of row 8, ``top_stress_host_bias_ownership_large``.
 
-Rows 1, 10 and 18 keep a planned part. Rows 14 and 16 are also shown by the
+Row 10 keeps a planned part. Rows 14 and 16 are also shown by the
 host-port model and row 17 by the bank-pipeline model under ``make model``.
 The verification plan gives the rules each planned test will check.
 
@@ -395,7 +396,7 @@ make test, and a part marked planned says what is still missing.
        ``hostmem-lb-flips-*`` flips the poison bit alone and with a mask bit.
        Snoop data buffer: ``snoop_engine_*`` flips it alone, with a bit of
        granule 0 and with a bit of another granule. Top-level test
-       ``top_line_ram_poison_upsets`` (planned, not yet written).
+       ``top_line_ram_poison_upsets`` in both builds.
    * - 8
      - The host memory engine holds a host write until it is performed and a
        read's line until the host takes the completion, and the snoop engine
@@ -420,8 +421,8 @@ make test, and a part marked planned says what is still missing.
      - High
      - A line write is issued to its bank only when all its bytes are in the
        write line buffer.
-     - Top-level test ``top_write_slow_wdata`` with W beats held back while
-       reads of the same and other lines run (planned, not yet written)
+     - Top-level test ``top_write_slow_wdata`` in both builds, W beats held
+       back 600 cycles while reads of the same and other lines run
    * - 10
      - A port request is parked on a line, and the host streams writes to
        the device-bias line over the host memory port. Each self-snoop
@@ -457,9 +458,9 @@ make test, and a part marked planned says what is still missing.
      - High
      - A host duty that an H2D response never waits for H2D data credits
        (rule HP-E-24).
-     - Host link model option with one H2D queue, checked to flag the
-       violation, and top-level test ``top_h2d_pool_full_before_go``
-       (planned, the option is not yet written)
+     - Host link model option with one H2D queue, flagged by the model in
+       ``top_h2d_one_queue_flagged``, and top-level test
+       ``top_h2d_pool_full_before_go``, both in both builds
    * - 13
      - A RdCurr tracker that holds GO-I installs nothing, yet the snoop
        engine parked snoops on any tracker with GO and no install. The snoop
@@ -505,9 +506,12 @@ make test, and a part marked planned says what is still missing.
        the rule fails, case model-01). The host link model holds each snoop
        behind the earlier responses of its line, and ``link_credits_large``
        and ``link_credits_small`` check that snoops and responses reach
-       their owners in the cycle after the host sends them. A check in the
-       host link model that flags a snoop overtaking a response (planned,
-       not yet written).
+       their owners in the cycle after the host sends them. The host link
+       model flags a snoop that reaches the device ahead of an earlier
+       response of its line. ``top_snoop_overtakes_go_flagged`` shows the
+       flag under a testbench fault, and
+       ``top_snoops_behind_delayed_responses`` keeps the check quiet with
+       snoops held behind delayed responses, both in both builds.
    * - 17
      - A read miss of a host-bias device line receives GO-E for its
        RdOwnNoData, and a snoop of the line arrives while the HBM read is in

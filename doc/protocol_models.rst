@@ -441,8 +441,7 @@ expectation to be met before the named output appears. ``expect none
 The cases that the models produced are listed below. Model-01 replays a race
 that decision 6 forbids the host to create, so the host link model sends the
 GO first and the case checks the parking of decision 7. The host link model
-should also assert that it never delivers a snoop ahead of an earlier response
-to the same line.
+flags any snoop it delivers ahead of an earlier response to the same line.
 
 .. list-table:: Cases from the models
    :header-rows: 1
@@ -454,31 +453,30 @@ to the same line.
    * - model-01
      - message model, snoop passing a GO
      - 6, 7
-     - ``top_snoop_after_go_write_miss``, waits for the snoop engine
+     - ``top_model_case_01``
    * - model-02
      - message model, host reads held during a flip
      - 1
-     - ``top_flip_to_device_host_reads``, waits for the flip sequencer and
-       the host memory engine
+     - ``top_model_case_02``
    * - model-03
      - message model, host write across step 5
      - 3
-     - ``top_flip_host_write_in_flight``, waits for the flip sequencer and
-       the host memory engine
+     - ``top_model_case_03``
    * - model-04
      - message model, host read across step 5
      - 3
-     - ``top_flip_to_device_host_reads``, waits for the flip sequencer and
-       the host memory engine
+     - ``top_model_case_04``
    * - model-05
      - bank model, data error replay behind a write
      - 4
-     - ``top_model_case_05_large`` and ``top_model_case_05_small``
+     - ``top_model_case_05``
 
-Snoops come with the snoop engine, host memory port accesses and their
-self-snoops with the host memory engine, and flips with the flip sequencer
-and its command queue, so cases model-01 to model-04 cannot run before those
-units are built. Model-05 uses one accelerator port, a device-bias line
-filled from HBM and a double-bit error in the data RAM of a clean line, all
-of which the present design has, and it is replayed by
-``top_model_case_05_large`` and ``top_model_case_05_small``.
+Each replay runs in both builds. The host link model still sends its own
+messages during a replay. The replay holds the H2D responses of every line
+named in a ``d2h_req`` expectation and lets one through at each
+``host_rsp`` step, and it keeps the H2D data credits from the host until
+the first ``host_data`` step. In model-03 every HBM write has the case's
+400-cycle latency, so the host write is acknowledged before the bias table
+write and the replay cannot tell the two release conditions of BI-T-04
+apart. ``top_flip_host_write_in_flight`` separates them with its jittered
+latencies.

@@ -1461,6 +1461,114 @@ README.
 
 The status above is from one run of both builds.
 
+Review rows, model cases and logged errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take the failing cases of the design review and of the
+protocol models to the top level, and read the error log for errors that
+other tests check only in the data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 32 14 10
+
+   * - Test
+     - Stimulus
+     - Checks
+     - Covers
+     - Status
+   * - ``top_two_port_partial_writes_{large,small}``
+     - Two ports write random narrow parts of one M line with their AW
+       handshakes one cycle apart, on host memory, device-bias and host-bias
+       lines, with reads during and after the writes
+     - Every read and the final line against every order the model allows
+       between the ports
+     - First review row 1
+     - Passes
+   * - ``top_write_slow_wdata_{large,small}``
+     - A line write whose W beats are held 600 cycles, while other ports
+       read the line and other lines, the host reads and snoops it
+     - The other ports, host reads and snoops finish during the hold, the
+       held line's read does not, and no ownership request leaves before
+       the last beat
+     - Second review row 9
+     - Passes
+   * - ``top_line_ram_poison_upsets_{large,small}``
+     - The poison bit of every row of the host memory line buffer and the
+       snoop data buffer flipped alone, with a second bit of its code word
+       and with a bit of another code word, while completions and D2H data
+       credits are held
+     - Poison of every host read, queued host write and forwarded snoop
+       line, and the error log
+     - HP-X-06, first review row 18, second review row 7
+     - Passes
+   * - ``top_model_case_01_{large,small}`` to
+       ``top_model_case_04_{large,small}``
+     - The protocol-model cases model-01 to model-04, replayed step by step
+       (Protocol models below)
+     - Every expectation of the case, then the drain
+     - Second review rows 14 and 15, HP-E-26
+     - Passes
+   * - ``top_snoop_overtakes_go_flagged_{large,small}``
+     - A write miss whose GO-M the link keeps 80 cycles and a snoop of the
+       line sent after the GO, run in order and again with a testbench
+       fault that lets the snoop pass the GO
+     - In order, the snoop reaches the device with the GO and is answered
+       RspIFwdM. With the fault, the host link model flags exactly that
+       snoop (HP-E-26)
+     - Second review row 16
+     - Passes
+   * - ``top_snoops_behind_delayed_responses_{large,small}``
+     - Random traffic with snoops and every H2D response kept 60 cycles in
+       the link
+     - At least 30 snoops held behind an earlier response of their line,
+       the HP-E-26 check quiet, the reference model and the drain
+     - HP-E-26
+     - Passes
+   * - ``top_h2d_one_queue_flagged_{large,small}``
+     - A host that keeps its H2D responses and data in one queue, with the
+       receive pool full of data waiting for its GOs
+     - The host link model flags the first GO that waits for a data credit
+       (HP-E-24), nothing moves for 1,000 cycles, and every request
+       completes once the host uses two queues again
+     - Second review row 12
+     - Passes
+   * - ``top_h2d_pool_full_before_go_{large,small}``
+     - The host sends data first and holds every GO until the receive pool
+       is full, then releases the GOs
+     - The pool held its full size of data and the host held no data
+       credit when the first GO arrived, every request completes with the
+       model's data
+     - HP-E-24, second review row 12
+     - Passes
+   * - ``top_tag_single_bit_logged_{large,small}``
+     - A single-bit tag error with a younger request to the same set, then
+       the same error in an idle set found by a scrub pass
+     - Data, the correctable counter, the record's address, source and
+       syndrome, ``irq_correctable_o``, and the row read clean afterwards
+     - Errors inside the block, Registers (scrub)
+     - Passes
+   * - ``top_snoop_data_error_logged_{large,small}``
+     - Snoops of a clean and of a dirty line with an uncorrectable data
+       error
+     - Snoop data and poison, the uncorrectable counter, records and
+       ``irq_uncorrectable_o``
+     - HP-X-04, HP-X-05
+     - Passes
+   * - ``top_scrub_tag_uncorrectable_{large,small}``
+     - An uncorrectable tag error met by a scrub pass
+     - Fatal counter, record, ``irq_fatal_o``, and ``containment_o`` within
+       4 cycles of the scrub's read of the row
+     - Errors inside the block, containment
+     - Passes
+   * - ``top_errlog_host_read_hbm_error_{large,small}``
+     - Host memory port reads of host-bias lines whose HBM reads are
+       answered SLVERR and DECERR
+     - Poisoned completions with keep = 1, one poisoned-input event of
+       source HOSTMEM per read with the line's address
+     - Error log
+     - Passes
+
 Protocol models
 ---------------
 
@@ -1469,10 +1577,8 @@ invariant, assertion, liveness property or missed cover. Its cover points
 include a snoop parked behind a GO, a snoop served from a dirty victim, and a
 host read and a host write in flight during a flip. The bank pipeline model is
 written but is not yet part of ``make model``. Each counterexample case
-(``model-01`` to ``model-05`` in ``dv/tests/cases``) has a top-level replay
-test, ``top_model_case_01`` to ``top_model_case_05``, but only
-``top_model_case_05`` is in the test lists. The other four cases are
-exercised by the directed tests named in their review rows.
+(``model-01`` to ``model-05`` in ``dv/tests/cases``) is replayed at the top
+level by ``top_model_case_01`` to ``top_model_case_05`` in both builds.
 
 Mutants
 -------
