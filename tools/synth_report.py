@@ -150,6 +150,16 @@ def parse_endpoints(path):
     return endpoints
 
 
+STAGE5_GROUPS = 30
+STAGE5_START = re.compile(r"u_bank/u_tag_pipe\.st5_")
+
+
+def register_group(pin):
+    name = re.sub(r"^g_bank\[\d+\]\.", "", pin)
+    name = re.sub(r"\$_[A-Z0-9_]+/\w+$", "", name)
+    return re.sub(r"\[\d+\]", "", name)
+
+
 PATH_HEAD = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)$")
 PATH_START = re.compile(r"^Startpoint (\S+), (rising|falling) edge of (\S+)$")
 PATH_COLUMNS = re.compile(r"^\s+delay\s+time\s+fanout\s+load\s+slew\s+pins \(cell\) net$")
@@ -408,6 +418,27 @@ def build_report(args):
         for item in sorted(paths_by_unit.get(unit, []), key=lambda p: p["slack"]):
             add(f"| {unit} | {item['slack']:.1f} | {item['levels']} | `{item['start']}` "
                 f"| `{item['pin']}` |")
+    add("")
+
+    add("## Bank stage-5 paths")
+    add("")
+    stage5 = [e for e in endpoints if STAGE5_START.search(e["start"])]
+    groups = defaultdict(list)
+    for endpoint in stage5:
+        groups[register_group(endpoint["pin"])].append(endpoint)
+    if stage5:
+        ranked = sorted(groups.items(), key=lambda g: min(e["slack"] for e in g[1]))
+        add("Endpoints among the worst listed whose path starts at a register of the bank's "
+            "stage 5, grouped by the register they end at (bank and bit index removed), "
+            f"the {min(len(ranked), STAGE5_GROUPS)} worst of {len(ranked)} groups.")
+        add("")
+        add("| Ends at | Worst slack (ps) | Endpoints listed | Failing |")
+        add("|---|---:|---:|---:|")
+        for name, items in ranked[:STAGE5_GROUPS]:
+            add(f"| `{name}` | {min(e['slack'] for e in items):.1f} | {len(items)} | "
+                f"{sum(1 for e in items if e['slack'] < 0)} |")
+    else:
+        add(f"No path from a stage-5 register is among the {len(endpoints)} worst endpoints.")
     add("")
 
     add("## Macros")
