@@ -447,11 +447,14 @@ bool upset_round(Env& env, UnitBench& tb, const Upset& u, unsigned round) {
   env.chk.info("buffer upsets: %s", u.name);
 
   // Host reads of lines clean and poisoned in HBM, and of M lines clean and poisoned in the cache
-  std::vector<uint64_t> host_read_lines;
+  std::vector<uint64_t> host_read_lines, hbm_poisoned;
   for (unsigned i = 0; i < 10; i++) {
     uint64_t line = device_line(kDevicePage, round * 16 + i);
     host_read_lines.push_back(line);
-    if (i >= 4 && i < 6) env.hbm.put(env.model.hbm_addr(line), {random_line(env), true});
+    if (i >= 4 && i < 6) {
+      env.hbm.put(env.model.hbm_addr(line), {random_line(env), true});
+      hbm_poisoned.push_back(line);
+    }
     if (i >= 6) write_line(env, line, i % kPorts, 1, true, i >= 8 ? 1.0 : 0.0);
   }
 
@@ -493,6 +496,8 @@ bool upset_round(Env& env, UnitBench& tb, const Upset& u, unsigned round) {
   env.hm.hold_completions = true;
   std::vector<HmAccessPtr> reads;
   for (uint64_t line : host_read_lines) reads.push_back(env.hm.read(line));
+  // A host read that finds poison in HBM is logged as poisoned input
+  for (uint64_t line : hbm_poisoned) tb.errs.expect({kClassPoison, kSrcHostMem, -1, line, true});
   size_t logged = env.host.snoop_log.size();
   for (unsigned i = 0; i < snoop_lines.size(); i++) {
     // SnpCur leaves the line M, and its poisoned data would then reach host memory beside a clean cached line
@@ -580,9 +585,10 @@ bool upset_round(Env& env, UnitBench& tb, const Upset& u, unsigned round) {
                 "%s: ERR_COUNT_CORR reads %u after %u entries with two corrected words each", u.name, regs.counts[kClassCorr],
                 entries);
   env.chk.info("%s: ERR_COUNT_CORR %u for %u entries", u.name, regs.counts[kClassCorr], entries);
-  env.chk.check(regs.counts[kClassUncorr] == 0 && regs.counts[kClassFatal] == 0 && regs.counts[kClassPoison] == 1,
-                "%s: ERR_COUNT_UNCORR %u, FATAL %u and POISON %u, expected 0, 0 and 1", u.name, regs.counts[kClassUncorr],
-                regs.counts[kClassFatal], regs.counts[kClassPoison]);
+  const unsigned poison_events = unsigned(1 + hbm_poisoned.size());
+  env.chk.check(regs.counts[kClassUncorr] == 0 && regs.counts[kClassFatal] == 0 && regs.counts[kClassPoison] == poison_events,
+                "%s: ERR_COUNT_UNCORR %u, FATAL %u and POISON %u, expected 0, 0 and %u", u.name, regs.counts[kClassUncorr],
+                regs.counts[kClassFatal], regs.counts[kClassPoison], poison_events);
   env.chk.check((regs.status & 0xf) == (kErrCorr | kErrPoison), "%s: ERR_STATUS 0x%x, expected CORR and POISON", u.name,
                 regs.status);
   unsigned source = (regs.last_info >> 16) & 15, cls = (regs.last_info >> 24) & 3;
