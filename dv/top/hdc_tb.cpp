@@ -613,10 +613,20 @@ bool Env::drain() {
     else
       finished++;
   };
-  struct HookGuard {
+  struct DrainGuard {
     std::function<void(const AxiTxn&)>& hook;
-    ~HookGuard() { hook = nullptr; }
-  } guard{read_done_hook_};
+    double& go_e;
+    double saved;
+    ~DrainGuard() {
+      hook = nullptr;
+      go_e = saved;
+    }
+  } guard{read_done_hook_, host.knobs.go_e_for_shared, host.knobs.go_e_for_shared};
+
+  // The host grants the drain's reads GO-S, whatever the test chose. An E line
+  // needs a clean-evict notice when a later read of its set evicts it, and the
+  // notices, each held for the host's answer, would then pace the drain.
+  host.knobs.go_e_for_shared = 0;
 
   for (size_t n = 0; n < chains.size(); n++) issue(n);
   while (finished < chains.size()) {
