@@ -6,7 +6,7 @@ TOP_HEADERS := $(sort $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h sw/*.h))
 TOP_RTL := $(sort $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh))
 TOP_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top -I$(CURDIR)/sw
 TOP_VFLAGS := --cc --exe --build --assert -Wno-fatal --top-module $(TOP) -o simv -CFLAGS "$(TOP_CXXFLAGS)"
-# Seconds per test run. The large random tests drain about 800 sets one miss per set at a time, near 35,000 cycles,
+# Seconds per test run. The large random tests drain about 800 sets one miss per set at a time, near 27,000 cycles,
 # which takes over 300 s when make test runs one test per core, and the snoop, host memory, maintenance and error
 # log units slow the simulation further. Hangs are caught sooner by the testbench watchdog.
 TOP_TIMEOUT := 1800
