@@ -428,6 +428,70 @@ bool test_snoop_ecc(Env& env) {
   return finish(env);
 }
 
+// SNOOPS OF DIRTY LINES WITH UNCORRECTABLE GRANULES WHILE THE FIX-UP QUEUE IS FULL
+// Clean lines with uncorrectable granules queue invalidations that wait for a
+// clean-evict notice, which is held back. SnpCur of dirty lines with
+// uncorrectable granules then needs room for their poison marks. The bad bits
+// are mended afterwards, so only the poison mark in the tag row can make a
+// later read of a dirty line come back poisoned.
+bool test_fixup_full(Env& env) {
+  start(env);
+  Rams rams = find_rams(env);
+  if (rams.data.empty()) return false;
+  std::vector<uint64_t> clean, dirty_lines;
+  std::vector<int> clean_rows, dirty_rows;
+  for (unsigned i = 0; i < 6; i++) clean.push_back(install(env, kHostE, 40 + i, 900 + i));
+  for (unsigned i = 0; i < 4; i++) dirty_lines.push_back(install(env, kHostM, 50 + i, 950 + i));
+  for (uint64_t line : clean) clean_rows.push_back(locate(env, rams, line));
+  for (uint64_t line : dirty_lines) dirty_rows.push_back(locate(env, rams, line));
+  std::vector<unsigned> bits = {granule_bit(3, 5), granule_bit(3, 21)};
+  for (int row : clean_rows) flip_data(env, rams, row, bits);
+  for (int row : dirty_rows) flip_data(env, rams, row, bits);
+  for (uint64_t line : dirty_lines) env.model->mark_poisoned(line);
+
+  // The next notice grant comes long after the one held now is used
+  env.knobs.grant_min = env.knobs.grant_max = 4000;
+  std::vector<Op*> reads;
+  for (unsigned i = 0; i < clean.size(); i++) reads.push_back(&env.read(clean[i], i));
+  env.steps(300);
+  unsigned waiting = 0;
+  for (const Op* rd : reads) waiting += rd->done ? 0 : 1;
+  std::vector<Snoop*> snoops;
+  for (uint64_t line : dirty_lines) snoops.push_back(&env.snoop(line, kSnpCur));
+  env.run_until(
+      [&] {
+        for (const Snoop* snp : snoops)
+          if (snp->state != Snoop::kDone) return false;
+        return true;
+      },
+      3000, "the snoops of the dirty lines");
+  unsigned retried = 0;
+  for (const Snoop* snp : snoops) {
+    retried += snp->retries ? 1 : 0;
+    env.chk.check(snp->state == Snoop::kDone && snp->rsp == kRspVFwdV && snp->poison_seen,
+                  "SnpCur of line %llx with an uncorrectable granule: %s, poison %d", (unsigned long long)snp->addr,
+                  rsp_name(snp->rsp), snp->poison_seen);
+  }
+  unsigned still = 0;
+  for (const Op* rd : reads) still += rd->done ? 0 : 1;
+  env.chk.info("%u of %zu clean reads waited for their invalidation, %u when the snoops were answered, %u snoops retried",
+               waiting, reads.size(), still, retried);
+  env.chk.check(waiting >= 4 && still >= 4, "only %u clean reads waited for an invalidation", still);
+  env.chk.check(retried > 0, "no snoop found the fix-up queue without room");
+
+  env.knobs.grant_min = env.knobs.grant_max = 1;
+  env.drain(kDrain);
+  for (int row : dirty_rows) flip_data(env, rams, row, bits);
+  unsigned uncorrectable = env.errs.data_other;
+  for (uint64_t line : dirty_lines) {
+    Op& rd = serial_read(env, line, 1);
+    env.chk.check(rd.done && rd.poison_seen, "dirty line %llx read back without poison after SnpCur",
+                  (unsigned long long)line);
+  }
+  env.chk.check(env.errs.data_other == uncorrectable, "a mended line still logged an uncorrectable granule");
+  return finish(env);
+}
+
 // PATROL SCRUB OF PLANTED ERRORS
 namespace {
 

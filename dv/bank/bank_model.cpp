@@ -175,6 +175,14 @@ const std::deque<uint64_t>* BankModel::pending(uint64_t line) const {
   return found == pending_.end() ? nullptr : &found->second;
 }
 
+bool BankModel::self_snoop_may_pass(uint64_t line, const std::function<PortWait(const Op&)>& wait_of) const {
+  auto found = pending_.find(line);
+  if (found == pending_.end()) return true;
+  for (uint64_t seq : found->second)
+    if (wait_of(*pending_ops_.at(seq)) != PortWait::kFreeTracker) return false;
+  return true;
+}
+
 bool BankModel::pending_kind(uint64_t line, bool write, bool alloc_read) const {
   auto found = pending_.find(line);
   if (found == pending_.end()) return false;

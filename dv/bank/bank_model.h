@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <set>
 #include <unordered_map>
@@ -57,6 +58,7 @@ struct Geometry {
   unsigned ports = 4;
   unsigned rx_pool = 32;
   unsigned wait_entries = 16;
+  unsigned kept_trackers = 2;  // kept for host self-snoops
   uint64_t devmem_base_page = 0x100000;  // 4 GiB
   uint64_t devmem_limit_page = 0x140000;  // plus 1 GiB
 
@@ -71,6 +73,13 @@ struct Geometry {
     uint64_t page = line >> 6;
     return page >= devmem_base_page && page < devmem_limit_page;
   }
+};
+
+// What a pending port request waits for at a given moment
+enum class PortWait : unsigned {
+  kFreeTracker,    // parked until a tracker of the bank frees
+  kLineOperation,  // behind another operation on its line (lock, fill, victim, pass)
+  kNothing         // free to go on
 };
 
 struct LineValue {
@@ -142,6 +151,12 @@ class BankModel {
   bool pending_only_full_writes(uint64_t line) const;
   const std::deque<uint64_t>* pending(uint64_t line) const;
   size_t pending_lines() const { return pending_.size(); }
+
+  // ORDER OF SELF-SNOOPS (BI-E-08, BI-E-10)
+  // A self-snoop may be answered while port requests of its line are pending
+  // only if every one of them waits for a free tracker of the bank. It is never
+  // ordered ahead of a request that waits behind another operation on the line.
+  bool self_snoop_may_pass(uint64_t line, const std::function<PortWait(const Op&)>& wait_of) const;
 
   // Everything held in the bank is gone; dirty data is lost with it.
   void reset_all();

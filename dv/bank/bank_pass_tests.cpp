@@ -516,6 +516,79 @@ bool test_self_snoop_stream(Env& env) {
   return finish(env);
 }
 
+// A SELF-SNOOP PARKED BEHIND A READ PASSES IT ONCE THE READ WAITS FOR A TRACKER (BI-E-10)
+// A device-bias line has a partial write holding its lock. A flush of the line
+// and a read park on the lock, and a host read of the line parks behind them.
+// Every port tracker is then taken by misses whose GO is held. When the lock
+// goes, the flush evicts the line, so the read misses and waits for a tracker.
+bool test_self_snoop_parked(Env& env) {
+  start(env);
+  uint64_t line = dev(env, 9, 1900, true);
+  make_state(env, line, 2, kStateE);
+  env.knobs.wdata_min = env.knobs.wdata_max = 800;
+  Op& wr = env.write_random(line, 0, false);
+  env.run_until([&] { return wr.pulls > 0; }, 2000, "the write pull");
+
+  env.go_hold = true;
+  std::vector<Op*> misses;
+  for (unsigned i = 0; i < env.geo_.trackers + 2; i++)
+    misses.push_back(&env.read(host(env, 20 + i, 1950 + i), i));
+  env.run_until([&] { return env.queued() == 0; }, 2000, "the misses to be taken");
+  MaintPass& flush = env.maint(kMopFlush, line);
+  env.steps(30);
+  Op& rd = env.read(line, 1);
+  env.run_until([&] { return rd.accepted; }, 2000, "the read");
+  env.steps(30);
+  SelfSnoop& ss = env.self_snoop(line, false, env.rng.line(), hdc::kFullMask);
+  env.run_until([&] { return ss.state != SelfSnoop::kQueued; }, 2000, "the self-snoop to be taken");
+  uint64_t ss_taken = env.now();
+
+  // What the read waits for, as the testbench sees it
+  auto port_trackers_busy = [&] {
+    unsigned busy = 0;
+    for (const auto& trk : env.trackers()) busy += trk.host_open ? 1 : 0;
+    return busy + env.geo_.kept_trackers >= env.geo_.trackers;
+  };
+  auto wait_of = [&](const Op& op) {
+    if (op.seq == wr.seq || !wr.done || flush.state != MaintPass::kDone || env.victim_held(line))
+      return PortWait::kLineOperation;
+    return port_trackers_busy() ? PortWait::kFreeTracker : PortWait::kNothing;
+  };
+  bool answered = false, legal = false, busy_at_answer = false, read_pending = false;
+  env.on_cycle = [&] {
+    if (answered || ss.rsp_cycle == 0) return;
+    answered = true;
+    legal = env.model->self_snoop_may_pass(line, wait_of);
+    busy_at_answer = port_trackers_busy();
+    read_pending = !rd.done;
+  };
+  env.run_until([&] { return ss.rsp_cycle != 0; }, 5000, "the self-snoop behind the read");
+  env.on_cycle = nullptr;
+
+  env.chk.check(answered && legal, "self-snoop answered at cycle %llu while the model orders it behind the read",
+                (unsigned long long)ss.rsp_cycle);
+  env.chk.check(wr.done && ss_taken < wr.done_cycle, "self-snoop taken at %llu, not while the write lock was held",
+                (unsigned long long)ss_taken);
+  env.chk.check(read_pending && busy_at_answer, "the read %s and port trackers %s when the self-snoop was answered",
+                read_pending ? "was parked" : "had finished", busy_at_answer ? "were all busy" : "were free");
+  unsigned freed = 0;
+  for (const auto& release : env.release_log)
+    if (release.first > wr.done_cycle && release.first <= ss.rsp_cycle) freed++;
+  env.chk.check(freed == 0, "%u trackers freed between the lock release and the self-snoop answer", freed);
+  bool misses_open = true;
+  for (const Op* miss : misses) misses_open = misses_open && !miss->done;
+  env.chk.check(misses_open, "a miss finished while GO was held");
+  env.chk.info("self-snoop taken at %llu, lock gone at %llu, answered at %llu", (unsigned long long)ss_taken,
+               (unsigned long long)wr.done_cycle, (unsigned long long)ss.rsp_cycle);
+
+  env.go_hold = false;
+  env.knobs.wdata_min = 1;
+  env.knobs.wdata_max = 4;
+  env.drain(kDrain);
+  env.chk.check(rd.done && rd.done_cycle > ss.rsp_cycle, "the passed read did not finish after the self-snoop");
+  return finish(env);
+}
+
 // FLUSH AND INVALIDATE BY LINE
 bool test_maint_line(Env& env) {
   start(env);

@@ -693,6 +693,7 @@ bool test_self_snoop(Env& env);
 bool test_self_snoop_wait(Env& env);
 bool test_self_snoop_busy(Env& env);
 bool test_self_snoop_stream(Env& env);
+bool test_self_snoop_parked(Env& env);
 bool test_maint_line(Env& env);
 bool test_maint_way(Env& env);
 bool test_maint_own(Env& env);
@@ -709,6 +710,7 @@ bool test_tag_ecc(Env& env);
 bool test_data_ecc(Env& env);
 bool test_ecc_full_wait(Env& env);
 bool test_ecc_order(Env& env);
+bool test_fixup_full(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -739,6 +741,7 @@ int main(int argc, char** argv) {
       {"self-snoop-wait", test_self_snoop_wait},
       {"self-snoop-busy", test_self_snoop_busy},
       {"self-snoop-stream", test_self_snoop_stream},
+      {"self-snoop-parked", test_self_snoop_parked},
       {"maint-line", test_maint_line},
       {"maint-way", test_maint_way},
       {"maint-own", test_maint_own},
@@ -746,6 +749,7 @@ int main(int argc, char** argv) {
       {"random-mix", test_random_mix},
       {"fill-depth", test_fill_depth},
       {"fill-reserve", test_fill_reserve},
+      {"fixup-full", test_fixup_full},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

@@ -47,6 +47,7 @@ BANK_DIRECTED := miss-hit write evict noalloc two-writes stride install-race mer
 	snoop-states write-snoop-same-line snoop-after-go snoop-no-go snoop-victim snoop-contain \
 	snoop-poison snoop-ecc snoop-dropped-lock self-snoop self-snoop-wait self-snoop-busy self-snoop-stream \
 	maint-line maint-way maint-own scrub fill-depth fill-reserve
+BANK_DIRECTED += self-snoop-parked fixup-full
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))

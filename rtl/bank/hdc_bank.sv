@@ -106,56 +106,48 @@ module hdc_bank
     output logic       fatal_o      // uncorrectable tag error
 );
 
-  localparam int unsigned WAYS = CFG.ways;
-  localparam int unsigned SETS = CFG.sets_per_bank;
-  localparam int unsigned WAY_BITS = $clog2(WAYS);
-  localparam int unsigned SET_BITS = CFG.set_bits;
   localparam int unsigned WAIT_KEPT = CFG.wait_self_snoop + CFG.wait_maint;
 
-  // GRANTS AND DATA ARRAY
-  vb_grant_t                                                          dirty_grant;
-  vb_grant_t                                                          notice_grant;
-  logic                                                               dirty_used_q;
-  vb_idx_t                                                            dirty_used_idx_q;
-  logic                                                               notice_used_q;
-  vb_idx_t                                                            notice_used_idx_q;
+  // GRANTS AND DATA STAGES
+  vb_grant_t                               dirty_grant;
+  vb_grant_t                               notice_grant;
+  logic                                    dirty_used_q;
+  vb_idx_t                                 dirty_used_idx_q;
+  logic                                    notice_used_q;
+  vb_idx_t                                 notice_used_idx_q;
   // verilator lint_off UNUSEDSIGNAL
   // Each unit reads only the fields of the last data stage it needs
-  data_op_t                                                           dt2;
+  data_op_t                                dt2;
   // verilator lint_on UNUSEDSIGNAL
-  line_data_t                                                         array_data;
-  granule_mask_t                                                      array_corrected;
-  granule_mask_t                                                      array_uncorrectable;
-  logic          [              GRANULES-1:0][GRANULE_CHECK_BITS-1:0] array_syndrome;
-  logic          [$clog2(WAIT_ENTRIES+1)-1:0]                         wait_used;
+  logic       [$clog2(WAIT_ENTRIES+1)-1:0] wait_used;
 
   // STAGE 1
-  logic                                                               s1_valid;
-  bank_op_t                                                           s1_op;
-  logic                                                               s1_wait_reserve;
-  logic                                                               s1_rsp_reserve;
-  logic                                                               s1_held;
-  logic                                                               port_room;
-  logic                                                               rsp_room;
-  logic                                                               fix_valid;
-  bank_op_t                                                           fix_op;
-  logic                                                               fix_take;
-  logic                                                               pass_valid;
-  bank_op_t                                                           pass_op;
-  logic                                                               pass_take;
-  trk_idx_t                                                           pass_trk;
-  bank_op_e                                                           pass_kind;
-  line_addr_t                                                         pass_line;
-  lb_idx_t                                                            pass_lb;
-  logic                                                               release_valid;
-  bank_op_t                                                           release_op;
-  logic                                                               release_take;
-  stage5_t                                                            st5;
-  bank_op_t                                                           snp_op;
-  bank_op_t                                                           ss_op;
-  bank_op_t                                                           maint_op;
-  logic                                                               ss_room;
-  logic                                                               maint_room;
+  logic                                    s1_valid;
+  bank_op_t                                s1_op;
+  logic                                    s1_wait_reserve;
+  logic                                    s1_rsp_reserve;
+  logic                                    s1_held;
+  logic                                    port_room;
+  logic                                    rsp_room;
+  logic                                    fix_valid;
+  bank_op_t                                fix_op;
+  logic                                    fix_take;
+  logic                                    pass_valid;
+  bank_op_t                                pass_op;
+  logic                                    pass_take;
+  trk_idx_t                                pass_trk;
+  bank_op_e                                pass_kind;
+  line_addr_t                              pass_line;
+  lb_idx_t                                 pass_lb;
+  logic                                    release_valid;
+  bank_op_t                                release_op;
+  logic                                    release_take;
+  stage5_t                                 st5;
+  bank_op_t                                snp_op;
+  bank_op_t                                ss_op;
+  bank_op_t                                maint_op;
+  logic                                    ss_room;
+  logic                                    maint_room;
 
   always_comb begin
     pass_op = '0;
@@ -253,7 +245,6 @@ module hdc_bank
   wait_idx_t                     park_idx;
   logic                          unreserve_wait;
   logic                          free_wait;
-  logic                          unreserve_rsp;
   logic                          park_data;
   wait_park_t                    park_data_rec;
   logic                          unreserve_wait_data;
@@ -272,6 +263,11 @@ module hdc_bank
   wait_idx_t                     park_data_idx;
   logic       [WAIT_ENTRIES-1:0] wait_pred;
   logic       [WAIT_ENTRIES-1:0] wait_replayed;
+  logic                          free_wait_now;
+  logic                          wait_leave;
+  wait_idx_t                     wait_leave_idx;
+  logic                          wait_leave_pred_valid;
+  wait_idx_t                     wait_leave_pred;
   logic       [ DATA_STAGES-1:0] data_read;
   line_addr_t [ DATA_STAGES-1:0] data_line;
   logic       [      FIXUPS-1:0] mark_valid;
@@ -282,146 +278,72 @@ module hdc_bank
       .BANK      (BANK),
       .VB_ENTRIES(VB_ENTRIES)
   ) u_tag_pipe (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .csr_i           (csr_i),
-      .init_done_o     (init_done_o),
-      .s1_valid_i      (s1_valid),
-      .s1_op_i         (s1_op),
-      .s1_held_o       (s1_held),
-      .tag_we_i        (tag_we),
-      .tag_row_i       (tag_row),
-      .replay_i        (replay),
-      .replay_set_i    (st5.set),
-      .park_new_i      (park && !park_rec.op.wait_held),
-      .park_line_i     (st5.op.req.addr),
-      .park_idx_i      (park_idx),
-      .free_i          (free_wait),
-      .free_idx_i      (st5.op.wait_idx),
-      .free_data_i     (free_wait_data),
-      .free_data_idx_i (dt2.op.wait_idx),
-      .park_data_new_i (park_data && !park_data_rec.op.wait_held),
-      .park_data_line_i(dt2.op.req.addr),
-      .park_data_idx_i (park_data_idx),
-      .data_read_i     (data_read),
-      .data_line_i     (data_line),
-      .mark_valid_i    (mark_valid),
-      .mark_line_i     (mark_line),
-      .wait_pred_i     (wait_pred),
-      .wait_replayed_i (wait_replayed),
-      .lookup_line_o   (lookup_line),
-      .trk_hit_i       (trk_hit),
-      .trk_idx_i       (trk_idx),
-      .reserved_i      (trk_reserved),
-      .set_busy_i      (set_busy),
-      .set_trk_i       (set_trk),
-      .wait_valid_i    (wait_hit),
-      .wait_tail_i     (wait_tail),
-      .wait_pass_i     (wait_pass),
-      .vb_view_i       (vb_view_i),
-      .plru_update_i   (plru_update),
-      .plru_set_i      (st5.set),
-      .plru_way_i      (plru_way),
-      .st5_o           (st5)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .csr_i             (csr_i),
+      .init_done_o       (init_done_o),
+      .s1_valid_i        (s1_valid),
+      .s1_op_i           (s1_op),
+      .s1_held_o         (s1_held),
+      .tag_we_i          (tag_we),
+      .tag_row_i         (tag_row),
+      .replay_i          (replay),
+      .replay_set_i      (st5.set),
+      .park_new_i        (park && !park_rec.op.wait_held),
+      .park_line_i       (st5.op.req.addr),
+      .park_idx_i        (park_idx),
+      .free_i            (free_wait_now),
+      .free_idx_i        (st5.op.wait_idx),
+      .free_data_i       (free_wait_data),
+      .free_data_idx_i   (dt2.op.wait_idx),
+      .park_data_new_i   (park_data && !park_data_rec.op.wait_held),
+      .park_data_line_i  (dt2.op.req.addr),
+      .park_data_idx_i   (park_data_idx),
+      .data_read_i       (data_read),
+      .data_line_i       (data_line),
+      .mark_valid_i      (mark_valid),
+      .mark_line_i       (mark_line),
+      .wait_pred_i       (wait_pred),
+      .wait_replayed_i   (wait_replayed),
+      .leave_i           (wait_leave),
+      .leave_idx_i       (wait_leave_idx),
+      .leave_pred_valid_i(wait_leave_pred_valid),
+      .leave_pred_i      (wait_leave_pred),
+      .lookup_line_o     (lookup_line),
+      .trk_hit_i         (trk_hit),
+      .trk_idx_i         (trk_idx),
+      .reserved_i        (trk_reserved),
+      .set_busy_i        (set_busy),
+      .set_trk_i         (set_trk),
+      .wait_valid_i      (wait_hit),
+      .wait_tail_i       (wait_tail),
+      .wait_pass_i       (wait_pass),
+      .vb_view_i         (vb_view_i),
+      .plru_update_i     (plru_update),
+      .plru_set_i        (st5.set),
+      .plru_way_i        (plru_way),
+      .st5_o             (st5)
   );
 
-  // STAGE 5
-  logic                         trk_room;
-  logic                         trk_any_free;
-  trk_idx_t                     trk_free;
-  logic          [TRACKERS-1:0] trk_mergeable;
-  logic          [TRACKERS-1:0] trk_busy;
-  trk_view_t                    trk_view;
-  logic                         lb_low_valid;
-  lb_idx_t                      lb_low;
-  logic                         lb_high_valid;
-  lb_idx_t                      lb_high;
-  logic                         lb_take_low;
-  logic                         lb_take_high;
-  lb_idx_t                      lb_read;
-  line_data_t                   lb_read_data;
-  logic                         lb_read_poison;
-  granule_mask_t                lb_read_bad;
-  logic                         alloc;
-  logic                         lb_release_fix;
-  lb_idx_t                      lb_release_fix_lb;
-  trk_alloc_t                   alloc_rec;
-  logic                         merge;
-  merge_t                       merge_target;
-  logic                         pass_back;
-  logic                         pass_done;
-  logic                         fix_back;
-  logic                         fix_done;
-  logic                         vb_alloc;
-  vb_alloc_t                    vb_alloc_rec;
-  logic                         data_req;
-  logic                         data_we;
-  // verilator lint_off UNUSEDSIGNAL
-  // The top bit is unused when a set has eight ways
-  way_t                         data_way;
-  // verilator lint_on UNUSEDSIGNAL
-  granule_mask_t                data_wbad;
-  data_op_t                     data_op;
-  err_event_t                   err_tag;
-  logic                         fatal_set;
-
-  hdc_bank_stage5 #(
-      .CFG       (CFG),
-      .BANK      (BANK),
-      .VB_ENTRIES(VB_ENTRIES)
-  ) u_stage5 (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .st5_i              (st5),
-      .trk_room_i         (trk_room),
-      .trk_any_free_i     (trk_any_free),
-      .trk_free_i         (trk_free),
-      .vb_view_i          (vb_view_i),
-      .mergeable_i        (trk_mergeable),
-      .view_i             (trk_view),
-      .lb_free_valid_i    (lb_low_valid),
-      .lb_free_i          (lb_low),
-      .lb_read_o          (lb_read),
-      .lb_poison_i        (lb_read_poison),
-      .lb_bad_i           (lb_read_bad),
-      .dirty_grant_i      (dirty_grant),
-      .notice_grant_i     (notice_grant),
-      .tag_we_o           (tag_we),
-      .tag_row_o          (tag_row),
-      .replay_o           (replay),
-      .park_o             (park),
-      .park_rec_o         (park_rec),
-      .unreserve_wait_o   (unreserve_wait),
-      .free_wait_o        (free_wait),
-      .unreserve_rsp_o    (unreserve_rsp),
-      .alloc_o            (alloc),
-      .alloc_rec_o        (alloc_rec),
-      .lb_take_o          (lb_take_low),
-      .lb_release_fix_o   (lb_release_fix),
-      .lb_release_fix_lb_o(lb_release_fix_lb),
-      .merge_o            (merge),
-      .merge_target_o     (merge_target),
-      .pass_back_o        (pass_back),
-      .pass_done_o        (pass_done),
-      .fix_back_o         (fix_back),
-      .fix_done_o         (fix_done),
-      .vb_alloc_o         (vb_alloc),
-      .vb_alloc_rec_o     (vb_alloc_rec),
-      .plru_update_o      (plru_update),
-      .plru_way_o         (plru_way),
-      .data_req_o         (data_req),
-      .data_we_o          (data_we),
-      .data_way_o         (data_way),
-      .data_wbad_o        (data_wbad),
-      .data_op_o          (data_op),
-      .snp_rsp_valid_o    (snp_rsp_valid),
-      .snp_rsp_o          (snp_rsp),
-      .ss_rsp_valid_o     (ss_rsp_valid),
-      .ss_rsp_o           (ss_rsp),
-      .maint_done_o       (maint_done),
-      .err_tag_o          (err_tag),
-      .fatal_o            (fatal_set)
-  );
+  // STAGE 5 AND LINE BUFFERS
+  logic                      trk_room;
+  logic                      trk_any_free;
+  trk_idx_t                  trk_free;
+  logic       [TRACKERS-1:0] trk_mergeable;
+  logic       [TRACKERS-1:0] trk_busy;
+  trk_view_t                 trk_view;
+  logic                      lb_low_valid;
+  logic                      lb_high_valid;
+  lb_idx_t                   lb_high;
+  logic                      lb_take_high;
+  logic                      alloc;
+  trk_alloc_t                alloc_rec;
+  logic                      merge;
+  merge_t                    merge_target;
+  logic                      pass_back;
+  logic                      pass_done;
+  logic                      vb_alloc;
+  vb_alloc_t                 vb_alloc_rec;
 
   // VICTIM BUFFER GRANTS
   // A grant stays up for a cycle or two after the registered allocation names
@@ -466,43 +388,48 @@ module hdc_bank
       .KEPT_MAINT(CFG.wait_maint),
       .VB_ENTRIES(VB_ENTRIES)
   ) u_wait_buf (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .port_room_o      (port_room),
-      .ss_room_o        (ss_room),
-      .maint_room_o     (maint_room),
-      .reserve_i        (s1_wait_reserve),
-      .unreserve_late_i (unreserve_wait),
-      .unreserve_data_i (unreserve_wait_data),
-      .lookup_line_i    (lookup_line),
-      .lookup_valid_o   (wait_hit),
-      .lookup_tail_o    (wait_tail),
-      .lookup_pass_o    (wait_pass),
-      .park_i           (park),
-      .park_i_rec       (park_rec),
-      .park_pred_valid_i(st5.pred_valid && !st5.op.wait_held),
-      .park_pred_i      (st5.pred),
-      .park_idx_o       (park_idx),
-      .park_data_i      (park_data),
-      .park_data_rec_i  (park_data_rec),
-      .park_data_idx_o  (park_data_idx),
-      .pred_valid_o     (wait_pred),
-      .replayed_o       (wait_replayed),
-      .free_i           (free_wait),
-      .free_idx_i       (st5.op.wait_idx),
-      .free_data_i      (free_wait_data),
-      .free_data_idx_i  (dt2.op.wait_idx),
-      .release_valid_o  (release_valid),
-      .release_op_o     (release_op),
-      .release_take_i   (release_take),
-      .trk_busy_i       (trk_busy),
-      .trk_room_i       (trk_room),
-      .trk_any_free_i   (trk_any_free),
-      .dirty_grant_i    (dirty_grant.valid),
-      .notice_grant_i   (notice_grant.valid),
-      .lb_room_i        (lb_low_valid),
-      .vb_view_i        (vb_view_i),
-      .used_o           (wait_used)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .port_room_o       (port_room),
+      .ss_room_o         (ss_room),
+      .maint_room_o      (maint_room),
+      .reserve_i         (s1_wait_reserve),
+      .unreserve_late_i  (unreserve_wait),
+      .unreserve_data_i  (unreserve_wait_data),
+      .lookup_line_i     (lookup_line),
+      .lookup_valid_o    (wait_hit),
+      .lookup_tail_o     (wait_tail),
+      .lookup_pass_o     (wait_pass),
+      .park_i            (park),
+      .park_i_rec        (park_rec),
+      .park_pred_valid_i (st5.pred_valid && !st5.op.wait_held),
+      .park_pred_i       (st5.pred),
+      .park_idx_o        (park_idx),
+      .park_data_i       (park_data),
+      .park_data_rec_i   (park_data_rec),
+      .park_data_idx_o   (park_data_idx),
+      .pred_valid_o      (wait_pred),
+      .replayed_o        (wait_replayed),
+      .free_now_o        (free_wait_now),
+      .leave_o           (wait_leave),
+      .leave_idx_o       (wait_leave_idx),
+      .leave_pred_valid_o(wait_leave_pred_valid),
+      .leave_pred_o      (wait_leave_pred),
+      .free_i            (free_wait),
+      .free_idx_i        (st5.op.wait_idx),
+      .free_data_i       (free_wait_data),
+      .free_data_idx_i   (dt2.op.wait_idx),
+      .release_valid_o   (release_valid),
+      .release_op_o      (release_op),
+      .release_take_i    (release_take),
+      .trk_busy_i        (trk_busy),
+      .trk_room_i        (trk_room),
+      .trk_any_free_i    (trk_any_free),
+      .dirty_grant_i     (dirty_grant.valid),
+      .notice_grant_i    (notice_grant.valid),
+      .lb_room_i         (lb_low_valid),
+      .vb_view_i         (vb_view_i),
+      .used_o            (wait_used)
   );
 
   // TRACKERS
@@ -600,148 +527,89 @@ module hdc_bank
       .hbm_poison_o     (hbm_poison)
   );
 
-  // LINE BUFFERS
-  logic             lb_release;
-  line_data_t       lb_rsp_data;
-  logic             lb_rsp_poison;
-  logic             old_fill;
-  logic             old_poison;
-  logic       [3:0] lb_free_count;
-
-  hdc_line_buf u_line_buf (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .free_low_valid_o (lb_low_valid),
-      .free_low_o       (lb_low),
-      .free_high_valid_o(lb_high_valid),
-      .free_high_o      (lb_high),
-      .take_low_i       (lb_take_low),
-      .take_high_i      (lb_take_high),
-      .release_i        (lb_release),
-      .release_lb_i     (dt2.lb),
-      .release_fix_i    (lb_release_fix),
-      .release_fix_lb_i (lb_release_fix_lb),
-      .free_count_o     (lb_free_count),
-      .free_spare_o     (lb_spare),
-      .pool_valid_i     (pool_data_valid_i),
-      .pool_i           (pool_data_i),
-      .hbm_valid_i      (hbm_rsp_valid_i && hbm_rsp_ready_o),
-      .hbm_lb_i         (hbm_fill_lb),
-      .hbm_poison_i     (hbm_rsp_i.poison),
-      .hbm_data_i       (hbm_rsp_i.data),
-      .old_valid_i      (old_fill),
-      .old_lb_i         (dt2.lb),
-      .old_poison_i     (old_poison),
-      .old_data_i       (array_data),
-      .old_bad_i        (array_uncorrectable),
-      .wdata_valid_i    (wdata_valid_i),
-      .wdata_i          (wdata_i),
-      .read_lb_i        (lb_read),
-      .read_data_o      (lb_read_data),
-      .read_poison_o    (lb_read_poison),
-      .read_bad_o       (lb_read_bad),
-      .rsp_lb_i         (dt2.lb),
-      .rsp_data_o       (lb_rsp_data),
-      .rsp_poison_o     (lb_rsp_poison)
-  );
-
-  // DATA ARRAY
-
-  hdc_data_array #(
-      .SETS(SETS),
-      .WAYS(WAYS)
-  ) u_data (
-      .clk_i          (clk_i),
-      .req_i          (st5.data_ce),
-      .we_i           (data_we),
-      .line_i         ({st5.data_set[SET_BITS-1:0], data_way[WAY_BITS-1:0]}),
-      .wdata_i        (lb_read_data),
-      .wbad_i         (data_wbad),
-      .data_o         (array_data),
-      .corrected_o    (array_corrected),
-      .uncorrectable_o(array_uncorrectable),
-      .syndrome_o     (array_syndrome)
-  );
-
-  // DATA STAGES
-  logic       rsp_push;
-  logic       rsp_poison;
-  line_data_t rsp_data;
-  err_event_t err_data;
-
-  hdc_bank_data_path #(
-      .BANK(BANK)
-  ) u_data_path (
+  // STAGE 5, DATA ARRAY AND DATA STAGES
+  hdc_bank_back #(
+      .CFG       (CFG),
+      .BANK      (BANK),
+      .VB_ENTRIES(VB_ENTRIES)
+  ) u_back (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .contain_i            (contain_i),
-      .data_op_i            (data_op),
-      .array_data_i         (array_data),
-      .array_corrected_i    (array_corrected),
-      .array_uncorrectable_i(array_uncorrectable),
-      .array_syndrome_i     (array_syndrome),
-      .dt2_o                (dt2),
-      .data_read_o          (data_read),
-      .data_line_o          (data_line),
-      .lb_rsp_data_i        (lb_rsp_data),
-      .lb_rsp_poison_i      (lb_rsp_poison),
-      .old_fill_o           (old_fill),
-      .old_poison_o         (old_poison),
-      .old_done_o           (old_done),
-      .cancel_o             (cancel),
-      .lb_release_o         (lb_release),
-      .park_data_o          (park_data),
-      .park_data_rec_o      (park_data_rec),
-      .unreserve_wait_data_o(unreserve_wait_data),
-      .free_wait_data_o     (free_wait_data),
-      .rsp_push_o           (rsp_push),
-      .rsp_poison_o         (rsp_poison),
-      .rsp_data_o           (rsp_data),
-      .fix_valid_o          (fix_valid),
-      .fix_op_o             (fix_op),
-      .fix_take_i           (fix_take),
-      .fix_back_i           (fix_back),
-      .fix_done_i           (fix_done),
-      .fix_idx_i            (st5.op.fix),
-      .mark_valid_o         (mark_valid),
-      .mark_line_o          (mark_line),
+      .st5_i                (st5),
+      .trk_room_i           (trk_room),
+      .trk_any_free_i       (trk_any_free),
+      .trk_free_i           (trk_free),
+      .trk_mergeable_i      (trk_mergeable),
+      .trk_view_i           (trk_view),
+      .vb_view_i            (vb_view_i),
+      .dirty_grant_i        (dirty_grant),
+      .notice_grant_i       (notice_grant),
+      .tag_we_o             (tag_we),
+      .tag_row_o            (tag_row),
+      .replay_o             (replay),
+      .park_o               (park),
+      .park_rec_o           (park_rec),
+      .unreserve_wait_o     (unreserve_wait),
+      .free_wait_o          (free_wait),
+      .alloc_o              (alloc),
+      .alloc_rec_o          (alloc_rec),
+      .merge_o              (merge),
+      .merge_target_o       (merge_target),
+      .pass_back_o          (pass_back),
+      .pass_done_o          (pass_done),
+      .vb_alloc_o           (vb_alloc),
+      .vb_alloc_rec_o       (vb_alloc_rec),
+      .plru_update_o        (plru_update),
+      .plru_way_o           (plru_way),
+      .snp_rsp_valid_o      (snp_rsp_valid),
+      .snp_rsp_o            (snp_rsp),
+      .ss_rsp_valid_o       (ss_rsp_valid),
+      .ss_rsp_o             (ss_rsp),
+      .maint_done_o         (maint_done),
+      .scrub_done_o         (scrub_done),
       .snp_data_valid_o     (snp_data_valid_o),
       .snp_data_o           (snp_data_o),
       .ss_data_valid_o      (ss_data_valid_o),
       .ss_data_o            (ss_data_o),
-      .scrub_done_o         (scrub_done),
       .vb_data_valid_o      (vb_data_valid_o),
       .vb_data_o            (vb_data_o),
-      .err_data_o           (err_data)
-  );
-
-  // DATA ERRORS AND POISONED FILLS
-  // An HBM read answered SLVERR or DECERR reaches the bank only as poison, so
-  // it is logged as poisoned input.
-  hdc_bank_err #(
-      .SOURCES(2)
-  ) u_err (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .event_i({hbm_poison, err_data}),
-      .err_o  (err_data_o)
-  );
-
-  // RESPONSES
-  hdc_bank_rsp u_rsp (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .room_o          (rsp_room),
-      .reserve_i       (s1_rsp_reserve),
-      .unreserve_late_i(unreserve_rsp),
-      .unreserve_data_i(park_data && dt2.kind == DT_READ),
-      .push_i          (rsp_push),
-      .push_head_i     (dt2.rsp),
-      .push_poison_i   (rsp_poison),
-      .push_data_i     (rsp_data),
-      .rsp_valid_o     (rsp_valid_o),
-      .rsp_ready_i     (rsp_ready_i),
-      .rsp_o           (rsp_o)
+      .lb_free_valid_o      (lb_low_valid),
+      .lb_high_valid_o      (lb_high_valid),
+      .lb_high_o            (lb_high),
+      .lb_take_high_i       (lb_take_high),
+      .lb_spare_o           (lb_spare),
+      .pool_data_valid_i    (pool_data_valid_i),
+      .pool_data_i          (pool_data_i),
+      .hbm_fill_valid_i     (hbm_rsp_valid_i && hbm_rsp_ready_o),
+      .hbm_fill_lb_i        (hbm_fill_lb),
+      .hbm_fill_poison_i    (hbm_rsp_i.poison),
+      .hbm_fill_data_i      (hbm_rsp_i.data),
+      .wdata_valid_i        (wdata_valid_i),
+      .wdata_i              (wdata_i),
+      .dt2_o                (dt2),
+      .data_read_o          (data_read),
+      .data_line_o          (data_line),
+      .old_done_o           (old_done),
+      .cancel_o             (cancel),
+      .park_data_o          (park_data),
+      .park_data_rec_o      (park_data_rec),
+      .unreserve_wait_data_o(unreserve_wait_data),
+      .free_wait_data_o     (free_wait_data),
+      .fix_valid_o          (fix_valid),
+      .fix_op_o             (fix_op),
+      .fix_take_i           (fix_take),
+      .mark_valid_o         (mark_valid),
+      .mark_line_o          (mark_line),
+      .rsp_room_o           (rsp_room),
+      .rsp_reserve_i        (s1_rsp_reserve),
+      .rsp_valid_o          (rsp_valid_o),
+      .rsp_ready_i          (rsp_ready_i),
+      .rsp_o                (rsp_o),
+      .hbm_poison_i         (hbm_poison),
+      .err_tag_o            (err_tag_o),
+      .err_data_o           (err_data_o),
+      .fatal_o              (fatal_o)
   );
 
   // VICTIM BUFFER ALLOCATIONS
@@ -757,28 +625,10 @@ module hdc_bank
     end
   end
 
-  // TAG ERRORS
-  logic fatal_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_tag_o <= '0;
-      fatal_q   <= 1'b0;
-    end else begin
-      err_tag_o <= err_tag;
-      if (fatal_set) begin
-        fatal_q <= 1'b1;
-      end
-    end
-  end
-
-  assign fatal_o = fatal_q;
-
   // CHECKS
 
   `HDC_ASSERT(wait_never_overflows_a, int'(wait_used) <= WAIT_ENTRIES)
   `HDC_ASSERT(tracker_count_a, int'(trk_count) <= TRACKERS)
-  `HDC_ASSERT(line_buffer_count_a, int'(lb_free_count) <= LINE_BUFFERS)
   `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !init_done_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp_o)
   `HDC_ASSERT_STABLE(pull_stable_a, pull_valid_o, pull_ready_i, pull_o)
@@ -792,11 +642,6 @@ module hdc_bank
                                       vb_data_valid_o, err_tag_o.valid, err_data_o.valid, fatal_o})
   `HDC_ASSERT_KNOWN(rsp_known_a, rsp_valid_o ? rsp_o : '0)
   `HDC_ASSERT_KNOWN(d2h_known_a, d2h_req_valid_o ? d2h_req_o : '0)
-  `HDC_ASSERT_NEVER(fatal_cleared_a, $past(fatal_o) && !fatal_o)
-  `HDC_ASSERT_NEVER(
-      data_and_tag_write_a,
-      data_we && !tag_we && trk_view.install && st5.valid && !st5.replay && (st5.op.kind inside {BOP_INSTALL, BOP_WRITE_PASS}))
-  `HDC_ASSERT_NEVER(data_enable_a, data_req && !st5.data_ce)
   `HDC_ASSERT_INIT(vb_entries_a, VB_ENTRIES <= (1 << VB_IDX_W))
   `HDC_ASSERT_INIT(bank_a, BANK < CFG.banks)
 

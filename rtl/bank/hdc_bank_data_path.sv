@@ -51,6 +51,7 @@ module hdc_bank_data_path
     input  fix_idx_t                fix_idx_i,     // entry named by the stage-5 operation
     output logic       [FIXUPS-1:0] mark_valid_o,
     output line_addr_t [FIXUPS-1:0] mark_line_o,
+    output logic                    mark_room_o,   // stage 5 may start a read that can owe a mark
 
     // Forwarded lines and the scrub outcome
     output logic      snp_data_valid_o,
@@ -86,6 +87,40 @@ module hdc_bank_data_path
   assign data_line_o[0] = dt1_q.op.req.addr;
   assign data_read_o[1] = dt2_q.valid && (dt2_q.kind inside {DT_READ, DT_OLD, DT_SNOOP, DT_SS, DT_SCRUB});
   assign data_line_o[1] = dt2_q.op.req.addr;
+
+  // FIX-UP ROOM
+  // A snoop, self-snoop or scrub that reads a dirty line cannot wait once its
+  // data is out, so it takes room for the line's poison mark at stage 5 and
+  // holds it through both data stages. Other pushes leave that room alone, and
+  // a clean-line invalidation also leaves one entry free. The invalidation is
+  // the only fix-up that can wait (for a clean-evict notice), so a mark then
+  // waits only for marks and rewrites, which finish at their stage-5 pass.
+  localparam int unsigned FIX_COUNT_W = $clog2(FIXUPS + 1);
+
+  logic [DATA_STAGES-1:0] mark_res;  // data stage holds room for a mark
+  logic [FIX_COUNT_W-1:0] fix_free_count;
+  logic [FIX_COUNT_W-1:0] fix_claims;
+  logic                   open_push;  // dt2 may push without room of its own
+  logic                   open_room;
+  logic                   open_room_clean;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the kind, state and pass fields are read
+  function automatic logic owes_room(data_op_t op);
+    return op.valid && !op.tag_poison &&
+        ((op.kind == DT_SNOOP && op.op.pass.snp_op == SNP_CUR) ||
+         (op.kind == DT_SS && !op.op.pass.ss_write) || (op.kind == DT_SCRUB && !op.clean));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign mark_res[0] = owes_room(dt1_q);
+  assign mark_res[1] = owes_room(dt2_q);
+  assign open_push = dt2_q.valid && !mark_res[1] &&
+      (((dt2_q.kind inside {DT_READ, DT_OLD}) && !dt2_q.tag_poison) || dt2_q.kind == DT_SCRUB);
+  assign fix_claims = FIX_COUNT_W'(mark_res[0]) + FIX_COUNT_W'(mark_res[1]) + FIX_COUNT_W'(open_push);
+  assign mark_room_o = fix_free_count > fix_claims;
+  assign open_room = fix_free_count > FIX_COUNT_W'(mark_res[0]);
+  assign open_room_clean = fix_free_count > FIX_COUNT_W'(mark_res[0]) + FIX_COUNT_W'(1);
 
   // READ OUTCOME
   logic read_kind;
@@ -149,9 +184,6 @@ module hdc_bank_data_path
             old_done_o = 1'b1;
           end
         end
-        // A forwarded line cannot wait, so a poison mark that finds the
-        // queue full is dropped. The line keeps its bad granule and the next
-        // read marks it again.
         DT_SNOOP: begin
           fix_push = bad_data && !dt2_q.tag_poison && dt2_q.op.pass.snp_op == SNP_CUR;
           fix_push_poison = 1'b1;
@@ -161,8 +193,9 @@ module hdc_bank_data_path
           fix_push_poison = 1'b1;
         end
         // A corrected line goes back through its line buffer and a rewrite
-        // fix-up, which holds writers of the line until it is done. Without
-        // room it is dropped, and the next patrol finds the error again.
+        // fix-up, which holds writers of the line until it is done. A clean
+        // line's rewrite is dropped without room, and the next patrol finds
+        // the error again.
         DT_SCRUB: begin
           fix_push = bad_data && !dt2_q.tag_poison;
           fix_push_poison = !dt2_q.clean;
@@ -192,8 +225,8 @@ module hdc_bank_data_path
 
   // FIX-UP QUEUE
   // A full queue drops an invalidation, because the replayed operation finds
-  // the error again and asks once more. A poison mark is never dropped, and its
-  // read replays instead.
+  // the error again and asks once more. A poison mark is never dropped. A port
+  // read replays when there is no room, and other readers bring their room.
   logic       [FIXUPS-1:0] fix_valid_q;
   logic       [FIXUPS-1:0] fix_issued_q;
   line_addr_t [FIXUPS-1:0] fix_line_q;
@@ -208,6 +241,8 @@ module hdc_bank_data_path
   logic                    fix_known;
   logic                    mark_known;
   logic                    clear_known;
+  logic                    push_room;
+  logic                    fix_queue;
 
   always_comb begin
     fix_valid_o = 1'b0;
@@ -246,9 +281,13 @@ module hdc_bank_data_path
     fix_op_o.pass.way = fix_way_q[fix_head];
   end
 
+  assign fix_free_count = FIX_COUNT_W'(FIXUPS - $countones(fix_valid_q));
   assign fix_known = fix_push_rewrite ? line_known : (fix_push_poison ? mark_known : clear_known);
-  assign rewrite_room = fix_room && !line_known;
-  assign mark_room = fix_room || mark_known;
+  assign rewrite_room = (mark_res[1] ? fix_room : open_room) && !line_known;
+  assign mark_room = open_room || mark_known;
+  assign push_room = mark_res[1] ? fix_room :
+      ((fix_push_poison || fix_push_rewrite) ? open_room : open_room_clean);
+  assign fix_queue = fix_push && push_room && !fix_known;
 
   // Pending poison marks hold back younger writers of their lines
   assign mark_valid_o = fix_valid_q & (fix_poison_q | fix_rewrite_q);
@@ -273,7 +312,7 @@ module hdc_bank_data_path
       if (fix_done_i) begin
         fix_valid_q[fix_idx_i] <= 1'b0;
       end
-      if (fix_push && fix_room && !fix_known) begin
+      if (fix_queue) begin
         fix_valid_q[fix_free] <= 1'b1;
         fix_issued_q[fix_free] <= 1'b0;
         fix_line_q[fix_free] <= dt2_q.op.req.addr;
@@ -352,6 +391,11 @@ module hdc_bank_data_path
   `HDC_COVER(mark_replays_read_c,
              dt2_q.valid && dt2_q.kind == DT_READ && park_data_o && !replay_data)
   `HDC_ASSERT_NEVER(fix_take_empty_a, fix_take_i && !fix_valid_o)
+  `HDC_ASSERT_NEVER(mark_dropped_a, fix_push && fix_push_poison && !fix_known && !push_room)
+  `HDC_ASSERT_NEVER(reserved_full_a, mark_res[1] && !fix_room)
+  `HDC_ASSERT_NEVER(fix_room_short_a,
+                    fix_free_count < FIX_COUNT_W'(mark_res[0]) + FIX_COUNT_W'(mark_res[1]))
+  `HDC_COVER(mark_room_refused_c, !mark_room_o && fix_free_count != '0)
   `HDC_ASSERT_KNOWN(data_path_known_a, {vb_data_valid_o, err_data_o.valid, fix_valid_o})
 
 endmodule

@@ -35,6 +35,9 @@ module hdc_bank_stage5
     input  logic          lb_poison_i,
     input  granule_mask_t lb_bad_i,
 
+    // Room for a poison mark in the fix-up queue
+    input logic mark_room_i,
+
     // Victim buffer grants
     input vb_grant_t dirty_grant_i,
     input vb_grant_t notice_grant_i,
@@ -166,6 +169,7 @@ module hdc_bank_stage5
       .notice_grant_i (notice_grant_i),
       .lb_free_valid_i(lb_free_valid_i),
       .lb_free_i      (lb_free_i),
+      .mark_room_i    (mark_room_i),
       .lb_take_o      (pass_lb_take),
       .tag_we_o       (pass_tag_we),
       .tag_way_o      (pass_tag_way),

@@ -29,6 +29,9 @@ module hdc_bank_stage5_pass
     input  lb_idx_t                    lb_free_i,
     output logic                       lb_take_o,
 
+    // Room for a poison mark in the fix-up queue
+    input logic mark_room_i,
+
     // Tag row: one way changes state, or is cleared when the state is I
     output logic  tag_we_o,
     output way_t  tag_way_o,
@@ -139,13 +142,19 @@ module hdc_bank_stage5_pass
             snp_rsp_o.result = SNR_VICTIM;
           end else if (st5_i.hit && hit_host_owned) begin
             unique case (hit_word.state)
+              // An M line kept after SnpCur may owe a poison mark, so the
+              // snoop is sent again while the fix-up queue has no room.
               MESI_M: begin
-                snp_rsp_o.rsp = (pass.snp_op == SNP_CUR) ? RSP_V_FWD_V : RSP_I_FWD_M;
-                snp_rsp_o.data = 1'b1;
-                tag_we_o = (pass.snp_op != SNP_CUR);
-                data_req_o = 1'b1;
-                data_op_o.valid = 1'b1;
-                data_op_o.kind = DT_SNOOP;
+                if (pass.snp_op == SNP_CUR && !hit_word.poison && !mark_room_i) begin
+                  snp_rsp_o.result = SNR_RETRY;
+                end else begin
+                  snp_rsp_o.rsp = (pass.snp_op == SNP_CUR) ? RSP_V_FWD_V : RSP_I_FWD_M;
+                  snp_rsp_o.data = 1'b1;
+                  tag_we_o = (pass.snp_op != SNP_CUR);
+                  data_req_o = 1'b1;
+                  data_op_o.valid = 1'b1;
+                  data_op_o.kind = DT_SNOOP;
+                end
               end
               MESI_E, MESI_S: begin
                 unique case (pass.snp_op)
@@ -183,6 +192,9 @@ module hdc_bank_stage5_pass
           end else if (pass.ss_write && !trk_any_free_i) begin
             park_o = 1'b1;
             park_rec_o.reason = WAIT_FREE_TRACKER;
+          end else if (!pass.ss_write && st5_i.hit && hit_word.state == MESI_M && !hit_word.poison &&
+                       !mark_room_i) begin
+            park_o = 1'b1;
           end else begin
             ss_rsp_valid_o  = 1'b1;
             ss_rsp_o.m_data = st5_i.hit && hit_word.state == MESI_M;
@@ -237,6 +249,9 @@ module hdc_bank_stage5_pass
                 if (evict_valid && !lb_free_valid_i) begin
                   park_o = 1'b1;
                   park_rec_o.reason = WAIT_LINE_BUFFER;
+                end else if (evict_valid && evict_word.state == MESI_M && !evict_word.poison &&
+                             !mark_room_i) begin
+                  park_o = 1'b1;
                 end else if (evict_valid) begin
                   lb_take_o = 1'b1;
                   data_op_o.lb = lb_free_i;
@@ -306,6 +321,9 @@ module hdc_bank_stage5_pass
   `HDC_ASSERT_NEVER(ss_lock_without_tracker_a,
                     alloc_o && op.kind == BOP_SELF_SNOOP && !trk_any_free_i)
   `HDC_ASSERT_NEVER(flip_takes_kept_a, alloc_o && op.kind == BOP_MAINT && !trk_room_i)
+  `HDC_ASSERT_NEVER(
+      mark_without_room_a,
+      data_req_o && !mark_room_i && !data_op_o.tag_poison && !data_op_o.clean && ((data_op_o.kind == DT_SNOOP && pass.snp_op == SNP_CUR) || (data_op_o.kind == DT_SS && !pass.ss_write) || data_op_o.kind == DT_SCRUB))
   `HDC_ASSERT_INIT(kept_trackers_a, CFG.self_snoop_trackers >= 1)
 
 endmodule

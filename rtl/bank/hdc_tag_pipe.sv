@@ -46,6 +46,12 @@ module hdc_tag_pipe
     input logic       [WAIT_ENTRIES-1:0] wait_pred_i,
     input logic       [WAIT_ENTRIES-1:0] wait_replayed_i,
 
+    // Wait-buffer entry that leaves, handing its predecessor on
+    input logic      leave_i,
+    input wait_idx_t leave_idx_i,
+    input logic      leave_pred_valid_i,
+    input wait_idx_t leave_pred_i,
+
     // Stage-3 lookups
     output line_addr_t                  lookup_line_o,
     input  logic                        trk_hit_i,
@@ -355,6 +361,10 @@ module hdc_tag_pipe
   always_comb begin
     pred_valid3 = wait_valid_i && !st3_q.op.wait_held;
     pred3 = wait_tail_i;
+    if (leave_i && leave_idx_i == pred3) begin
+      pred_valid3 = pred_valid3 && leave_pred_valid_i;
+      pred3 = leave_pred_i;
+    end
     if ((free_i && free_idx_i == pred3) || (free_data_i && free_data_idx_i == pred3)) begin
       pred_valid3 = 1'b0;
     end
@@ -565,6 +575,10 @@ module hdc_tag_pipe
   always_comb begin
     pred_valid4 = pred_valid4_q;
     pred4 = pred4_q;
+    if (leave_i && leave_idx_i == pred4) begin
+      pred_valid4 = pred_valid4 && leave_pred_valid_i;
+      pred4 = leave_pred_i;
+    end
     if ((free_i && free_idx_i == pred4) || (free_data_i && free_data_idx_i == pred4)) begin
       pred_valid4 = 1'b0;
     end

@@ -44,6 +44,14 @@ module hdc_wait_buf
     output logic [WAIT_ENTRIES-1:0] pred_valid_o,  // entry waits for a predecessor
     output logic [WAIT_ENTRIES-1:0] replayed_o,    // parked by the data stages
 
+    // A self-snoop released ahead of its predecessor leaves a cycle after its
+    // free, and hands that predecessor on to the entries behind it
+    output logic      free_now_o,          // free_i, except for such a self-snoop
+    output logic      leave_o,
+    output wait_idx_t leave_idx_o,
+    output logic      leave_pred_valid_o,
+    output wait_idx_t leave_pred_o,
+
     // A released operation leaves without parking again
     input logic      free_i,
     input wait_idx_t free_idx_i,
@@ -99,7 +107,6 @@ module hdc_wait_buf
   logic                          offer_next_valid;
   wait_idx_t                     park_data_target;
   logic       [WAIT_ENTRIES-1:0] freeing;
-  logic       [WAIT_ENTRIES-1:0] pred_live;
   logic       [WAIT_ENTRIES-1:0] data_older;
   logic       [WAIT_ENTRIES-1:0] data_younger;
   logic       [WAIT_ENTRIES-1:0] data_relink;
@@ -108,7 +115,17 @@ module hdc_wait_buf
   wait_idx_t                     data_pred;
   logic                          park_new;
   logic                          park_pred_live;
+  logic                          park_pred_sub;  // the predecessor leaves now
+  wait_idx_t                     park_pred;
   logic                          park_same_line;
+  logic                          leave_q;
+  wait_idx_t                     leave_idx_q;
+  logic       [WAIT_ENTRIES-1:0] link_valid;
+  wait_idx_t  [WAIT_ENTRIES-1:0] link;
+  logic       [WAIT_ENTRIES-1:0] passed_q;  // released ahead of its predecessors
+  logic       [WAIT_ENTRIES-1:0] tracker_wait;
+  logic       [WAIT_ENTRIES-1:0] pass_ready;  // every entry ahead is parked for a free tracker
+  logic       [WAIT_ENTRIES-1:0] may_pass;
 
   // FREE ENTRIES
   always_comb begin
@@ -132,8 +149,13 @@ module hdc_wait_buf
 
   assign park_idx_o = park_i_rec.op.wait_held ? park_i_rec.op.wait_idx : new_idx;
   assign park_data_idx_o = data_idx;
-  assign pred_valid_o = pred_valid_q;
+  assign pred_valid_o = pred_valid_q & ~passed_q;
   assign replayed_o = replayed_q;
+  assign free_now_o = free_i && !passed_q[free_idx_i];
+  assign leave_o = leave_q;
+  assign leave_idx_o = leave_idx_q;
+  assign leave_pred_valid_o = pred_valid_q[leave_idx_q];
+  assign leave_pred_o = pred_q[leave_idx_q];
 
   // REPLAY ORDER
   // A reader that replays from the data stages was looked up before every entry
@@ -142,17 +164,32 @@ module hdc_wait_buf
   // be in flight and then parks again at stage 5.
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      freeing[entry] = (free_i && free_idx_i == wait_idx_t'(entry)) ||
-          (free_data_i && free_data_idx_i == wait_idx_t'(entry));
+      freeing[entry] = (free_now_o && free_idx_i == wait_idx_t'(entry)) ||
+          (free_data_i && free_data_idx_i == wait_idx_t'(entry)) ||
+          (leave_q && leave_idx_q == wait_idx_t'(entry));
     end
+
+    // A self-snoop that leaves ahead of its predecessor hands it on to the
+    // entries behind it. The links come from registers, and only the frees of
+    // this cycle are late, so the hand-on adds no depth behind stage 5.
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      if (leave_q && pred_valid_q[entry] && pred_q[entry] == leave_idx_q) begin
+        link_valid[entry] = pred_valid_q[leave_idx_q];
+        link[entry] = pred_q[leave_idx_q];
+      end else begin
+        link_valid[entry] = pred_valid_q[entry];
+        link[entry] = pred_q[entry];
+      end
+      link_valid[entry] = link_valid[entry] && !freeing[link[entry]];
+    end
+
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       logic same_line;
-      pred_live[entry] = pred_valid_q[entry] && !freeing[pred_q[entry]];
       same_line = valid_q[entry] && !freeing[entry] &&
           park_q[entry].op.req.addr == park_data_rec_i.op.req.addr;
       data_older[entry] = same_line && replayed_q[entry];
       data_younger[entry] = same_line && !replayed_q[entry];
-      data_relink[entry] = data_younger[entry] && (!pred_live[entry] || replayed_q[pred_q[entry]]);
+      data_relink[entry] = data_younger[entry] && (!link_valid[entry] || replayed_q[link[entry]]);
     end
     data_pred_valid = 1'b0;
     data_pred = '0;
@@ -160,7 +197,7 @@ module hdc_wait_buf
       logic followed;
       followed = 1'b0;
       for (int other = 0; other < WAIT_ENTRIES; other++) begin
-        if (data_older[other] && pred_live[other] && pred_q[other] == wait_idx_t'(entry)) begin
+        if (data_older[other] && link_valid[other] && link[other] == wait_idx_t'(entry)) begin
           followed = 1'b1;
         end
       end
@@ -171,7 +208,10 @@ module hdc_wait_buf
     end
     data_new = park_data_i && !park_data_rec_i.op.wait_held;
     park_new = park_i && !park_i_rec.op.wait_held;
-    park_pred_live = park_pred_valid_i && valid_q[park_pred_i] && !freeing[park_pred_i];
+    park_pred_sub = leave_q && park_pred_i == leave_idx_q;
+    park_pred = park_pred_sub ? pred_q[leave_idx_q] : park_pred_i;
+    park_pred_live = park_pred_valid_i && (!park_pred_sub || pred_valid_q[leave_idx_q]) &&
+        valid_q[park_pred] && !freeing[park_pred];
     park_same_line = park_new && park_i_rec.op.req.addr == park_data_rec_i.op.req.addr;
   end
 
@@ -249,7 +289,28 @@ module hdc_wait_buf
         WAIT_FREE_TRACKER: awake[entry] = trk_any_free_i;
         default: awake[entry] = 1'b1;
       endcase
-      eligible[entry] = valid_q[entry] && !flight_q[entry] && !pred_valid_q[entry] && awake_q[entry];
+      eligible[entry] = valid_q[entry] && !flight_q[entry] && awake_q[entry] &&
+          (!pred_valid_q[entry] || may_pass[entry]);
+    end
+  end
+
+  // SELF-SNOOP PASSING
+  entry_mask_t [WAIT_ENTRIES-1:0] ahead_q;  // entries of the line ahead of each entry
+  entry_mask_t [WAIT_ENTRIES-1:0] ahead_d;
+
+  // A parked self-snoop is offered ahead of the entries of its line once every
+  // one of them is parked for a free tracker of the bank. The decision reads
+  // registered state only. An entry ahead that is on offer now may be taken
+  // before the self-snoop's own offer, so the self-snoop waits a round.
+  always_comb begin
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      tracker_wait[entry] = valid_q[entry] && !flight_q[entry] &&
+          park_q[entry].reason == WAIT_ANY_TRACKER;
+    end
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      pass_ready[entry] = park_q[entry].op.kind == BOP_SELF_SNOOP &&
+          !(|(ahead_q[entry] & ~tracker_wait));
+      may_pass[entry] = pass_ready[entry] && !(offer_valid_q && ahead_q[entry][offer_idx_q]);
     end
   end
 
@@ -310,6 +371,60 @@ module hdc_wait_buf
     release_op_o.rsp_res = 1'b0;
   end
 
+  // LINE ORDER SETS
+  // Each entry keeps the set of entries ahead of it in its line, so that a
+  // self-snoop can see what every one of them waits for.
+  always_comb begin
+    ahead_d = ahead_q;
+    if (park_new) begin
+      ahead_d[new_idx] = '0;
+      if (park_pred_live) begin
+        ahead_d[new_idx] = ahead_q[park_pred] | (entry_mask_t'(1) << park_pred);
+      end
+      if (data_new && park_same_line) begin
+        ahead_d[new_idx] = ahead_d[new_idx] | data_older | (entry_mask_t'(1) << data_idx);
+      end
+    end
+    if (data_new) begin
+      ahead_d[data_idx] = data_older;
+      for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+        if (data_younger[entry]) begin
+          ahead_d[entry][data_idx] = 1'b1;
+        end
+      end
+    end
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      ahead_d[entry] = ahead_d[entry] & ~freeing;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+      passed_q <= '0;
+      leave_q <= 1'b0;
+      leave_idx_q <= '0;
+    end else begin
+      ahead_q <= ahead_d;
+      leave_q <= free_i && passed_q[free_idx_i];
+      leave_idx_q <= free_idx_i;
+      if (release_take_i) begin
+        passed_q[offer_idx_q] <= pred_valid_q[offer_idx_q];
+      end
+      for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+        if (freeing[entry] || (data_relink[entry] && data_new)) begin
+          passed_q[entry] <= 1'b0;
+        end
+      end
+      if (park_i) begin
+        passed_q[park_idx_o] <= 1'b0;
+      end
+      if (park_data_i) begin
+        passed_q[park_data_target] <= 1'b0;
+      end
+    end
+  end
+
   // ENTRY STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -325,17 +440,19 @@ module hdc_wait_buf
         flight_q[offer_idx_q] <= 1'b1;
       end
 
+      // The tail moves before the frees, so a predecessor that leaves too is
+      // not left as a tail
+      if (leave_q && tail_q[leave_idx_q] && pred_valid_q[leave_idx_q]) begin
+        tail_q[pred_q[leave_idx_q]] <= 1'b1;
+      end
       for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-        if ((free_i && free_idx_i == wait_idx_t'(entry)) ||
-            (free_data_i && free_data_idx_i == wait_idx_t'(entry))) begin
+        if (freeing[entry]) begin
           valid_q[entry]  <= 1'b0;
           flight_q[entry] <= 1'b0;
           tail_q[entry]   <= 1'b0;
         end
-        if ((free_i && pred_q[entry] == free_idx_i) ||
-            (free_data_i && pred_q[entry] == free_data_idx_i)) begin
-          pred_valid_q[entry] <= 1'b0;
-        end
+        pred_valid_q[entry] <= link_valid[entry];
+        pred_q[entry] <= link[entry];
       end
 
       if (park_i) begin
@@ -348,12 +465,12 @@ module hdc_wait_buf
           tail_q[new_idx] <= 1'b1;
           park_q[new_idx] <= park_i_rec;
           replayed_q[new_idx] <= 1'b0;
-          pred_q[new_idx] <= park_pred_i;
+          pred_q[new_idx] <= park_pred;
           pred_valid_q[new_idx] <= park_pred_live;
-          if (park_pred_valid_i) begin
-            tail_q[park_pred_i] <= 1'b0;
+          if (park_pred_valid_i && (!park_pred_sub || pred_valid_q[leave_idx_q])) begin
+            tail_q[park_pred] <= 1'b0;
           end
-          if (data_new && park_same_line && (!park_pred_live || replayed_q[park_pred_i])) begin
+          if (data_new && park_same_line && (!park_pred_live || replayed_q[park_pred])) begin
             pred_q[new_idx] <= data_idx;
             pred_valid_q[new_idx] <= 1'b1;
           end
@@ -396,17 +513,44 @@ module hdc_wait_buf
                     park_i && !park_i_rec.op.wait_held && !park_i_rec.op.wait_res)
   `HDC_ASSERT_NEVER(reserve_full_a, reserve_i && int'(used_o) >= int'(WAIT_ENTRIES))
   `HDC_ASSERT_NEVER(release_take_idle_a, release_take_i && !release_valid_o)
-  `HDC_ASSERT_NEVER(release_stale_a,
-                    release_valid_o && !(valid_q[offer_idx_q] && !flight_q[offer_idx_q] && !pred_valid_q[offer_idx_q]))
+  `HDC_ASSERT_NEVER(
+      release_stale_a,
+      release_valid_o && !(valid_q[offer_idx_q] && !flight_q[offer_idx_q] && (!pred_valid_q[offer_idx_q] || pass_ready[offer_idx_q])))
   `HDC_ASSERT(one_tail_per_line_a, $onehot0(lookup_tails))
   `HDC_COVER(replay_behind_older_c, data_new && data_pred_valid)
   `HDC_COVER(replay_ahead_of_younger_c, data_new && (|data_relink))
   `HDC_ASSERT_NEVER(
       free_behind_a,
-      (free_i && pred_valid_q[free_idx_i]) || (free_data_i && pred_valid_q[free_data_idx_i]))
+      (free_i && pred_valid_q[free_idx_i] && !passed_q[free_idx_i]) || (free_data_i && pred_valid_q[free_data_idx_i]))
+  `HDC_ASSERT_NEVER(
+      pass_kind_a,
+      release_take_i && pred_valid_q[offer_idx_q] && park_q[offer_idx_q].op.kind != BOP_SELF_SNOOP)
+  `HDC_ASSERT_NEVER(
+      pass_order_a,
+      release_take_i && pred_valid_q[offer_idx_q] && (|(ahead_q[offer_idx_q] & ~tracker_wait)))
+  `HDC_COVER(pass_taken_c, release_take_i && pred_valid_q[offer_idx_q])
+  `HDC_COVER(pass_spliced_c, leave_q && tail_q[leave_idx_q] && pred_valid_q[leave_idx_q])
+  `HDC_ASSERT_NEVER(leave_twice_a, leave_q && free_i && free_idx_i == leave_idx_q)
+  `HDC_COVER(pass_held_by_offer_c,
+             |(valid_q & ~flight_q & awake_q & pred_valid_q & pass_ready & ~may_pass))
   `HDC_ASSERT_NEVER(free_idle_a, free_i && !(valid_q[free_idx_i] && flight_q[free_idx_i]))
   `HDC_ASSERT_NEVER(
       park_held_idle_a,
       park_i && park_i_rec.op.wait_held && !(valid_q[park_i_rec.op.wait_idx] && flight_q[park_i_rec.op.wait_idx]))
+
+  // The predecessor of an entry is in its set, which names only live entries
+`ifndef SYNTHESIS
+  logic [WAIT_ENTRIES-1:0] ahead_bad;
+
+  always_comb begin
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      ahead_bad[entry] = valid_q[entry] &&
+          ((pred_valid_q[entry] && !ahead_q[entry][pred_q[entry]]) || ahead_q[entry][entry] ||
+           (|(ahead_q[entry] & ~valid_q)));
+    end
+  end
+
+  `HDC_ASSERT(ahead_consistent_a, !(|ahead_bad))
+`endif
 
 endmodule
