@@ -381,38 +381,3 @@ bool test_snoop_parked_lock_drop(Env& env) {
                 timings);
   return finish(env);
 }
-
-int main(int argc, char** argv) {
-  std::string name;
-  uint64_t seed = 1;
-  bool verbose = false;
-  for (int i = 1; i < argc; i++) {
-    if (!strncmp(argv[i], "+test=", 6)) name = argv[i] + 6;
-    if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 10);
-    if (!strcmp(argv[i], "+verbose")) verbose = true;
-  }
-  std::map<std::string, std::function<bool(Env&)>> tests = {
-      {"replay-younger-write", test_replay_younger_write},
-      {"snoop-parked-lock-drop", test_snoop_parked_lock_drop},
-  };
-  auto found = tests.find(name);
-  if (found == tests.end()) {
-    printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");
-    for (const auto& entry : tests) printf(" %s", entry.first.c_str());
-    printf("\n");
-    return name.empty() ? 2 : 1;
-  }
-  Env env(argc, argv, seed);
-  env.chk.verbose = verbose;
-  bool ok = false;
-  try {
-    ok = found->second(env);
-  } catch (const std::exception& failure) {
-    env.chk.error("test stopped: %s", failure.what());
-    ok = false;
-  }
-  bool passed = ok && env.chk.errors == 0;
-  printf("bank test %s seed %llu: %s after %llu cycles, %u errors\n", name.c_str(), (unsigned long long)seed,
-         passed ? "PASS" : "FAIL", (unsigned long long)env.now(), env.chk.errors);
-  return passed ? 0 : 1;
-}

@@ -712,6 +712,10 @@ bool test_ecc_full_wait(Env& env);
 bool test_ecc_order(Env& env);
 bool test_fixup_full(Env& env);
 
+// DESIGN REVIEW TESTS
+bool test_replay_younger_write(Env& env);
+bool test_snoop_parked_lock_drop(Env& env);
+
 int main(int argc, char** argv) {
   std::string name;
   uint64_t seed = 1;
@@ -750,6 +754,8 @@ int main(int argc, char** argv) {
       {"fill-depth", test_fill_depth},
       {"fill-reserve", test_fill_reserve},
       {"fixup-full", test_fixup_full},
+      {"replay-younger-write", test_replay_younger_write},
+      {"snoop-parked-lock-drop", test_snoop_parked_lock_drop},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

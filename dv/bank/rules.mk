@@ -5,6 +5,7 @@ BANK_TB_LIB_PKGS := rtl/lib/hdc_secded_pkg.sv $(filter-out rtl/lib/hdc_secded_pk
 BANK_TB_LIB := $(filter-out %_pkg.sv,$(sort $(wildcard rtl/lib/*.sv)))
 BANK_TB_RTL := rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv $(BANK_TB_LIB_PKGS) $(BANK_TB_LIB)
 BANK_TB_CPP := dv/bank/bank_tests.cpp dv/bank/bank_ecc.cpp dv/bank/bank_pass_tests.cpp dv/bank/bank_fill_tests.cpp \
+	dv/bank/bank_review_tests.cpp \
 	dv/bank/bank_env.cpp \
 	dv/bank/bank_engines.cpp dv/bank/bank_model.cpp \
 	dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
@@ -47,38 +48,8 @@ BANK_DIRECTED := miss-hit write evict noalloc two-writes stride install-race mer
 	snoop-states write-snoop-same-line snoop-after-go snoop-no-go snoop-victim snoop-contain \
 	snoop-poison snoop-ecc snoop-dropped-lock self-snoop self-snoop-wait self-snoop-busy self-snoop-stream \
 	maint-line maint-way maint-own scrub fill-depth fill-reserve
-BANK_DIRECTED += self-snoop-parked fixup-full
+BANK_DIRECTED += self-snoop-parked fixup-full replay-younger-write snoop-parked-lock-drop
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))
 $(foreach size,large small,$(eval $(call bank_test,random-mix,$(size),4,s4)))
-
-# Tests of the design review rows, built as a second bank bench with its own test list
-BANK_REVIEW_CPP := dv/bank/bank_review_tests.cpp dv/bank/bank_env.cpp dv/bank/bank_engines.cpp \
-	dv/bank/bank_model.cpp dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
-BANK_REVIEW_DEPS := $(filter-out $(BANK_TB_CPP),$(BANK_TB_DEPS)) $(BANK_REVIEW_CPP)
-BANK_REVIEW_SOURCES = $(BANK_TB_VFLAGS) $(BANK_TB_PARAMS_$*) $(BANK_TB_RTL) -f rtl/bank/bank.f dv/bank/hdc_bank_tb.sv \
-	$(BANK_REVIEW_CPP)
-
-$(BANK_TB_DIR)/review-large/simv $(BANK_TB_DIR)/review-small/simv: $(BANK_TB_DIR)/review-%/simv: $(BANK_REVIEW_DEPS)
-	rm -rf $(BANK_TB_DIR)/review-$*
-	mkdir -p $(BANK_TB_DIR)/review-$*
-	$(SIM_VERILATE) $(BANK_REVIEW_SOURCES) -Mdir $(BANK_TB_DIR)/review-$* > $(BANK_TB_DIR)/review-$*/build.log 2>&1 \
-		|| { echo "simulator build stopped, building with Verilator ($(BANK_TB_DIR)/review-$*/build.log)"; \
-		rm -rf $(BANK_TB_DIR)/review-$*/obj && $(VERILATOR) $(BANK_REVIEW_SOURCES) -Mdir $(BANK_TB_DIR)/review-$*/obj \
-		> $(BANK_TB_DIR)/review-$*/build-verilator.log 2>&1 && cp $(BANK_TB_DIR)/review-$*/obj/simv $@; } \
-		|| (tail -n 40 $(BANK_TB_DIR)/review-$*/build-verilator.log; exit 1)
-
-# bank_review_test name, size, seed
-define bank_review_test
-TESTS += bank-$(1)-$(2)
-.PHONY: test-bank-$(1)-$(2)
-test-bank-$(1)-$(2):
-	@mkdir -p $(BANK_TB_DIR)
-	flock $(BANK_TB_DIR)/review-$(2).lock $(MAKE) --no-print-directory $(BANK_TB_DIR)/review-$(2)/simv
-	timeout 300 $(BANK_TB_DIR)/review-$(2)/simv +test=$(1) +seed=$(3)
-endef
-
-BANK_REVIEW := replay-younger-write snoop-parked-lock-drop
-
-$(foreach size,large small,$(foreach name,$(BANK_REVIEW),$(eval $(call bank_review_test,$(name),$(size),1))))
