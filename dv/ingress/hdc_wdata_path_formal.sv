@@ -120,6 +120,7 @@ module hdc_wdata_path_formal
         .issue_partial_o  (),
         .issue_entry_o    (),
         .issue_take_i     (issue_take_i[port]),
+        .slot_page_o      (),
         .done_i           (done_i[port]),
         .done_slot_i      (done_slot_i[port]),
         .line_done_o      (),

@@ -248,22 +248,53 @@ class Bench {
   }
 
   // ISSUED OPERATIONS AND HOLD
-  // A line operation a bank holds (request taken, response not yet handed back) must show in
-  // its port's busy bitmap. While the hold is up, a bank may only receive a line of the held
-  // page that was issued before the hold rose.
+  // The busy bitmaps show the line operations on the page driven on hold_page_i, from the
+  // third cycle of that page on. A line operation a bank holds (request taken, response not
+  // yet handed back) on that page must show, and no other may. While the hold is up, a bank
+  // may only receive a line of the held page that was in the snapshot the flip sequencer
+  // takes kHoldSettle cycles after the hold rises.
+  static constexpr unsigned kHoldSettle = 3;
+  using SlotKey = std::tuple<bool, unsigned, unsigned>;
+
   bool busy_bit(bool write, unsigned port, unsigned slot) const {
     return write ? sig_get(top->wr_busy_o, port * kWrSlots + slot, 1) : sig_get(top->rd_busy_o, port * kRdSlots + slot, 1);
   }
 
+  void take_snapshot() {
+    hold_snapshot.clear();
+    for (unsigned p = 0; p < kPorts; p++) {
+      for (unsigned slot = 0; slot < kRdSlots; slot++)
+        if (busy_bit(false, p, slot)) hold_snapshot.insert({false, p, slot});
+      for (unsigned slot = 0; slot < kWrSlots; slot++)
+        if (busy_bit(true, p, slot)) hold_snapshot.insert({true, p, slot});
+    }
+    for (const SlotKey& key : settle_arrivals) {
+      auto& [write, port, slot] = key;
+      if (issued.count(key) && !hold_snapshot.count(key))
+        chk.error("port %u: %s slot %u of the held page reached a bank before the snapshot but is not in it", port,
+                  write ? "write" : "read", slot);
+    }
+    settle_arrivals.clear();
+    snapshot_taken = true;
+  }
+
   void check_issued() {
+    bool exact = chk.cycle > pin_page_cycle + 1;
+    if (hold_on && !snapshot_taken && chk.cycle >= hold_rise + kHoldSettle) take_snapshot();
     for (unsigned b = 0; b < kBanks; b++) {
       const BankModel::In& in = bank_in[b];
       if (in.req_valid && banks[b]->out.req_ready) {
         unsigned slot = in.req.write ? in.req.wslot : in.req.rob;
-        issued.insert({in.req.write, in.req.port, slot});
+        SlotKey key{in.req.write, in.req.port, slot};
+        issued[key] = {in.req.line, chk.cycle};
+        if (claimed.count(key) && page_of_line(in.req.line) != pin_page)
+          chk.error("port %u: %s slot %u was busy for page 0x%llx but carries line 0x%llx", in.req.port,
+                    in.req.write ? "write" : "read", slot, (unsigned long long)pin_page, (unsigned long long)in.req.line);
         if (hold_on && page_of_line(in.req.line) == hold_page) {
           held_page_reqs++;
-          if (!hold_snapshot.count({in.req.write, in.req.port, slot}))
+          if (!snapshot_taken)
+            settle_arrivals.insert(key);
+          else if (!hold_snapshot.count(key))
             chk.error("port %u: %s of line 0x%llx reached bank %u while its page was held", in.req.port,
                       in.req.write ? "write" : "read", (unsigned long long)in.req.line, b);
         }
@@ -280,9 +311,30 @@ class Bench {
       auto& [write, port, slot] = *it;
       it = busy_bit(write, port, slot) ? std::next(it) : hold_snapshot.erase(it);
     }
-    for (auto& [write, port, slot] : issued)
-      if (!busy_bit(write, port, slot))
-        chk.error("port %u: %s slot %u is held by a bank but not busy", port, write ? "write" : "read", slot);
+    for (auto it = claimed.begin(); it != claimed.end();) {
+      auto& [write, port, slot] = *it;
+      it = busy_bit(write, port, slot) ? std::next(it) : claimed.erase(it);
+    }
+    if (!exact) return;
+    for (auto& [key, held] : issued) {
+      auto& [write, port, slot] = key;
+      bool on_page = page_of_line(held.first) == pin_page;
+      bool busy = busy_bit(write, port, slot);
+      if (on_page && !busy && held.second < chk.cycle)
+        chk.error("port %u: %s slot %u of the hold page is held by a bank but not busy", port, write ? "write" : "read",
+                  slot);
+      if (!on_page && busy)
+        chk.error("port %u: %s slot %u is busy but its line 0x%llx is not on the hold page", port,
+                  write ? "write" : "read", slot, (unsigned long long)held.first);
+      if (on_page) drain_seen++;
+      if (!on_page) other_page_seen++;
+    }
+    for (unsigned p = 0; p < kPorts; p++) {
+      for (unsigned slot = 0; slot < kRdSlots; slot++)
+        if (busy_bit(false, p, slot) && !issued.count({false, p, slot})) claimed.insert({false, p, slot});
+      for (unsigned slot = 0; slot < kWrSlots; slot++)
+        if (busy_bit(true, p, slot) && !issued.count({true, p, slot})) claimed.insert({true, p, slot});
+    }
   }
 
   void check_busy_clear() {
@@ -294,18 +346,23 @@ class Bench {
     }
   }
 
+  void set_pin_page(uint64_t page) {
+    if (page == pin_page) return;
+    sig_set(top->hold_page_i, 0, kPageAddrBits, page);
+    pin_page = page;
+    pin_page_cycle = chk.cycle;
+    claimed.clear();
+  }
+
   void set_hold(bool on, uint64_t page) {
     top->hold_valid_i = on;
-    sig_set(top->hold_page_i, 0, kPageAddrBits, page);
+    set_pin_page(page);
     if (on) {
       hold_page = page;
+      hold_rise = chk.cycle;
       hold_snapshot.clear();
-      for (unsigned p = 0; p < kPorts; p++) {
-        for (unsigned slot = 0; slot < kRdSlots; slot++)
-          if (busy_bit(false, p, slot)) hold_snapshot.insert({false, p, slot});
-        for (unsigned slot = 0; slot < kWrSlots; slot++)
-          if (busy_bit(true, p, slot)) hold_snapshot.insert({true, p, slot});
-      }
+      settle_arrivals.clear();
+      snapshot_taken = false;
     } else {
       hold_released = chk.cycle;
     }
@@ -479,10 +536,16 @@ class Bench {
   std::vector<ErrEvent> errors_seen;
   std::map<std::pair<unsigned, uint64_t>, unsigned> poison_expected;
   uint64_t poison_events = 0;
-  std::set<std::tuple<bool, unsigned, unsigned>> issued;
-  std::set<std::tuple<bool, unsigned, unsigned>> hold_snapshot;
+  std::map<SlotKey, std::pair<uint64_t, uint64_t>> issued;  // line and cycle a bank took it
+  std::set<SlotKey> hold_snapshot;
+  std::set<SlotKey> settle_arrivals;  // lines of the held page that reached a bank before the snapshot
+  std::set<SlotKey> claimed;  // busy slots whose line has not reached a bank yet
   bool hold_on = false;
+  bool snapshot_taken = false;
   uint64_t hold_page = ~uint64_t(0);
+  uint64_t hold_rise = 0;
+  uint64_t pin_page = 0, pin_page_cycle = 0;  // driven on hold_page_i
+  uint64_t drain_seen = 0, other_page_seen = 0;  // bank-held slot cycles on and off the hold page
   uint64_t hold_released = 0;
   uint64_t held_page_reqs = 0, released_reqs = 0;
   bool errors_expected = false;
@@ -925,6 +988,10 @@ int test_hold(Bench& bench, unsigned bursts) {
          "cycles after release\n",
          (unsigned long long)bench.held_page_reqs, (unsigned long long)bench.released_reqs);
   bench.chk.check(bench.released_reqs > 0, "no held line was released in %u rounds", rounds);
+  printf("hold: %llu bank-held slot cycles on the hold page, %llu on other pages\n",
+         (unsigned long long)bench.drain_seen, (unsigned long long)bench.other_page_seen);
+  bench.chk.check(bench.drain_seen > 0 && bench.other_page_seen > 0,
+                  "the busy bitmaps were never compared with lines both on and off the hold page");
   return finish(bench, "ingress_hold");
 }
 

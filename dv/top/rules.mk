@@ -59,6 +59,9 @@ TOP_TESTS += $(TOP_TESTS_LINK_REVIEW)
 TOP_TESTS_REVIEW := two_port_partial_writes:1 write_slow_wdata:1 line_ram_poison_upsets:1 model_case_01:1 model_case_02:1 \
   model_case_03:1 model_case_04:1
 TOP_TESTS += $(TOP_TESTS_REVIEW)
+# Flip drain beside slow operations on other pages, both builds
+TOP_TESTS_FLIP_DRAIN := flip_drain_other_page:1
+TOP_TESTS += $(TOP_TESTS_FLIP_DRAIN)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 
 # The plain Verilator build of the same testbench serves coverage runs.

@@ -6,5 +6,6 @@ rtl/ingress/hdc_ingress_aw.sv
 rtl/ingress/hdc_ingress_b.sv
 rtl/ingress/hdc_wlb.sv
 rtl/ingress/hdc_rob.sv
+rtl/ingress/hdc_ingress_drain.sv
 rtl/ingress/hdc_ingress.sv
 rtl/ingress/hdc_xbar.sv

@@ -77,8 +77,8 @@ module hdc_ingress
     // Flip hold and drain
     input  logic                      hold_valid_i,  // issue no line of the page
     input  page_addr_t                hold_page_i,
-    output logic       [RD_SLOTS-1:0] rd_busy_o,     // line read issued, data not yet returned
-    output logic       [WR_SLOTS-1:0] wr_busy_o,     // line write issued, not yet performed
+    output logic       [RD_SLOTS-1:0] rd_busy_o,     // line read of the page issued, no data yet
+    output logic       [WR_SLOTS-1:0] wr_busy_o,     // line write of the page issued, not performed
 
     output err_event_t err_o
 );
@@ -179,21 +179,23 @@ module hdc_ingress
   );
 
   // WRITE LINE BUFFER
-  logic                     raw_slot_hit;
-  logic                     issue_valid;
-  logic       [  WLB_W-1:0] issue_slot;
-  line_addr_t               issue_line;
-  axi_id_t                  issue_id;
-  logic                     issue_partial;
-  logic       [BURST_W-1:0] issue_entry;
-  logic                     wr_take;
-  logic       [ BURSTS-1:0] older;
-  logic                     write_done;
-  logic                     line_done;
-  logic       [BURST_W-1:0] line_done_entry;
-  err_event_t               wlb_err;
-  err_event_t               poison_event;
-  logic                     poison_room;
+  logic                       raw_slot_hit;
+  logic                       issue_valid;
+  logic       [    WLB_W-1:0] issue_slot;
+  line_addr_t                 issue_line;
+  axi_id_t                    issue_id;
+  logic                       issue_partial;
+  logic       [  BURST_W-1:0] issue_entry;
+  logic                       wr_take;
+  logic       [   BURSTS-1:0] older;
+  logic                       write_done;
+  logic                       line_done;
+  logic       [  BURST_W-1:0] line_done_entry;
+  err_event_t                 wlb_err;
+  err_event_t                 poison_event;
+  logic                       poison_room;
+
+  page_addr_t [WLB_SLOTS-1:0] wlb_page;
 
   assign write_done = rsp_valid_i && (rsp_i.kind == PRSP_WRITE);
 
@@ -228,6 +230,7 @@ module hdc_ingress
       .issue_partial_o  (issue_partial),
       .issue_entry_o    (issue_entry),
       .issue_take_i     (wr_take),
+      .slot_page_o      (wlb_page),
       .done_i           (write_done),
       .done_slot_i      (rsp_i.slot[WLB_W-1:0]),
       .line_done_o      (line_done),
@@ -269,11 +272,13 @@ module hdc_ingress
   );
 
   // REORDER BUFFER AND R CHANNEL
-  logic                   rob_free;
-  logic       [ROB_W-1:0] rob_slot;
-  logic                   war_hit;
-  logic                   read_fill;
-  err_event_t             rob_err;
+  logic                       rob_free;
+  logic       [    ROB_W-1:0] rob_slot;
+  logic                       war_hit;
+  logic                       read_fill;
+  err_event_t                 rob_err;
+
+  page_addr_t [ROB_SLOTS-1:0] rob_page;
 
   assign read_fill = rsp_valid_i && (rsp_i.kind == PRSP_READ);
 
@@ -293,6 +298,7 @@ module hdc_ingress
       .open_plan_i  (rd_plan),
       .check_line_i (issue_line),
       .check_hit_o  (war_hit),
+      .slot_page_o  (rob_page),
       .fill_i       (read_fill),
       .fill_slot_i  (rsp_i.slot[ROB_W-1:0]),
       .fill_poison_i(rsp_i.poison),
@@ -454,49 +460,39 @@ module hdc_ingress
   assign req_o = out_q;
 
   // ISSUED OPERATIONS
-  // A slot is busy from its issue until the bank has performed it: read data back in the
-  // reorder buffer, or the write completion back from the bank. A read's bit is set from
-  // a register a cycle after its issue, and the output shows it from the issue on.
-  logic [RD_SLOTS-1:0] rd_busy_q;
-  logic [WR_SLOTS-1:0] wr_busy_q;
-  logic                rd_issued_q;
-  logic [   ROB_W-1:0] rd_issued_slot_q;
-  logic [RD_SLOTS-1:0] rd_issued;
+  // The flip sequencer sees only the slots on the hold page, so its drain
+  // waits for no other page.
+  logic [ROB_SLOTS-1:0] rd_issued_busy;
+  logic [ROB_SLOTS-1:0] rd_drain;
+  logic [WLB_SLOTS-1:0] wr_issued_busy;
+  logic [WLB_SLOTS-1:0] wr_drain;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_issued_q      <= 1'b0;
-      rd_issued_slot_q <= '0;
-    end else begin
-      rd_issued_q      <= rd_take;
-      rd_issued_slot_q <= rob_slot;
-    end
-  end
+  hdc_ingress_drain #(
+      .RD_COUNT(ROB_SLOTS),
+      .WR_COUNT(WLB_SLOTS)
+  ) u_drain (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hold_page_i    (hold_page_i),
+      .rd_issue_i     (rd_take),
+      .rd_issue_slot_i(rob_slot),
+      .rd_issue_page_i(rd_page),
+      .rd_done_i      (read_fill),
+      .rd_done_slot_i (rsp_i.slot[ROB_W-1:0]),
+      .rd_slot_page_i (rob_page),
+      .rd_busy_o      (rd_issued_busy),
+      .rd_drain_o     (rd_drain),
+      .wr_issue_i     (wr_take),
+      .wr_issue_slot_i(issue_slot),
+      .wr_done_i      (write_done),
+      .wr_done_slot_i (rsp_i.slot[WLB_W-1:0]),
+      .wr_slot_page_i (wlb_page),
+      .wr_busy_o      (wr_issued_busy),
+      .wr_drain_o     (wr_drain)
+  );
 
-  assign rd_issued = rd_issued_q ? (RD_SLOTS'(1) << rd_issued_slot_q) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_busy_q <= '0;
-      wr_busy_q <= '0;
-    end else begin
-      if (read_fill) begin
-        rd_busy_q[rsp_i.slot[ROB_W-1:0]] <= 1'b0;
-      end
-      if (rd_issued_q) begin
-        rd_busy_q[rd_issued_slot_q] <= 1'b1;
-      end
-      if (write_done) begin
-        wr_busy_q[rsp_i.slot[WLB_W-1:0]] <= 1'b0;
-      end
-      if (wr_take) begin
-        wr_busy_q[issue_slot] <= 1'b1;
-      end
-    end
-  end
-
-  assign rd_busy_o = rd_busy_q | rd_issued;
-  assign wr_busy_o = wr_busy_q;
+  assign rd_busy_o = RD_SLOTS'(rd_drain);
+  assign wr_busy_o = WR_SLOTS'(wr_drain);
 
   // ERROR EVENTS
   // Each source has a short queue, and one event leaves per cycle with the
@@ -629,11 +625,8 @@ module hdc_ingress
               (rd_take && hold_valid_i) |-> (rd_line[LINE_ADDR_W-1:PAGE_LINES_W] != hold_page_i))
   `HDC_ASSERT(hold_write_a,
               (wr_take && hold_valid_i) |-> (issue_line[LINE_ADDR_W-1:PAGE_LINES_W] != hold_page_i))
-  `HDC_ASSERT(rd_busy_fill_a, read_fill |-> rd_busy_q[rsp_i.slot[ROB_W-1:0]])
-  `HDC_ASSERT(rd_fill_issued_a, read_fill |-> !(rd_issued[rsp_i.slot[ROB_W-1:0]]))
-  `HDC_ASSERT(wr_busy_done_a, write_done |-> wr_busy_q[rsp_i.slot[WLB_W-1:0]])
-  `HDC_ASSERT(rd_busy_take_a, rd_take |-> !rd_busy_o[rob_slot])
-  `HDC_ASSERT(wr_busy_take_a, wr_take |-> !wr_busy_q[issue_slot])
+  `HDC_ASSERT(rd_drain_busy_a, (rd_drain & ~rd_issued_busy) == '0)
+  `HDC_ASSERT(wr_drain_busy_a, (wr_drain & ~wr_issued_busy) == '0)
   `HDC_ASSERT_NEVER(
       poison_dropped_a,
       source_event[POISON_SOURCE].valid && err_queue_q[POISON_SOURCE][ERR_QUEUE-1].valid && !err_send[POISON_SOURCE])

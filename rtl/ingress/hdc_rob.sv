@@ -28,6 +28,9 @@ module hdc_rob
     input  line_addr_t check_line_i,
     output logic       check_hit_o,
 
+    // Page of each slot's line, valid from the cycle after the open stage
+    output page_addr_t [SLOTS-1:0] slot_page_o,
+
     // Read data from the banks
     input logic                    fill_i,
     input logic       [SLOT_W-1:0] fill_slot_i,
@@ -162,6 +165,10 @@ module hdc_rob
     end
   end
   assign check_hit_o = (|check_match) || (stage_valid_q && (stage_line_q == check_line_i));
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_page
+    assign slot_page_o[slot] = line_q[slot][LINE_ADDR_W-1:PAGE_LINES_W];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -48,6 +48,7 @@ module hdc_wlb
     output logic                     issue_partial_o,
     output logic       [BURST_W-1:0] issue_entry_o,
     input  logic                     issue_take_i,
+    output page_addr_t [  SLOTS-1:0] slot_page_o,      // page of each slot's line from its open
 
     // Bank write completions
     input  logic               done_i,
@@ -116,6 +117,10 @@ module hdc_wlb
     end
   end
   assign check_hit_o = |check_match;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_page
+    assign slot_page_o[slot] = line_q[slot][LINE_ADDR_W-1:PAGE_LINES_W];
+  end
 
   // GATHER ORDER
   // Slots enter the ring at allocation, leave the gather pointer when their
