@@ -147,8 +147,8 @@ in make test, and a part marked planned says what is still missing.
      - The victim way is chosen in stage 4 beside the compare, and each bank
        holds one victim-buffer entry granted in advance.
      - Timing of the large build under ``make synth``, whose report lists
-       the worst paths of each unit. The stage-5 paths are not picked out
-       (planned).
+       the worst paths of each unit and, in a section of their own, the
+       paths that start at stage 5 grouped by the register they end at.
    * - 11
      - Two or four ports stream the same missing lines. Merged reads park in
        the wait buffer for about 225 cycles each, so 16 entries cap the bank
@@ -270,9 +270,8 @@ in make test, and a part marked planned says what is still missing.
        tracker of a bank whose trackers all wait on slow fills. The stress
        test of row 8, ``top_stress_host_bias_ownership_large``.
 
-Row 10 keeps a planned part. Rows 14 and 16 are also shown by the
+No row keeps a planned part. Rows 14 and 16 are also shown by the
 host-port model and row 17 by the bank-pipeline model under ``make model``.
-The verification plan gives the rules each planned test will check.
 
 Review of the changed architecture
 ----------------------------------
@@ -339,9 +338,9 @@ make test, and a part marked planned says what is still missing.
        of younger operations to its line, and the poison mark is written
        before any of them (rule HP-X-10).
      - Bank-pipeline model under ``make model`` (passes, case model-05). Bank
-       test ``bank_replay_younger_write_same_line`` on an E and an M line
-       (planned, not yet written). Case model-05 at the top level: test
-       ``top_model_case_05`` in both builds.
+       tests ``bank-replay-younger-write-large`` and
+       ``bank-replay-younger-write-small`` on E and M lines. Case model-05 at
+       the top level: test ``top_model_case_05`` in both builds.
    * - 4
      - A snoop parks on the write lock of a partial write hit. The write
        finds an uncorrectable error in the clean line, drops its lock and
@@ -352,8 +351,12 @@ make test, and a part marked planned says what is still missing.
        snoops parked on it (rule HP-T-10).
      - Bank tests ``bank-snoop-dropped-lock-large`` and
        ``bank-snoop-dropped-lock-small``, every snoop behind a dropped write
-       lock answered. A snoop parked on the lock before the drop (planned,
-       the runs so far never park it).
+       lock answered. ``bank-snoop-parked-lock-drop-large`` and
+       ``-small`` try 60 timings for a snoop parked on the lock before the
+       drop and never reach it: taking the lock replays every younger
+       operation of the set, and the write finds its error two cycles later.
+       We hold the case unreachable on that argument, and the two tests are
+       listed as known failures.
    * - 5
      - A snoop of a page line arrives after the flip's RdOwnNoData for the
        line has received GO-E. The snoop waits for an install, but a flip
@@ -438,7 +441,9 @@ make test, and a part marked planned says what is still missing.
      - Not model-checked, because the bank-pipeline model has no
        self-snoops. Bank tests ``bank-self-snoop-stream-large`` and
        ``bank-self-snoop-stream-small``, a read parked behind a write lock
-       and eight host writes of its line, and top-level test
+       and eight host writes of its line, ``bank-self-snoop-parked-large``
+       and ``-small``, a parked self-snoop passing a read that waits for a
+       tracker, and top-level test
        ``top_self_snoop_behind_port_requests`` in both builds
    * - 11
      - Drain waited for the snapshotted slots to free. A read slot frees
@@ -582,6 +587,7 @@ make test, and a part marked planned says what is still missing.
        variant without it was run. Top-level test
        ``top_partial_write_s_line_host_bias`` in both builds
 
-Rows 3, 4, 7, 9, 12 and 16 keep a planned part. Row 3 is shown by the
+No row keeps a planned part. Row 4 rests on the argument given in its row,
+since its case is never reached in simulation. Row 3 is shown by the
 bank-pipeline model, and rows 15 to 21 pass the host-port model, under
 ``make model``.

@@ -161,7 +161,8 @@ AXI pins stays short:
 - A read's slot state (busy, line, plan and ID) is written a cycle after
   issue. In that cycle the write-after-read check compares the staged line
   as well, and the reorder slot of the next read is chosen a cycle ahead.
-  The busy bitmap on the port output shows the read from its issue on.
+  The busy bitmap on the port output shows the read from the second cycle
+  after its issue on.
 - The read burst register moves past an issued line in the next cycle, so
   the AR pins reach only the start of a burst. The lines of every burst
   (its span for the ordering checks) are known from the second cycle after
@@ -233,8 +234,13 @@ Pipeline rules
   arbiter issues ahead of every other tracker pass. A pending mark holds
   back writers to its line, as above, until its tag write is done. When the
   four-entry fix-up queue is full the read replays, and the mark is never
-  dropped. The invalidation of a clean line goes through the same queue and
-  is dropped when it is full, because the replayed read finds the error
+  dropped. A snoop, self-snoop or scrub that reads a dirty line takes room
+  for its mark at stage 5 and holds it through the data stages. Without
+  room a snoop is answered RETRY, and a self-snoop or scrub parks. This
+  cannot deadlock, because a mark waits only for marks and rewrites already
+  queued, which finish at their own stage-5 pass. The invalidation of a
+  clean line goes through the same queue, never takes its last free entry,
+  and is dropped when it is full, because the replayed read finds the error
   again.
 - Two entries and two trackers per bank are kept for host self-snoops, and
   one entry for maintenance and flip passes.
@@ -388,11 +394,14 @@ Each port reports one busy bit per reorder slot and per write slot. A bit
 is set when the line operation is issued towards the crossbar and cleared
 when the read data is back in the reorder buffer or the bank's write
 completion is back, and not when the slot frees, because a slot can wait on
-the port's R or B for as long as the master likes. The bitmaps carry no
-page. Drain therefore takes a snapshot of every busy bit of every port three
-cycles after the hold rises, once every port has seen it, and waits until
-each of those bits has been clear at least once. The snapshot can include
-operations on other pages, which only costs time.
+the port's R or B for as long as the master likes. Each port compares the
+page of every busy slot with a registered copy of the hold page and reports
+only the slots on the page. A read slot's page is written a cycle after its
+issue, so in that cycle the page taken at issue is compared instead. The
+bitmaps are exact from the third cycle of a hold, and Drain takes its
+snapshot three cycles after the hold rises and waits until each of its bits
+has been clear at least once. Drain thus waits for every operation of the
+page issued before Hold and for nothing else.
 
 Flush uses maintenance passes. It ends only when the page matches no entry
 of the victim buffer, which compares the page against every entry and not
@@ -863,10 +872,12 @@ Inside the bank the three kinds are pipeline operations like any other:
   replays younger operations of its set. A snoop that reads the data array
   counts as a read for the order check of stage 4. An uncorrectable granule
   in an M line sends the line poisoned. After RspVFwdV the poison mark is
-  queued as a fix-up, and a mark that finds the queue full is dropped
-  because the next read of the line finds the error again.
+  queued as a fix-up in the room the snoop took at stage 5.
 - A self-snoop passes the parked entries of its line only when every one of
   them waits for a free tracker. Otherwise it parks at the tail of the line.
+  A parked self-snoop is offered ahead of the entries before it once every
+  one of them is parked for a free tracker. It keeps its place in the line
+  until it leaves, one cycle after it is freed at stage 5.
   A self-snoop write that finds no free tracker, kept trackers included,
   parks until one frees.
 - The trackers of self-snoop locks and flip steps send no pass and take no
