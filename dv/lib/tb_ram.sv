@@ -2,7 +2,7 @@
 
 module tb_ram #(
     localparam int unsigned SP_COUNT = 7,
-    localparam int unsigned RF_COUNT = 5,
+    localparam int unsigned RF_COUNT = 6,
     localparam int unsigned ADDR_W = 11,
     localparam int unsigned SP_W = 688,
     localparam int unsigned RF_W = 641
@@ -27,9 +27,10 @@ module tb_ram #(
   localparam int unsigned SP_DEPTH[SP_COUNT] = '{128, 128, 2048, 1024, 1024, 256, 16};
   localparam int unsigned SP_WIDTH[SP_COUNT] = '{688, 360, 576, 576, 93, 95, 40};
 
-  // reorder buffer, write line buffer, victim data large, victim data small, receive pool
-  localparam int unsigned RF_DEPTH[RF_COUNT] = '{64, 32, 16, 4, 32};
-  localparam int unsigned RF_WIDTH[RF_COUNT] = '{577, 641, 577, 577, 577};
+  // reorder buffer, write line buffer, victim data large, victim data small, receive pool,
+  // device memory returns large (three row groups of macros)
+  localparam int unsigned RF_DEPTH[RF_COUNT] = '{64, 32, 16, 4, 32, 272};
+  localparam int unsigned RF_WIDTH[RF_COUNT] = '{577, 641, 577, 577, 577, 521};
 
   for (genvar index = 0; index < SP_COUNT; index++) begin : gen_sp
     localparam int unsigned DEPTH = SP_DEPTH[index];

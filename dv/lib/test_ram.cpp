@@ -15,11 +15,11 @@ namespace {
 
 // SHAPES, as instantiated by tb_ram
 constexpr int kSpCount = 7;
-constexpr int kRfCount = 5;
+constexpr int kRfCount = 6;
 constexpr int kSpDepth[kSpCount] = {128, 128, 2048, 1024, 1024, 256, 16};
 constexpr int kSpWidth[kSpCount] = {688, 360, 576, 576, 93, 95, 40};
-constexpr int kRfDepth[kRfCount] = {64, 32, 16, 4, 32};
-constexpr int kRfWidth[kRfCount] = {577, 641, 577, 577, 577};
+constexpr int kRfDepth[kRfCount] = {64, 32, 16, 4, 32, 272};
+constexpr int kRfWidth[kRfCount] = {577, 641, 577, 577, 577, 521};
 constexpr int kSpPortWords = (688 + 31) / 32;
 constexpr int kRfPortWords = (641 + 31) / 32;
 

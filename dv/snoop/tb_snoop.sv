@@ -2,6 +2,8 @@
 
 module tb_snoop;
   import hdc_pkg::*;
+  import hdc_snoop_pkg::snoop_out_t;
+  import hdc_snoop_pkg::snoop_word_t;
 
   parameter hdc_cfg_pkg::hdc_build_e BUILD = hdc_cfg_pkg::BUILD_LARGE;
   parameter int unsigned CYCLES = 24000;
@@ -14,7 +16,9 @@ module tb_snoop;
   localparam int unsigned VICTIMS = 32;  // victim indices
   localparam int unsigned IDLE_LIMIT = 14;  // snoop in to response out, 16 at the ports less the link's two registers
   localparam int unsigned PARK_LIMIT = 62;  // release to response out, 64 at the ports less the link's register
-  localparam int unsigned WATCHDOG = CYCLES + 20000;
+  localparam int unsigned QUEUE_ROUNDS = 72;  // lines held in the data queue while flips land
+  localparam int unsigned WAIT_LIMIT = 2000;
+  localparam int unsigned WATCHDOG = CYCLES + 20000 + QUEUE_ROUNDS * 400;
 
   import "DPI-C" function int hdc_ram_flip_request(
     input string path_suffix,
@@ -157,7 +161,7 @@ module tb_snoop;
     bit rsp_seen;
     bit data_seen;
     int flip;  // flip kind in the data buffer, or -1
-    int flip_granule;
+    logic [GRANULES-1:0] undefined;  // granules whose data an uncorrectable error leaves undefined
     longint unsigned released;  // release that woke it, for the parking bound
   } snoop_t;
 
@@ -223,6 +227,11 @@ module tb_snoop;
   int latency_max = 12;
   bit idle_phase = 0;  // fixed timing, idle latency measured
   bit hold_data = 0;  // data ready held low so lines sit in the buffer
+  bit data_pulse = 0;  // data ready for one cycle, which lets one line read into the queue
+  bit line_events = 1;  // locks, evictions and new line states at random
+  bit capture_events = 0;
+  err_event_t events[$];
+  d2h_data_t last_data;
   int forced_line = -1;  // line of the next host snoop in the idle phase
 
   // Flip kinds in the data buffer
@@ -335,13 +344,12 @@ module tb_snoop;
           line_data_t seen;
           logic want_poison;
           seen = data.data;
-          want_poison = snoops[tag].poison;
-          if (snoops[tag].flip >= 0) begin
-            flips_seen[snoops[tag].flip]++;
-            if (flip_uncorrectable(snoops[tag].flip)) begin
-              want_poison = 1'b1;
-              seen[snoops[tag].flip_granule*64+:64] =
-                  snoops[tag].data[snoops[tag].flip_granule*64+:64];
+          want_poison = snoops[tag].poison || (snoops[tag].undefined != '0);
+          if (snoops[tag].flip >= 0) flips_seen[snoops[tag].flip]++;
+          for (int granule = 0; granule < int'(GRANULES); granule++) begin
+            if (snoops[tag].undefined[granule]) begin
+              seen[granule*GRANULE_BITS+:GRANULE_BITS] =
+                  snoops[tag].data[granule*GRANULE_BITS+:GRANULE_BITS];
             end
           end
           check(seen == snoops[tag].data, $sformatf("snoop data of tag %0d differs", tag));
@@ -354,6 +362,7 @@ module tb_snoop;
                   "snoop data of a poisoned line lost its poison while containment changed"));
           end
           snoops[tag].data_seen = 1;
+          last_data = data;
         end
       end
       for (int tag = 0; tag < 256; tag++) begin
@@ -379,6 +388,7 @@ module tb_snoop;
               "snoop error of a foreign source or class");
         if (err.cls == ERR_UNCORRECTABLE) errors_seen[1]++;
         else errors_seen[0]++;
+        if (capture_events) events.push_back(err);
       end
 
       // BANK PASSES ACCEPTED
@@ -570,7 +580,7 @@ module tb_snoop;
       end
 
       // LINE EVENTS: LOCKS, EVICTIONS, HOST ANSWERS TO EVICTIONS
-      if (!idle_phase || $urandom_range(99) < 50) begin
+      if (line_events && (!idle_phase || $urandom_range(99) < 50)) begin
         int line;
         int bank;
         line = $urandom_range(LINES - 1);
@@ -636,7 +646,7 @@ module tb_snoop;
           item.data_seen = 0;
           item.forward = 0;
           item.flip = -1;
-          item.flip_granule = 0;
+          item.undefined = '0;
           item.released = 0;
           snoops[tag] = item;
           contain_low[tag] = !contain;
@@ -652,7 +662,7 @@ module tb_snoop;
       end
 
       rsp_ready  <= idle_phase || ($urandom_range(99) < out_rate);
-      data_ready <= !hold_data && (idle_phase || ($urandom_range(99) < out_rate));
+      data_ready <= data_pulse || (!hold_data && (idle_phase || ($urandom_range(99) < out_rate)));
     end
   end
 
@@ -715,14 +725,393 @@ module tb_snoop;
         end
       endcase
       snoops[tag].flip = int'(kind);
-      snoops[tag].flip_granule = granule;
+      if (flip_uncorrectable(kind)) snoops[tag].undefined[granule] = 1'b1;
       errors_expected[flip_uncorrectable(kind)]++;
       done++;
     end
   endtask
 
+  // REFERENCE CODE
+  // Hsiao columns by the construction rule of the specification's code: for each data bit in
+  // turn, the lowest odd weight of at least 3 with columns left, then the column whose rows
+  // carry the fewest ones, then the smaller mask. Column 64 is the poison bit of granule 0.
+  localparam int unsigned COLUMNS = GRANULE_BITS + 1;
+  localparam int unsigned CODE_BITS = GRANULE_BITS + GRANULE_CHECK_BITS;  // one granule's word
+  localparam int unsigned POISON_POSITION = CODE_BITS;  // poison, in granule 0's word only
+
+  logic [GRANULE_CHECK_BITS-1:0] columns[COLUMNS];
+
+  function automatic void build_columns();
+    int row_weight[GRANULE_CHECK_BITS];
+    bit used[1 << GRANULE_CHECK_BITS];
+    int weight;
+    weight = 3;
+    foreach (row_weight[row]) row_weight[row] = 0;
+    foreach (used[mask]) used[mask] = 0;
+    for (int column = 0; column < int'(COLUMNS); column++) begin
+      int best;
+      int best_cost;
+      best = -1;
+      best_cost = 0;
+      while (best < 0) begin
+        for (int mask = 0; mask < (1 << GRANULE_CHECK_BITS); mask++) begin
+          int cost;
+          if (used[mask] || $countones(mask) != weight) continue;
+          cost = 0;
+          for (int row = 0; row < int'(GRANULE_CHECK_BITS); row++) begin
+            if (mask[row]) cost += row_weight[row];
+          end
+          if (best < 0 || cost < best_cost) begin
+            best = mask;
+            best_cost = cost;
+          end
+        end
+        if (best < 0) weight += 2;
+      end
+      used[best] = 1;
+      columns[column] = GRANULE_CHECK_BITS'(best);
+      for (int row = 0; row < int'(GRANULE_CHECK_BITS); row++) begin
+        if (best[row]) row_weight[row]++;
+      end
+    end
+  endfunction
+
+  // Syndrome of one flipped bit of a granule's word: data bits, then check bits, then poison
+  function automatic logic [GRANULE_CHECK_BITS-1:0] flip_syndrome(int position);
+    if (position < int'(GRANULE_BITS)) return columns[position];
+    if (position < int'(CODE_BITS)) return GRANULE_CHECK_BITS'(1) << (position - GRANULE_BITS);
+    return columns[GRANULE_BITS];
+  endfunction
+
+  function automatic snoop_word_t encode(line_data_t line, logic poison);
+    snoop_word_t word;
+    word.data   = line;
+    word.poison = poison;
+    word.check  = '0;
+    for (int granule = 0; granule < int'(GRANULES); granule++) begin
+      for (int index = 0; index < int'(GRANULE_BITS); index++) begin
+        if (line[granule*GRANULE_BITS+index]) begin
+          word.check[granule*GRANULE_CHECK_BITS+:GRANULE_CHECK_BITS] ^= columns[index];
+        end
+      end
+    end
+    if (poison) word.check[GRANULE_CHECK_BITS-1:0] ^= columns[GRANULE_BITS];
+    return word;
+  endfunction
+
+  function automatic snoop_word_t flip_word(snoop_word_t word, int granule, int position);
+    snoop_word_t result;
+    int check_bit;
+    result = word;
+    check_bit = granule * GRANULE_CHECK_BITS + position - GRANULE_BITS;
+    if (position < int'(GRANULE_BITS)) begin
+      result.data[granule*GRANULE_BITS+position] = !word.data[granule*GRANULE_BITS+position];
+    end else if (position < int'(CODE_BITS)) begin
+      result.check[check_bit] = !word.check[check_bit];
+    end else begin
+      result.poison = !word.poison;
+    end
+    return result;
+  endfunction
+
+  function automatic int ram_bit(int granule, int position);
+    if (position < int'(GRANULE_BITS)) return granule * GRANULE_BITS + position;
+    if (position < int'(CODE_BITS)) begin
+      return LINE_BITS + granule * GRANULE_CHECK_BITS + position - GRANULE_BITS;
+    end
+    return POISON_BIT;
+  endfunction
+
+  function automatic int random_position(int granule);
+    return $urandom_range((granule == 0) ? CODE_BITS : CODE_BITS - 1);
+  endfunction
+
+  // QUEUE FLIPS
+  typedef enum int {
+    QUEUE_NONE,
+    QUEUE_DATA,  // one data bit
+    QUEUE_CHECK,  // one check bit
+    QUEUE_POISON,  // the poison bit
+    QUEUE_TWO_BITS,  // two bits of one granule
+    QUEUE_TWO_GRANULES,  // one bit in each of two granules
+    QUEUE_POISON_FIRST,  // the poison bit and another bit of granule 0
+    QUEUE_RAM_SAME,  // a bit in the RAM and another of the same granule in the queue
+    QUEUE_RAM_OTHER  // a bit in the RAM and one of another granule in the queue
+  } queue_flip_e;
+  localparam int unsigned QUEUE_KINDS = 9;
+
+  typedef struct {
+    int granule;
+    int position;
+    bit in_ram;
+  } flip_t;
+
+  int unsigned queue_runs[QUEUE_KINDS][2];  // by kind and stored poison
+  int unsigned queue_events = 0;
+  int unsigned queue_contained = 0;
+  int unsigned queue_contain_late = 0;
+
+  function automatic flip_t make_flip(int granule, int position, bit in_ram);
+    flip_t flip;
+    flip.granule  = granule;
+    flip.position = position;
+    flip.in_ram   = in_ram;
+    return flip;
+  endfunction
+
+  flip_t flips[$];  // flips of the current queue round
+
+  // The flips of a kind, RAM flips first
+  function automatic void choose_queue_flips(queue_flip_e kind);
+    int granule;
+    int other;
+    int first;
+    int second;
+    granule = $urandom_range(GRANULES - 1);
+    do other = $urandom_range(GRANULES - 1); while (other == granule);
+    first = random_position(granule);
+    do second = random_position(granule); while (second == first);
+    case (kind)
+      QUEUE_DATA: flips.push_back(make_flip(granule, $urandom_range(GRANULE_BITS - 1), 0));
+      QUEUE_CHECK:
+      flips.push_back(make_flip(granule, $urandom_range(GRANULE_BITS, CODE_BITS - 1), 0));
+      QUEUE_POISON: flips.push_back(make_flip(0, POISON_POSITION, 0));
+      QUEUE_TWO_BITS: begin
+        flips.push_back(make_flip(granule, first, 0));
+        flips.push_back(make_flip(granule, second, 0));
+      end
+      QUEUE_TWO_GRANULES: begin
+        flips.push_back(make_flip(granule, first, 0));
+        flips.push_back(make_flip(other, random_position(other), 0));
+      end
+      QUEUE_POISON_FIRST: begin
+        flips.push_back(make_flip(0, POISON_POSITION, 0));
+        flips.push_back(make_flip(0, $urandom_range(CODE_BITS - 1), 0));
+      end
+      QUEUE_RAM_SAME: begin
+        flips.push_back(make_flip(granule, first, 1));
+        flips.push_back(make_flip(granule, second, 0));
+      end
+      QUEUE_RAM_OTHER: begin
+        flips.push_back(make_flip(granule, first, 1));
+        flips.push_back(make_flip(other, random_position(other), 0));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Slot of a live snoop, from the table
+  function automatic int slot_of_tag(int tag);
+    for (int slot = 0; slot < int'(SLOTS); slot++) begin
+      if (dut.entry_q[slot].state != hdc_snoop_pkg::SLOT_FREE && int'(dut.entry_q[slot].tag) == tag) begin
+        return slot;
+      end
+    end
+    return -1;
+  endfunction
+
+  // The flip lands on the entry as it stands, and the queue keeps the new value. The checks that
+  // an offered line holds still are off for the edge that sees the flip.
+  snoop_out_t flip_value;
+
+  task automatic flip_queue_entry(snoop_out_t entry);
+    $assertkill(0, dut.u_data.u_out_queue.out_stable_a);
+    $assertkill(0, dut.u_data.data_stable_a);
+    flip_value = entry;
+    force dut.u_data.u_out_queue.storage_q[0] = flip_value;
+    release dut.u_data.u_out_queue.storage_q[0];
+  endtask
+
+  // One M line snooped while the host holds its data credits, read into the queue by a single
+  // cycle of data ready, then flipped there and let go. Every eighth round runs under
+  // containment, and in another the containment comes while the line waits in the queue.
+  task automatic queue_round(int round);
+    queue_flip_e kind;
+    int line;
+    int tag;
+    int slot;
+    bit done;
+    bit contain_late;
+    logic stored_poison;
+    logic [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] syndrome;
+    logic [GRANULES-1:0] lost;
+    int first;
+    logic want_poison;
+    snoop_out_t entry;
+    snoop_word_t expected;
+
+    kind = queue_flip_e'(round % QUEUE_KINDS);
+    stored_poison = ((round / QUEUE_KINDS) % 2 == 1);
+    contain_late = (round % 8 == 3);
+    contain = (round % 8 == 7);
+    flips.delete();
+    choose_queue_flips(kind);
+
+    // The reference outcome: syndromes per granule, lost granules, first granule in error
+    syndrome = '0;
+    foreach (flips[index]) syndrome[flips[index].granule] ^= flip_syndrome(flips[index].position);
+    lost  = '0;
+    first = -1;
+    for (int granule = int'(GRANULES) - 1; granule >= 0; granule--) begin
+      lost[granule] = (syndrome[granule] != '0) && ($countones(syndrome[granule]) % 2 == 0);
+      if (syndrome[granule] != '0) first = granule;
+    end
+    want_poison = stored_poison || (lost != '0) || contain;
+
+    // An unlocked line in M, snooped while data ready is held low
+    line = -1;
+    for (int attempt = 0; attempt < 1000 && line < 0; attempt++) begin
+      int candidate;
+      candidate = $urandom_range(LINES - 1);
+      if (!lines[candidate].snooped && lines[candidate].lock < 0) line = candidate;
+    end
+    check(line >= 0, "no line free for a queue round");
+    if (line < 0) return;
+    @(negedge clk);
+    hold_data = 1;
+    lines[line].held = HELD_CACHE;
+    lines[line].state = MESI_M;
+    lines[line].data = random_line();
+    lines[line].poison = stored_poison;
+    forced_line = line;
+    snoop_rate = 100;
+    for (int waited = 0; waited < int'(WAIT_LIMIT) && !lines[line].snooped; waited++) begin
+      @(negedge clk);
+    end
+    snoop_rate = 0;
+    check(lines[line].snooped, "queue round snoop not sent");
+    tag = -1;
+    for (int index = 0; index < 256; index++) begin
+      if (snoops[index].live && snoops[index].line == line) tag = index;
+    end
+    if (tag < 0) return;
+
+    // Wait for the line in the buffer, picked as the next to read
+    done = 0;
+    for (int waited = 0; waited < int'(WAIT_LIMIT) && !done; waited++) begin
+      @(negedge clk);
+      slot = slot_of_tag(tag);
+      done = (slot >= 0) && dut.entry_q[slot].data_here && dut.u_data.pick_valid_q &&
+          (int'(dut.u_data.read_slot_q) == slot);
+    end
+    check(done, "queue round line never reached the buffer");
+    if (!done) return;
+    foreach (flips[index]) begin
+      if (flips[index].in_ram) begin
+        check(hdc_ram_flip_request(
+              "u_buffer_ram", slot, ram_bit(flips[index].granule, flips[index].position)) == 0,
+              "RAM flip refused");
+      end
+    end
+    @(negedge clk);
+    snoops[tag].undefined = lost;
+
+    // One cycle of data ready reads the line into the queue, where it then waits
+    data_pulse = 1;
+    @(negedge clk);
+    data_pulse = 0;
+    done = 0;
+    for (int waited = 0; waited < 10 && !done; waited++) begin
+      @(negedge clk);
+      done = data_valid;
+    end
+    check(done, "line not offered after its read");
+    if (!done) return;
+    repeat ($urandom_range(1, 6)) @(negedge clk);
+    check(data_valid && !data_ready && !snoops[tag].data_seen, "line left the queue without ready");
+    if (contain_late) contain = 1;
+
+    // The entry against the reference encoding, then the queue flips
+    entry = dut.u_data.u_out_queue.storage_q[0];
+    expected = encode(lines[line].data, stored_poison);
+    foreach (flips[index]) begin
+      if (flips[index].in_ram) begin
+        expected = flip_word(expected, flips[index].granule, flips[index].position);
+      end
+    end
+    check(int'(entry.slot) == slot && int'(entry.tag) == tag, $sformatf(
+          "queue holds slot %0d tag %0d, expected %0d and %0d", entry.slot, entry.tag, slot, tag));
+    check(entry.word == expected, $sformatf(
+          "queue round %0d: the entry is not the line as the RAM gave it", round));
+    foreach (flips[index]) begin
+      if (!flips[index].in_ram) begin
+        entry.word = flip_word(entry.word, flips[index].granule, flips[index].position);
+      end
+    end
+    capture_events = 1;
+    flip_queue_entry(entry);
+    @(negedge clk);
+    $asserton(0, dut.u_data.u_out_queue.out_stable_a);
+    $asserton(0, dut.u_data.data_stable_a);
+    repeat ($urandom_range(0, 4)) @(negedge clk);
+
+    // Credits come back: the line, its poison and one event by the reference
+    hold_data = 0;
+    done = 0;
+    for (int waited = 0; waited < int'(WAIT_LIMIT) && !done; waited++) begin
+      @(negedge clk);
+      done = snoops[tag].data_seen || !snoops[tag].live;
+    end
+    check(done, "queue round line not sent once data ready came back");
+    repeat (4) @(negedge clk);
+    capture_events = 0;
+    if (done) begin
+      check(last_data.poison == want_poison, $sformatf(
+            "queue round %0d after %s: poison %0b, expected %0b",
+            round,
+            kind.name(),
+            last_data.poison,
+            want_poison
+            ));
+      for (int granule = 0; granule < int'(GRANULES); granule++) begin
+        if (lost[granule]) continue;
+        check(
+            last_data.data[granule*GRANULE_BITS+:GRANULE_BITS] ==
+                  lines[line].data[granule*GRANULE_BITS+:GRANULE_BITS],
+            $sformatf("queue round %0d after %s: granule %0d differs", round, kind.name(), granule
+            ));
+      end
+    end
+    if (first < 0) begin
+      check(events.size() == 0, $sformatf(
+            "queue round %0d after %s: %0d events, expected none", round, kind.name(), events.size()
+            ));
+    end else begin
+      check(events.size() == 1, $sformatf(
+            "queue round %0d after %s: %0d events, expected one", round, kind.name(), events.size()
+            ));
+      if (events.size() > 0) begin
+        check(events[0].src == ESRC_SNOOP && events[0].addr == addr_of(line
+              ) && events[0].cls == ((lost != '0) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE), $sformatf(
+              "queue round %0d after %s: event source %0d class %0d address %h",
+              round,
+              kind.name(),
+              events[0].src,
+              events[0].cls,
+              events[0].addr
+              ));
+        check(events[0].syndrome == syndrome[first], $sformatf(
+              "queue round %0d after %s: syndrome %h, expected %h of granule %0d",
+              round,
+              kind.name(),
+              events[0].syndrome,
+              syndrome[first],
+              first
+              ));
+      end
+      errors_expected[lost!='0]++;
+      queue_events++;
+    end
+    events.delete();
+    queue_runs[kind][stored_poison]++;
+    if (contain_late) queue_contain_late++;
+    else if (contain) queue_contained++;
+    contain = 0;
+  endtask
+
   // SEQUENCE
   initial begin : sequence_main
+    build_columns();
     for (int line = 0; line < int'(LINES); line++) begin
       lines[line].held = HELD_CACHE;
       lines[line].state = mesi_e'($urandom_range(3));
@@ -798,6 +1187,12 @@ module tb_snoop;
     ready_rate = 100;
     repeat (600) @(posedge clk);
 
+    // Queue phase: lines held in the data queue while flips land there
+    line_events = 0;
+    for (int round = 0; round < int'(QUEUE_ROUNDS); round++) queue_round(round);
+    line_events = 1;
+    repeat (100) @(posedge clk);
+
     begin
       int live;
       live = 0;
@@ -822,6 +1217,11 @@ module tb_snoop;
     check(parked_wakes_same_cycle > 0, "no release came in the cycle of its WAIT answer");
     check(errors_expected[0] > 0 && errors_expected[1] > 0, "no flips landed");
     check(idle_count > 50 && park_count > 20, "too few idle snoops measured");
+    for (int kind = 0; kind < int'(QUEUE_KINDS); kind++) begin
+      check(queue_runs[kind][0] > 0 && queue_runs[kind][1] > 0, $sformatf(
+            "queue flip kind %0d not run with and without stored poison", kind));
+    end
+    check(queue_contained > 0 && queue_contain_late > 0, "no queue round under containment");
 
     $display("tb_snoop %s: %0d snoops, answers %0d/%0d/%0d/%0d (answer/victim/wait/retry)",
              (BUILD == hdc_cfg_pkg::BUILD_SMALL) ? "small" : "large", snoops_sent,
@@ -829,6 +1229,8 @@ module tb_snoop;
              answers_by_result[SNR_WAIT], answers_by_result[SNR_RETRY]);
     $display("tb_snoop: %0d victim forwards, %0d same-cycle wakes, %0d/%0d errors",
              victim_forwards, parked_wakes_same_cycle, errors_seen[0], errors_seen[1]);
+    $display("tb_snoop: %0d queue rounds, %0d queue events, %0d contained, %0d contained late",
+             QUEUE_ROUNDS, queue_events, queue_contained, queue_contain_late);
     $display("FIGURE snoop_idle_engine_cycles %0d limit %0d (%0d snoops)", idle_worst, IDLE_LIMIT,
              idle_count);
     $display("FIGURE snoop_release_to_response_cycles %0d limit %0d (%0d snoops)", park_worst,

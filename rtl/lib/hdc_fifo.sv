@@ -59,21 +59,50 @@ module hdc_fifo #(
   end
 
   // STORAGE
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      storage_q[write_ptr_q] <= in_data_i;
+  // A depth that is not a power of two leaves pointer values past the last entry. They are
+  // never reached, but an indexed read of them is undefined in synthesis, so there each entry
+  // is selected by its own compare and an unused pointer value reads zero.
+  if (DEPTH == 1) begin : gen_one
+    logic unused_ptr;
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        storage_q[0] <= in_data_i;
+      end
+    end
+
+    assign out_data_o = storage_q[0];
+    assign unused_ptr = ^{write_ptr_q, read_ptr_q};
+  end else begin : gen_many
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        storage_q[write_ptr_q] <= in_data_i;
+      end
+    end
+
+    if (DEPTH == (1 << PTR_W)) begin : gen_read_index
+      assign out_data_o = storage_q[read_ptr_q];
+    end else begin : gen_read_select
+      always_comb begin
+        out_data_o = '0;
+        for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+          if (read_ptr_q == PTR_W'(entry)) out_data_o = storage_q[entry];
+        end
+      end
     end
   end
 
   assign in_ready_o = (count_q != FULL);
   assign out_valid_o = (count_q != '0);
-  assign out_data_o = storage_q[read_ptr_q];
   assign count_o = count_q;
 
   // CHECKS
   `HDC_ASSERT_INIT(depth_a, DEPTH >= 1)
   if ((1 << COUNT_W) - 1 > DEPTH) begin : gen_count_range
     `HDC_ASSERT(count_range_a, count_q <= FULL)
+  end
+  if ((1 << PTR_W) > DEPTH) begin : gen_pointer_range
+    `HDC_ASSERT(pointer_range_a, write_ptr_q <= LAST && read_ptr_q <= LAST)
   end
   `HDC_ASSERT_KNOWN(in_valid_known_a, in_valid_i)
   `HDC_ASSERT_KNOWN(out_ready_known_a, out_ready_i)

@@ -48,7 +48,8 @@ module hdc_ram_1r1w_array #(
     logic [MACRO_ADDR_W-1:0] macro_waddr;
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] write_row;
-    logic [ROW_W-1:0] read_row_q;
+    logic [ROWS-1:0] read_enable;
+    logic [ROWS-1:0] read_select_q;  // row group read last, one-hot
     logic [COLUMNS*MACRO_W-1:0] wdata_wide;
     logic [ROWS-1:0][COLUMNS*MACRO_W-1:0] rdata_rows;
 
@@ -66,17 +67,18 @@ module hdc_ram_1r1w_array #(
 
     assign wdata_wide = (COLUMNS * MACRO_W)'(wdata_i);
 
+    // The row group is kept one-hot from the macros' own read enables, so the output select
+    // never reads past the last group when the row count is not a power of two.
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        read_row_q <= read_row;
+        read_select_q <= read_enable;
       end
     end
 
     for (genvar tile_row = 0; tile_row < ROWS; tile_row++) begin : gen_row
-      logic read_enable;
       logic write_enable;
 
-      assign read_enable  = re_i && (read_row == ROW_W'(tile_row));
+      assign read_enable[tile_row] = re_i && (read_row == ROW_W'(tile_row));
       assign write_enable = we_i && (write_row == ROW_W'(tile_row));
 
       for (genvar column = 0; column < COLUMNS; column++) begin : gen_column
@@ -90,7 +92,7 @@ module hdc_ram_1r1w_array #(
           0: begin : gen_32x46
             fakeregfile_32x46 u_macro (
                 .rclk     (clk_i),
-                .ren_in   (read_enable),
+                .ren_in   (read_enable[tile_row]),
                 .raddr_in (macro_raddr),
                 .rdata_out(tile_rdata),
                 .wclk     (clk_i),
@@ -103,7 +105,7 @@ module hdc_ram_1r1w_array #(
           1: begin : gen_64x64
             fakeregfile_64x64 u_macro (
                 .rclk     (clk_i),
-                .ren_in   (read_enable),
+                .ren_in   (read_enable[tile_row]),
                 .raddr_in (macro_raddr),
                 .rdata_out(tile_rdata),
                 .wclk     (clk_i),
@@ -116,7 +118,7 @@ module hdc_ram_1r1w_array #(
           2: begin : gen_128x64
             fakeregfile_128x64 u_macro (
                 .rclk     (clk_i),
-                .ren_in   (read_enable),
+                .ren_in   (read_enable[tile_row]),
                 .raddr_in (macro_raddr),
                 .rdata_out(tile_rdata),
                 .wclk     (clk_i),
@@ -138,11 +140,17 @@ module hdc_ram_1r1w_array #(
     logic unused_padding;
 
     if (ROWS > 1) begin : gen_read_mux
-      assign read_line = rdata_rows[read_row_q];
+      always_comb begin
+        read_line = '0;
+        for (int unsigned tile_row = 0; tile_row < ROWS; tile_row++) begin
+          read_line = read_line | ({(COLUMNS * MACRO_W) {read_select_q[tile_row]}} &
+                                   rdata_rows[tile_row]);
+        end
+      end
     end else begin : gen_read_one
-      logic unused_read_row;
+      logic unused_read_select;
       assign read_line = rdata_rows[0];
-      assign unused_read_row = ^read_row_q;
+      assign unused_read_select = ^read_select_q;
     end
     assign rdata_o = read_line[WIDTH-1:0];
     assign unused_padding = ^read_line;

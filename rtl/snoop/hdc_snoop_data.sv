@@ -58,12 +58,6 @@ module hdc_snoop_data
   typedef logic [STAGE_COUNT_W-1:0] stage_count_t;
   typedef logic [OUT_COUNT_W-1:0] out_count_t;
 
-  typedef struct packed {
-    logic        poison;
-    line_check_t check;
-    line_data_t  data;
-  } buffer_word_t;
-
   // STAGING
   // Banks have no ready on their data, so each source is given a snoop only while a staging
   // place is free for its answer. The buffer takes one line a cycle.
@@ -117,10 +111,10 @@ module hdc_snoop_data
   assign vb_room_o = (reserved_q[VB_SOURCE] < stage_count_t'(STAGE_DEPTH));
 
   // BUFFER WRITE
-  logic         write_any;
-  snp_data_t    write_line;
-  line_check_t  write_check;
-  buffer_word_t write_word;
+  logic        write_any;
+  snp_data_t   write_line;
+  line_check_t write_check;
+  snoop_word_t write_word;
 
   hdc_rr_arb #(
       .N(SOURCES)
@@ -172,16 +166,16 @@ module hdc_snoop_data
 
   // BUFFER READ
   // The next line to send is picked into a register, and read from there. A line is read
-  // only while the link can take one and no other line is on its way, so a line waits for
-  // its data credit in the protected RAM. The link's ready does not look at our valid.
-  logic         [SLOTS-1:0] read_grant;
-  logic                     pick_load;
-  logic                     pick_valid_q;
-  snp_slot_t                pick_slot;
-  snp_slot_t                read_slot_q;  // picked slot, read when the link can take it
-  logic                     read_go;
-  out_count_t               out_reserved_q;
-  buffer_word_t             ram_rdata;
+  // only while the link can take one and no other line is on its way, so a line mostly waits
+  // for its data credit in the RAM. The link's ready does not look at our valid.
+  logic        [SLOTS-1:0] read_grant;
+  logic                    pick_load;
+  logic                    pick_valid_q;
+  snp_slot_t               pick_slot;
+  snp_slot_t               read_slot_q;  // picked slot, read when the link can take it
+  logic                    read_go;
+  out_count_t              out_reserved_q;
+  snoop_word_t             ram_rdata;
 
   hdc_rr_arb #(
       .N(SLOTS)
@@ -231,67 +225,35 @@ module hdc_snoop_data
       .wdata_i(write_word)
   );
 
-  // READ DECODE
-  logic                                                        decode_valid_q;
-  snp_slot_t                                                   decode_slot_q;
-  snp_tag_t                                                    decode_tag;
-  line_addr_t                                                  decode_addr;
-  line_data_t                                                  decode_data;
-  logic                                                        decode_poison_bit;
-  logic       [          GRANULES-1:0][GRANULE_CHECK_BITS-1:0] decode_syndrome;
-  logic       [          GRANULES-1:0]                         decode_corrected;
-  logic       [          GRANULES-1:0]                         decode_uncorrectable;
-  logic       [GRANULE_CHECK_BITS-1:0]                         decode_first_syndrome;
-
-  // The slot's tag and address are read in the decode cycle, from the table that keeps
-  // them until the line has left.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      decode_valid_q <= 1'b0;
-      decode_slot_q  <= '0;
-    end else begin
-      decode_valid_q <= read_go;
-      if (read_go) begin
-        decode_slot_q <= read_slot_q;
-      end
-    end
-  end
-
-  assign decode_tag  = tag_i[slot_addr_t'(decode_slot_q)];
-  assign decode_addr = addr_i[slot_addr_t'(decode_slot_q)];
-
-  hdc_line_pecc_dec u_decode (
-      .data_i         (ram_rdata.data),
-      .poison_i       (ram_rdata.poison),
-      .check_i        (ram_rdata.check),
-      .data_o         (decode_data),
-      .poison_o       (decode_poison_bit),
-      .syndrome_o     (decode_syndrome),
-      .corrected_o    (decode_corrected),
-      .uncorrectable_o(decode_uncorrectable)
-  );
-
-  always_comb begin
-    decode_first_syndrome = '0;
-    for (int granule = GRANULES - 1; granule >= 0; granule--) begin
-      if (decode_corrected[granule] || decode_uncorrectable[granule]) begin
-        decode_first_syndrome = decode_syndrome[granule];
-      end
-    end
-  end
-
-  // DATA QUEUE
+  // QUEUE WRITE
+  // The line enters the queue as the RAM gave it, with its check bits and poison, and is
+  // corrected as it leaves. The link can lose its credit to EVICT data after the read, so a
+  // line can wait here for as long as the host holds its credits.
+  logic       ram_valid_q;
+  snp_slot_t  ram_slot_q;
   snoop_out_t out_in;
   snoop_out_t out_head;
   logic       out_push_ready;
   out_count_t out_count;
   logic       out_fire;
 
-  assign out_in.slot = decode_slot_q;
-  assign out_in.data.kind = D2H_DATA_SNOOP;
-  assign out_in.data.tag = req_tag_t'(decode_tag);
-  assign out_in.data.poison = decode_poison_bit || (|decode_uncorrectable) || contain_i;
-  assign out_in.data.data = decode_data;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_valid_q <= 1'b0;
+      ram_slot_q  <= '0;
+    end else begin
+      ram_valid_q <= read_go;
+      if (read_go) begin
+        ram_slot_q <= read_slot_q;
+      end
+    end
+  end
+
+  // The table keeps the slot's tag and address until the line has left
+  assign out_in.slot = ram_slot_q;
+  assign out_in.tag = tag_i[slot_addr_t'(ram_slot_q)];
+  assign out_in.contained = contain_i;
+  assign out_in.word = ram_rdata;
 
   hdc_fifo #(
       .T    (snoop_out_t),
@@ -299,7 +261,7 @@ module hdc_snoop_data
   ) u_out_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (decode_valid_q),
+      .in_valid_i (ram_valid_q),
       .in_ready_o (out_push_ready),
       .in_data_i  (out_in),
       .out_valid_o(data_valid_o),
@@ -308,8 +270,6 @@ module hdc_snoop_data
       .count_o    (out_count)
   );
 
-  assign data_o = out_head.data;
-  assign data_slot_o = out_head.slot;
   assign out_fire = data_valid_o && data_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -320,19 +280,57 @@ module hdc_snoop_data
     end
   end
 
+  // EXIT DECODE
+  // The decode feeds the link's output register straight from the queue's flops. Containment
+  // raised while the line waits is left to the link, which poisons at that register, because
+  // the offered line must hold still.
+  line_data_t                                                  exit_data;
+  logic                                                        exit_poison_bit;
+  logic       [          GRANULES-1:0][GRANULE_CHECK_BITS-1:0] exit_syndrome;
+  logic       [          GRANULES-1:0]                         exit_corrected;
+  logic       [          GRANULES-1:0]                         exit_uncorrectable;
+  logic       [GRANULE_CHECK_BITS-1:0]                         exit_first_syndrome;
+
+  hdc_line_pecc_dec u_decode (
+      .data_i         (out_head.word.data),
+      .poison_i       (out_head.word.poison),
+      .check_i        (out_head.word.check),
+      .data_o         (exit_data),
+      .poison_o       (exit_poison_bit),
+      .syndrome_o     (exit_syndrome),
+      .corrected_o    (exit_corrected),
+      .uncorrectable_o(exit_uncorrectable)
+  );
+
+  always_comb begin
+    exit_first_syndrome = '0;
+    for (int granule = GRANULES - 1; granule >= 0; granule--) begin
+      if (exit_corrected[granule] || exit_uncorrectable[granule]) begin
+        exit_first_syndrome = exit_syndrome[granule];
+      end
+    end
+  end
+
+  assign data_o.kind = D2H_DATA_SNOOP;
+  assign data_o.tag = req_tag_t'(out_head.tag);
+  assign data_o.poison = exit_poison_bit || (|exit_uncorrectable) || out_head.contained;
+  assign data_o.data = exit_data;
+  assign data_slot_o = out_head.slot;
+
   // ERRORS
+  // The RAM and the queue hold one code word, so a line is reported once, as it leaves.
   err_event_t err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q <= '0;
     end else begin
-      err_q.valid <= decode_valid_q && ((|decode_corrected) || (|decode_uncorrectable));
-      err_q.cls <= (|decode_uncorrectable) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+      err_q.valid <= out_fire && ((|exit_corrected) || (|exit_uncorrectable));
+      err_q.cls <= (|exit_uncorrectable) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
       err_q.src <= ESRC_SNOOP;
       err_q.unit <= '0;
-      err_q.syndrome <= decode_first_syndrome;
-      err_q.addr <= decode_addr;
+      err_q.syndrome <= exit_first_syndrome;
+      err_q.addr <= addr_i[slot_addr_t'(out_head.slot)];
     end
   end
 
@@ -351,11 +349,14 @@ module hdc_snoop_data
     `HDC_ASSERT_NEVER(stage_slot_range_a,
                       stage_push[source] && (32'(stage_in[source].slot) >= SLOTS))
   end
-  `HDC_ASSERT_NEVER(out_overflow_a, decode_valid_q && !out_push_ready)
+  `HDC_ASSERT_NEVER(out_overflow_a, ram_valid_q && !out_push_ready)
   `HDC_ASSERT(out_reserved_a, out_reserved_q >= out_count)
   `HDC_ASSERT_NEVER(read_while_written_a, read_go && write_any && (read_slot_q == write_line.slot))
   `HDC_ASSERT_STABLE(data_stable_a, data_valid_o, data_ready_i, data_o)
   `HDC_ASSERT(write_one_grant_a, $onehot0(stage_grant))
+  `HDC_COVER(line_waits_c, data_valid_o && !data_ready_i)
+  `HDC_COVER(exit_corrected_c, err_q.valid && (err_q.cls == ERR_CORRECTABLE))
+  `HDC_COVER(exit_uncorrectable_c, err_q.valid && (err_q.cls == ERR_UNCORRECTABLE))
 `endif
 
   `HDC_ASSERT_INIT(shape_a, SLOTS >= 2 && SLOTS <= (1 << SNP_SLOT_W) && STAGE_DEPTH >= 1)

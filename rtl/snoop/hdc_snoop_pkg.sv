@@ -30,10 +30,19 @@ package hdc_snoop_pkg;
     logic        data_sent;
   } snoop_entry_t;
 
-  // Snoop data on its way to the link, with the slot it belongs to
+  // Line in the snoop data buffer, poison covered by granule 0's code
   typedef struct packed {
-    snp_slot_t slot;
-    d2h_data_t data;
+    logic        poison;
+    line_check_t check;
+    line_data_t  data;
+  } snoop_word_t;
+
+  // Snoop data waiting for the link, still in its code
+  typedef struct packed {
+    snp_slot_t   slot;
+    snp_tag_t    tag;
+    logic        contained;  // containment was raised as the line entered the queue
+    snoop_word_t word;
   } snoop_out_t;
 
   function automatic logic rsp_forwards(d2h_rsp_op_e rsp);
