@@ -322,10 +322,13 @@ it is the snoop side's turn, without looking at the snoop valid. The next
 line to send is picked into a register by a round-robin over the lines in
 the buffer, and the engine reads it only while that ready is high and no
 other line is on its way out. The line then leaves through a one-entry
-queue. The decode
-corrects a single-bit error and poisons the line on an uncorrectable one,
-and both are reported on ``err_o`` (ESRC_SNOOP, with the line address).
-Containment poisons the line as it enters the queue. The link poisons it
+queue that holds it as the RAM gave it, with its check bits and poison,
+because the link can give the credit to EVICT data after the read and the
+line may wait there. The decode sits at the queue's exit, in front of the
+link's output register. It corrects a single-bit error and poisons the line
+on an uncorrectable one, and both are reported on ``err_o`` (ESRC_SNOOP,
+with the line address) when the link takes the line. Containment poisons
+the line as it enters the queue. The link poisons it
 again when it is first presented, in case the credit was taken in between.
 One line leaves every three cycles, which is ample for forwarded snoops.
 

@@ -67,7 +67,8 @@ Library
      - Passes
    * - ``lib_ram``, ``lib_ram_tiled``
      - RAM wrappers under random traffic, on the simulation models and on
-       the synthesis arrays over behavioural macro models
+       the synthesis arrays over behavioural macro models, including a
+       272-row RAM of three macro row groups
      - Read data against a reference, bit flips landing and cancelling, the
        start state repeating for one seed and changing with the seed
      - RAM hook used by the error tests
@@ -623,11 +624,17 @@ releases, some in the cycle of the wait answer. A host model sends snoops of
        data while bits flip in the snoop data buffer (one bit, two bits of
        a granule, the poison bit alone, with a bit of granule 0 and with a
        bit of another granule). Then 200 single snoops at fixed bank timing.
+       Then 72 rounds that hold one forwarded M line in the output queue,
+       with single and double flips of the queue entry (data, check and
+       poison bits, two granules, a RAM flip with a queue flip), clean and
+       poisoned lines, containment before and during the wait.
      - Each pass sent to the line's bank, victim snoops naming the right
        entry, every snoop answered once with the expected response, data
        and poison (poisoned under containment), error events by class,
        credits and frees balanced at the end, at most 14 cycles from an
-       idle snoop to its response and 62 from a release to the response
+       idle snoop to its response and 62 from a release to the response,
+       the queue entry against the test's own encoding, and each queue
+       event's class, source, syndrome and address
      - Snoops, HP-E-12, HP-T-10, Errors inside the block (snoop data
        buffer), first review row 18, second review rows 7 and 8
      - Passes
