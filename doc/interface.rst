@@ -1034,8 +1034,9 @@ Data in the data array and in every other RAM that holds line data is
 protected by a (72,64) Hsiao code per granule. These RAMs are the read
 reorder buffer, the write line buffer, the victim data, the receive pool,
 the host memory engine's line buffer (held host writes and read completions
-waiting for ready) and the snoop data buffer (forwarded data waiting for a
-D2H data credit).
+waiting for ready), the snoop data buffer (forwarded data waiting for a
+D2H data credit) and the device memory interface's return RAM (HBM read
+data waiting for its reader).
 
 Outside the data array the poison bit is never stored without a code. Where
 an entry holds a byte mask (the write line buffer and the host memory
@@ -1301,6 +1302,11 @@ The error log counts and records events in the registers of
   port write with poison set, one event per line. The completion of such a
   host memory read carries poison and is presented after its event is
   logged.
+
+An uncorrectable error in the device memory interface's return RAM reaches
+the bank, the host memory engine or the bias unit as a poisoned HBM read.
+It is therefore logged twice, as uncorrectable by the interface and as the
+poisoned input (or, for a bias table read, the fatal error) of its reader.
 
 An uncorrectable bias cache entry is dropped and read again. It is logged as
 uncorrectable, although no data is lost, because the entry's check bits

@@ -684,6 +684,23 @@ Flow control
   tracker, so the rows never bound a bank's device-memory reads. The bias
   reader and the host memory engine have eight rows each. A bank that is
   not ready for a line holds back only its own rows.
+- The return rows hold the AXI ID, the line, its poison and the 64 check
+  bits (585 bits). The R beat is encoded as it arrives and registered with
+  its check bits before it is written. A row is read when its reader's output queue has room, and the
+  line is corrected and registered before it enters that queue, so four
+  queue entries keep one line a cycle per reader. The HBM address of every
+  open read is kept by AXI ID in a second RAM, which is read only to give
+  a return-row error its address.
+- W beats wait in the device memory interface's W queue (two entries, then
+  an output register and a spare) with the data's check bits and one SECDED
+  code over strobes and poison, and are corrected from the output register
+  on their way to the W channel. WUSER comes from a register that is
+  rewritten every cycle from the decode of the beat the output register
+  holds next, because the poison verdict of a whole line is too long a path
+  to the port. The victim buffer's HBM write-back queue, a
+  skid register of two, likewise keeps the victim RAM's code word and
+  corrects it as the line leaves. Its error report waits for the EVICT
+  report register, which holds EVICT lines back for that cycle.
 - The ingress holds at most 64 line reads and 32 line writes per port, one
   per reorder or write slot.
 
@@ -705,7 +722,8 @@ Victim data                    16 x 577              4 x 577               1R1W
 Receive pool                   32 x 577              16 x 577              1R1W
 Host memory line buffer        64 x 649              16 x 649              1R1W
 Snoop data buffer              32 x 577              16 x 577              1R1W
-HBM return rows                272 x 521             80 x 521              1R1W
+HBM return rows                272 x 585             80 x 585              1R1W
+HBM read addresses             1024 x 42             1024 x 42             1R1W
 Bias cache                     1024 x 64 plus tag,   256 x 64 plus tag,    1
                                SECDED                SECDED
 =============================  ====================  ====================  =====
@@ -719,7 +737,8 @@ SECDED check bits over mask and poison (649 bits). The host memory line
 buffer has one entry per host-memory tracker, laid out like the write line
 buffer, and holds a host write until it is performed or a read's line until
 its completion is taken. The snoop data buffer has one entry per snoop in
-flight and holds forwarded data until a D2H data credit sends it. Arrays
+flight and holds forwarded data until a D2H data credit sends it. The HBM
+return rows add the AXI ID to the 577 bits of a line RAM entry. Arrays
 over 4096 bits go through the RAM wrappers to the ASAP7 fakeram macros.
 Smaller arrays, the pseudo-LRU bits and the bank line buffers (8 lines per
 bank with byte masks, merged byte by byte) are flops.

@@ -286,9 +286,10 @@ is counted, the first record (if not valid) takes one of them, the last
 record takes another, and OVERFLOW is set. Which events the two records take
 is not defined. ERR_FIRST_ADDR and ERR_LAST_ADDR hold a line address (LO
 bits [31:6] and HI bits [15:0]). For TAG, DATA, WLB, HOST and HOSTMEM events
-it is the physical line address of the access. UNIT is the bank number for
-TAG, DATA, RX_POOL and HBM events and the port number for ROB and WLB
-events. SYNDROME is nonzero for an ECC event and holds its check-bit
+it is the physical line address of the access. For DMI events it is the HBM
+address of the line's read or write on the AXI4 master. UNIT is the bank
+number for TAG, DATA, RX_POOL and HBM events and the port number for ROB and
+WLB events. SYNDROME is nonzero for an ECC event and holds its check-bit
 syndrome, whose encoding this document does not fix. Where this paragraph
 gives no value for a field of an event, the field is not defined.
 
@@ -310,4 +311,5 @@ SOURCE   Name              Events
 11       SNOOP             snoop data buffer
 12       HOSTMEM           host memory engine line buffer, and HBM errors
                            of host memory accesses
+13       DMI               device memory interface return RAM and W queue
 =======  ================  ================================================

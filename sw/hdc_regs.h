@@ -175,6 +175,7 @@
 #define HDC_ERR_SOURCE_BIAS_HBM     10u
 #define HDC_ERR_SOURCE_SNOOP        11u
 #define HDC_ERR_SOURCE_HOSTMEM      12u
+#define HDC_ERR_SOURCE_DMI          13u
 
 /* ERR_FIRST_ADDR and ERR_LAST_ADDR hold a line address: LO bits [31:6] and
    HI bits [15:0] */

@@ -6,7 +6,7 @@ LINK_SOURCES := +incdir+rtl/lib rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv \
 	rtl/lib/hdc_secded_dec.sv rtl/lib/hdc_line_ecc_enc.sv rtl/lib/hdc_line_ecc_dec.sv \
 	rtl/lib/hdc_line_pecc_enc.sv rtl/lib/hdc_line_pecc_dec.sv rtl/lib/hdc_ram_1r1w.sv \
 	rtl/lib/hdc_ram_1r1w_array.sv rtl/lib/hdc_ram_sp.sv rtl/lib/hdc_ram_sp_array.sv \
-	rtl/lib/hdc_rr_arb.sv rtl/lib/hdc_fifo.sv \
+	rtl/lib/hdc_rr_arb.sv rtl/lib/hdc_fifo.sv rtl/lib/hdc_skid.sv \
 	$(shell cat rtl/link/link.f) dv/common/hdc_ram_hook.cpp
 LINK_SEED ?= 1
 
@@ -28,7 +28,11 @@ $(eval $(call link_test,link_victim_large,tb_victim_buf,0,$(LINK_SEED)))
 $(eval $(call link_test,link_victim_small,tb_victim_buf,1,$(LINK_SEED)))
 $(eval $(call link_test,link_victim_queue_large,tb_victim_queue,0,$(LINK_SEED)))
 $(eval $(call link_test,link_victim_queue_small,tb_victim_queue,1,$(LINK_SEED)))
+$(eval $(call link_test,link_victim_hbm_queue_large,tb_victim_hbm_queue,0,$(LINK_SEED)))
+$(eval $(call link_test,link_victim_hbm_queue_small,tb_victim_hbm_queue,1,$(LINK_SEED)))
 $(eval $(call link_test,link_dmi_large,tb_dmi,0,$(LINK_SEED)))
 $(eval $(call link_test,link_dmi_small,tb_dmi,1,$(LINK_SEED)))
+$(eval $(call link_test,link_dmi_ecc_large,tb_dmi_ecc,0,$(LINK_SEED)))
+$(eval $(call link_test,link_dmi_ecc_small,tb_dmi_ecc,1,$(LINK_SEED)))
 $(eval $(call link_test,link_bias_large,tb_bias,0,$(LINK_SEED)))
 $(eval $(call link_test,link_bias_small,tb_bias,1,$(LINK_SEED)))

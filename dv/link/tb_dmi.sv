@@ -70,6 +70,8 @@ module tb_dmi;
   logic        [           1:0] rresp = '0;
   logic                         rlast = 1'b0;
   logic        [  GRANULES-1:0] ruser = '0;
+  err_event_t                   err_read;
+  err_event_t                   err_write;
 
   hdc_dmi #(
       .CFG(CFG)
@@ -139,7 +141,9 @@ module tb_dmi;
       .hbm_rdata_i        (rdata),
       .hbm_rresp_i        (rresp),
       .hbm_rlast_i        (rlast),
-      .hbm_ruser_i        (ruser)
+      .hbm_ruser_i        (ruser),
+      .err_read_o         (err_read),
+      .err_write_o        (err_write)
   );
 
   always #1 clk = !clk;
@@ -497,6 +501,11 @@ module tb_dmi;
         end
       end
     end
+  end
+
+  // No bit is flipped here, so neither the return RAM nor the W queue reports
+  always @(posedge clk) begin
+    if (rst_n) check(!err_read.valid && !err_write.valid, "an ECC event with no bit flipped");
   end
 
   // Write errors reach the client in the response

@@ -83,7 +83,11 @@ module hdc_dmi
     input  logic [ LINE_BITS-1:0] hbm_rdata_i,
     input  logic [           1:0] hbm_rresp_i,
     input  logic                  hbm_rlast_i,
-    input  logic [  GRANULES-1:0] hbm_ruser_i
+    input  logic [  GRANULES-1:0] hbm_ruser_i,
+
+    // Return RAM and W queue errors
+    output err_event_t err_read_o,
+    output err_event_t err_write_o
 );
 
   localparam int unsigned READERS = BANKS + 2;  // banks, bias, host memory engine
@@ -93,33 +97,25 @@ module hdc_dmi
   localparam int unsigned WRITER_VB = 0;
   localparam int unsigned WRITER_BIAS = 1;
   localparam int unsigned WRITER_HM = 2;
-  localparam int unsigned W_DEPTH = 4;  // write data queued behind accepted AW
+  localparam int unsigned W_DEPTH = 2;  // write data queued behind accepted AW, before the skid
   localparam int unsigned A_DEPTH = 2;  // AR and AW queues
   localparam int unsigned A_COUNT_W = $clog2(A_DEPTH + 1);
 
-  // Return rows per reader, which bound its reads in flight. A bank gets one
-  // row per tracker, so its device-memory fills are bounded by its trackers.
-  localparam int unsigned BANK_SLOTS = 1 << TRK_IDX_W;
-  localparam int unsigned RETURN_SLOTS = 8;  // bias and host memory engine
-  localparam int unsigned SLOT_W = $clog2(BANK_SLOTS);
-  localparam int unsigned CREDIT_W = $clog2(BANK_SLOTS + 1);
-  localparam int unsigned BANK_ROWS = BANKS * BANK_SLOTS;
-  localparam int unsigned RETURN_ROWS = BANK_ROWS + 2 * RETURN_SLOTS;
-  localparam int unsigned ROW_W = $clog2(RETURN_ROWS);
-  localparam int unsigned READER_W = $clog2(READERS);
-  // Three entries let one reader take a line every cycle behind the registered
-  // pick and the RAM read, since the pick counts the line taken in its cycle
-  localparam int unsigned OUT_DEPTH = 3;
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned META_W = LINE_BYTES + 1;  // strobes and poison
+  localparam int unsigned META_CHECK_W = hdc_secded_pkg::check_bits(META_W);
 
   localparam logic [7:0] AXI_LEN_ONE = 8'd0;
   localparam logic [2:0] AXI_SIZE_LINE = 3'd6;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
+  // Strobes and poison share one code, the data has one per granule
   typedef struct packed {
-    logic [GRANULES-1:0]   user;
-    logic [LINE_BYTES-1:0] strb;
-    line_data_t            data;
+    line_addr_t              addr;        // for error reports
+    logic [META_CHECK_W-1:0] meta_check;
+    logic                    poison;
+    line_mask_t              strb;
+    line_check_t             check;
+    line_data_t              data;
   } w_beat_t;
 
   typedef struct packed {
@@ -131,13 +127,14 @@ module hdc_dmi
     return {client, local_id};
   endfunction
 
-  // Rows of the banks first, then those of the bias reader and the engine
-  function automatic int unsigned reader_slots(int unsigned reader);
-    return (reader < BANKS) ? BANK_SLOTS : RETURN_SLOTS;
-  endfunction
-
-  function automatic int unsigned reader_base(int unsigned reader);
-    return (reader < BANKS) ? reader * BANK_SLOTS : BANK_ROWS + (reader - BANKS) * RETURN_SLOTS;
+  function automatic logic [GRANULE_CHECK_BITS-1:0] first_syndrome(
+      logic [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] syndrome, logic [GRANULES-1:0] in_error);
+    logic [GRANULE_CHECK_BITS-1:0] first;
+    first = '0;
+    for (int granule = GRANULES - 1; granule >= 0; granule--) begin
+      if (in_error[granule]) first = syndrome[granule];
+    end
+    return first;
   endfunction
 
   // READ ADDRESS
@@ -232,6 +229,9 @@ module hdc_dmi
   logic        [        A_COUNT_W-1:0] aw_count;
   logic                                wr_load;
   logic                                w_ready;
+  logic                                w_queued_valid;
+  logic                                w_queued_ready;
+  w_beat_t                             w_queued;
   w_beat_t                             w_in;
   w_beat_t                             w_out;
   logic        [$clog2(W_DEPTH+1)-1:0] w_count;
@@ -287,9 +287,23 @@ module hdc_dmi
   assign bias_wr_ready_o = wr_grant[WRITER_BIAS] && wr_load;
   assign hm_wr_ready_o = wr_grant[WRITER_HM] && wr_load;
 
-  assign w_in.user = {GRANULES{wr_winner.poison || contain_i}};
+  // W QUEUE ENCODE
+  assign w_in.addr = wr_winner.addr;
+  assign w_in.poison = wr_winner.poison || contain_i;
   assign w_in.strb = wr_winner.mask;
   assign w_in.data = wr_winner.data;
+
+  hdc_line_ecc_enc u_w_encode (
+      .data_i (w_in.data),
+      .check_o(w_in.check)
+  );
+
+  hdc_secded_enc #(
+      .DATA_W(META_W)
+  ) u_w_meta_encode (
+      .data_i ({w_in.poison, w_in.strb}),
+      .check_o(w_in.meta_check)
+  );
 
   hdc_fifo #(
       .T    (w_beat_t),
@@ -300,21 +314,172 @@ module hdc_dmi
       .in_valid_i (wr_load),
       .in_ready_o (w_ready),
       .in_data_i  (w_in),
-      .out_valid_o(hbm_wvalid_o),
-      .out_ready_i(hbm_wready_i),
-      .out_data_o (w_out),
+      .out_valid_o(w_queued_valid),
+      .out_ready_i(w_queued_ready),
+      .out_data_o (w_queued),
       .count_o    (w_count)
   );
+
+  // W OUTPUT STAGE
+  // The last two places are an output register and a spare behind it, so the beat is decoded
+  // straight from flops. The spare's ready is a register.
+  logic    w_out_valid_q;
+  logic    w_spare_valid_q;
+  w_beat_t w_out_q;
+  w_beat_t w_spare_q;
+  w_beat_t w_next;  // the beat the output register takes on a load
+  logic    w_load;
+  logic    w_take;
+
+  assign w_queued_ready = !w_spare_valid_q;
+  assign w_take = w_queued_valid && w_queued_ready;
+  assign w_load = hbm_wready_i || !w_out_valid_q;
+  assign w_next = w_spare_valid_q ? w_spare_q : w_queued;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_out_valid_q   <= 1'b0;
+      w_spare_valid_q <= 1'b0;
+    end else if (w_load) begin
+      w_out_valid_q   <= w_spare_valid_q || w_take;
+      w_spare_valid_q <= 1'b0;
+    end else if (w_take) begin
+      w_spare_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) w_out_q <= w_next;
+    if (w_take && !w_load) w_spare_q <= w_queued;
+  end
+
+  assign hbm_wvalid_o = w_out_valid_q;
+  assign w_out = w_out_q;
 
   assign hbm_awid_o = aw_out.id;
   assign hbm_awaddr_o = {aw_out.addr, LINE_OFFSET_W'(0)};
   assign hbm_awlen_o = AXI_LEN_ONE;
   assign hbm_awsize_o = AXI_SIZE_LINE;
   assign hbm_awburst_o = AXI_BURST_INCR;
-  assign hbm_wdata_o = w_out.data;
-  assign hbm_wstrb_o = w_out.strb;
-  assign hbm_wuser_o = w_out.user;
   assign hbm_wlast_o = 1'b1;
+
+  // W QUEUE DECODE
+  // The head is corrected on its way to the W channel, so no line waits for WREADY without
+  // its code. The head is stable while it waits, and so is the corrected beat.
+  logic [    GRANULES-1:0][GRANULE_CHECK_BITS-1:0] w_syndrome;
+  logic [    GRANULES-1:0]                         w_corrected;
+  logic [    GRANULES-1:0]                         w_uncorrectable;
+  logic [      META_W-1:0]                         w_meta;
+  logic [META_CHECK_W-1:0]                         w_meta_syndrome;
+  logic                                            w_meta_corrected;
+  logic                                            w_meta_uncorrectable;
+  logic                                            w_fire;
+  logic                                            w_error;
+  logic                                            w_bad;
+  logic                                            w_poison;
+
+  hdc_line_ecc_dec u_w_decode (
+      .data_i         (w_out.data),
+      .check_i        (w_out.check),
+      .data_o         (hbm_wdata_o),
+      .syndrome_o     (w_syndrome),
+      .corrected_o    (w_corrected),
+      .uncorrectable_o(w_uncorrectable)
+  );
+
+  hdc_secded_dec #(
+      .DATA_W(META_W)
+  ) u_w_meta_decode (
+      .data_i         ({w_out.poison, w_out.strb}),
+      .check_i        (w_out.meta_check),
+      .data_o         (w_meta),
+      .syndrome_o     (w_meta_syndrome),
+      .corrected_o    (w_meta_corrected),
+      .uncorrectable_o(w_meta_uncorrectable)
+  );
+
+  // Strobes that cannot be trusted are widened to the whole line, which is poisoned
+  assign w_bad = w_meta_uncorrectable || (|w_uncorrectable);
+  assign w_error = w_bad || w_meta_corrected || (|w_corrected);
+  assign w_poison = w_meta[LINE_BYTES] || w_bad;
+  assign hbm_wstrb_o = w_meta_uncorrectable ? '1 : w_meta[LINE_BYTES-1:0];
+  assign w_fire = hbm_wvalid_o && hbm_wready_i;
+
+  // W POISON
+  // WUSER waits on every granule's decode, too long a path to the port, so it comes from a
+  // register. The register is written every cycle from the decode of the beat the output
+  // register holds in the next cycle, which makes it a pipelined copy of the code word's
+  // verdict rather than a poison bit kept apart from its code.
+  line_data_t                                            w_next_data;
+  logic       [    GRANULES-1:0][GRANULE_CHECK_BITS-1:0] w_next_syndrome;
+  logic       [    GRANULES-1:0]                         w_next_corrected;
+  logic       [    GRANULES-1:0]                         w_next_uncorrectable;
+  logic       [      META_W-1:0]                         w_next_meta;
+  logic       [META_CHECK_W-1:0]                         w_next_meta_syndrome;
+  logic                                                  w_next_meta_corrected;
+  logic                                                  w_next_meta_uncorrectable;
+  logic                                                  w_next_poison;
+  logic                                                  w_poison_q;
+
+  hdc_line_ecc_dec u_w_next_decode (
+      .data_i         (w_next.data),
+      .check_i        (w_next.check),
+      .data_o         (w_next_data),
+      .syndrome_o     (w_next_syndrome),
+      .corrected_o    (w_next_corrected),
+      .uncorrectable_o(w_next_uncorrectable)
+  );
+
+  hdc_secded_dec #(
+      .DATA_W(META_W)
+  ) u_w_next_meta_decode (
+      .data_i         ({w_next.poison, w_next.strb}),
+      .check_i        (w_next.meta_check),
+      .data_o         (w_next_meta),
+      .syndrome_o     (w_next_meta_syndrome),
+      .corrected_o    (w_next_meta_corrected),
+      .uncorrectable_o(w_next_meta_uncorrectable)
+  );
+
+  assign w_next_poison = w_next_meta[LINE_BYTES] || w_next_meta_uncorrectable ||
+      (|w_next_uncorrectable);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_poison_q <= 1'b0;
+    end else begin
+      w_poison_q <= w_load ? w_next_poison : w_poison;
+    end
+  end
+
+  assign hbm_wuser_o = {GRANULES{w_poison_q}};
+
+  // Only the verdict of the next beat is used
+  logic unused_next;
+  assign unused_next = ^{w_next_data, w_next_syndrome, w_next_corrected, w_next_meta[LINE_BYTES-1:0],
+                         w_next_meta_syndrome, w_next_meta_corrected};
+
+  // W QUEUE ERROR REPORT
+  err_event_t err_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_write_q <= '0;
+    end else begin
+      err_write_q.valid <= w_fire && w_error;
+      if (w_fire) begin
+        err_write_q.cls <= w_bad ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
+        err_write_q.src <= ESRC_DMI;
+        err_write_q.unit <= '0;
+        err_write_q.syndrome <= ((|w_corrected) || (|w_uncorrectable)) ? first_syndrome(
+            w_syndrome, w_corrected | w_uncorrectable
+        ) : w_meta_syndrome;
+        err_write_q.addr <= w_out.addr;
+      end
+    end
+  end
+
+  assign err_write_o = err_write_q;
 
   // READY OUT OF RESET
   // RREADY and BREADY stay low while the block is in reset, as every ready output does.
@@ -329,220 +494,32 @@ module hdc_dmi
   end
 
   // READ RETURN
-  // Each reader owns rows of one return RAM (BANK_SLOTS for a bank,
-  // RETURN_SLOTS for the others) and may have a read outstanding only for a
-  // row it holds, so R is never stalled and a reader that is not ready backs
-  // up into its own rows alone. A row is given back when the reader takes the
-  // line. Lines leave a reader's rows in arrival order. A bank can hold back
-  // its head line while it waits for a line buffer, and its write misses
-  // leave buffers free for that line, so it always moves.
-  logic        [ READERS-1:0][CREDIT_W-1:0] credits_q;
-  logic        [ READERS-1:0][  SLOT_W-1:0] tail_q;
-  logic        [ READERS-1:0][  SLOT_W-1:0] head_q;
-  logic        [ READERS-1:0][CREDIT_W-1:0] stored_q;
-  logic        [ READERS-1:0]               out_valid;
-  logic        [ READERS-1:0]               out_ready;
-  logic        [ READERS-1:0]               out_room;
-  logic        [ READERS-1:0]               out_take;
-  hbm_rd_rsp_t [ READERS-1:0]               out_rsp;
-
-  // R beat, registered before it is written, with its row chosen on the way
-  // in so that the address of the wide RAM comes from flops
-  logic                                     r_valid_q;
-  logic        [ READERS-1:0]               r_write_q;
-  logic        [   ROW_W-1:0]               r_row_q;
-  hbm_rd_rsp_t                              r_rsp_q;
-  hbm_client_e                              r_client;
-  logic        [READER_W-1:0]               r_reader;
-  logic        [ READERS-1:0]               r_select;
-  logic        [ READERS-1:0][   ROW_W-1:0] r_row_of;
-  logic        [   ROW_W-1:0]               r_row;
-  hbm_rd_rsp_t                              r_rsp;
-  logic                                     r_take;
+  logic        [READERS-1:0] out_valid;
+  logic        [READERS-1:0] out_ready;
+  hbm_rd_rsp_t [READERS-1:0] out_rsp;
 
   assign hbm_rready_o = active_q;
-  assign r_take = hbm_rvalid_i && hbm_rready_o;
-  assign r_client = hbm_client_e'(hbm_rid_i[HBM_LOCAL_ID_W+:HBM_CLIENT_W]);
 
-  always_comb begin
-    r_reader = READER_W'(READER_HM);
-    r_rsp.id = hbm_rid_i[HBM_LOCAL_ID_W-1:0];
-    case (r_client)
-      HBM_CLIENT_BANK: begin
-        r_reader = READER_W'(hbm_rid_i[TRK_IDX_W+:BANK_W]);
-        r_rsp.id = hbm_local_id_t'(hbm_rid_i[TRK_IDX_W-1:0]);
-      end
-      HBM_CLIENT_BIAS: r_reader = READER_W'(READER_BIAS);
-      default: r_reader = READER_W'(READER_HM);
-    endcase
-  end
-
-  assign r_rsp.poison = (|hbm_ruser_i) || hbm_rresp_i[1];
-  assign r_rsp.data   = hbm_rdata_i;
-
-  always_comb begin
-    r_row = '0;
-    for (int unsigned reader = 0; reader < READERS; reader++) begin
-      r_row = r_row | r_row_of[reader];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_write_q <= '0;
-      r_row_q   <= '0;
-    end else begin
-      r_valid_q <= r_take;
-      r_write_q <= r_take ? r_select : '0;
-      if (r_take) r_row_q <= r_row;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_take) r_rsp_q <= r_rsp;
-  end
-
-  // RETURN RAM READ
-  // The pick is registered before it addresses the RAM, whose address fans
-  // out to every macro. A reader is picked when it has a stored line and its
-  // output queue has room for that line beside the two already on their way,
-  // counting the line it hands over in this cycle.
-  logic        [ READERS-1:0]                  pick_request;
-  logic        [ READERS-1:0]                  pick;
-  logic                                        read_any;
-  logic                                        pick_valid_q;
-  logic        [ READERS-1:0]                  pick_reader_q;
-  logic        [   ROW_W-1:0]                  pick_row_q;
-  logic                                        read_valid_q;
-  logic        [ READERS-1:0]                  read_reader_q;
-  logic        [ READERS-1:0][      ROW_W-1:0] pick_row;
-  logic        [   ROW_W-1:0]                  read_row;
-  logic        [ READERS-1:0][OUT_COUNT_W-1:0] out_count;
-  hbm_rd_rsp_t                                 ram_rdata;
-
-  for (genvar reader = 0; reader < READERS; reader++) begin : gen_pick
-    logic [OUT_COUNT_W+1:0] out_claimed;
-
-    assign out_claimed = (OUT_COUNT_W + 2)'(out_count[reader]) +
-        (OUT_COUNT_W + 2)'(read_valid_q && read_reader_q[reader]) +
-        (OUT_COUNT_W + 2)'(pick_valid_q && pick_reader_q[reader]);
-    assign pick_request[reader] = (stored_q[reader] != '0) &&
-        (out_claimed < (OUT_COUNT_W + 2)'(OUT_DEPTH) + (OUT_COUNT_W + 2)'(out_take[reader]));
-    // Every reader's rows start on a multiple of its row count
-    assign pick_row[reader] = pick[reader] ?
-        (ROW_W'(reader_base(reader)) | ROW_W'(head_q[reader])) : '0;
-  end
-
-  hdc_rr_arb #(
-      .N(READERS)
-  ) u_return_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (pick_request),
-      .gnt_o    (pick),
-      .advance_i(read_any)
+  hdc_dmi_return #(
+      .CFG(CFG)
+  ) u_return (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .issue_i     (rd_accept),
+      .issue_id_i  (rd_winner.id),
+      .issue_addr_i(rd_winner.addr),
+      .room_o      (return_room),
+      .hbm_rvalid_i(hbm_rvalid_i),
+      .hbm_rready_i(hbm_rready_o),
+      .hbm_rid_i   (hbm_rid_i),
+      .hbm_rdata_i (hbm_rdata_i),
+      .hbm_rresp_i (hbm_rresp_i[1]),
+      .hbm_ruser_i (hbm_ruser_i),
+      .out_valid_o (out_valid),
+      .out_ready_i (out_ready),
+      .out_rsp_o   (out_rsp),
+      .err_o       (err_read_o)
   );
-
-  assign read_any = |pick_request;
-
-  always_comb begin
-    read_row = '0;
-    for (int unsigned reader = 0; reader < READERS; reader++) begin
-      read_row = read_row | pick_row[reader];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_valid_q  <= 1'b0;
-      pick_reader_q <= '0;
-      pick_row_q    <= '0;
-      read_valid_q  <= 1'b0;
-      read_reader_q <= '0;
-    end else begin
-      pick_valid_q  <= read_any;
-      pick_reader_q <= pick;
-      if (read_any) pick_row_q <= read_row;
-      read_valid_q  <= pick_valid_q;
-      read_reader_q <= pick_reader_q;
-    end
-  end
-
-  hdc_ram_1r1w #(
-      .DEPTH(RETURN_ROWS),
-      .WIDTH($bits(hbm_rd_rsp_t))
-  ) u_return_ram (
-      // The reset terms keep a random start state, seen at the first edge of reset before
-      // the flops clear, from reaching outside the rows.
-      .clk_i  (clk_i),
-      .re_i   (pick_valid_q && rst_ni),
-      .raddr_i(pick_row_q),
-      .rdata_o(ram_rdata),
-      .we_i   (r_valid_q && rst_ni),
-      .waddr_i(r_row_q),
-      .wdata_i(r_rsp_q)
-  );
-
-  // PER-READER STATE AND OUTPUT QUEUES
-  for (genvar reader = 0; reader < READERS; reader++) begin : gen_return
-    localparam logic [SLOT_W-1:0] SLOT_MASK = SLOT_W'(reader_slots(reader) - 1);
-    logic              write_here;
-    logic              read_here;
-    logic              issued_here;
-    logic [SLOT_W-1:0] tail_next;
-
-    assign write_here  = r_write_q[reader];
-    assign read_here   = read_any && pick[reader];
-    assign issued_here = rd_accept[reader];
-
-    // A beat taken now lands behind the one written now
-    assign tail_next = write_here ? ((tail_q[reader] + 1'b1) & SLOT_MASK) : tail_q[reader];
-    assign r_select[reader] = (r_reader == READER_W'(reader));
-    assign r_row_of[reader] = r_select[reader] ?
-        (ROW_W'(reader_base(reader)) | ROW_W'(tail_next)) : '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        credits_q[reader] <= CREDIT_W'(reader_slots(reader));
-        tail_q[reader]    <= '0;
-        head_q[reader]    <= '0;
-        stored_q[reader]  <= '0;
-      end else begin
-        if (issued_here && !out_take[reader]) begin
-          credits_q[reader] <= credits_q[reader] - 1'b1;
-        end else if (out_take[reader] && !issued_here) begin
-          credits_q[reader] <= credits_q[reader] + 1'b1;
-        end
-        tail_q[reader] <= tail_next;
-        if (read_here) head_q[reader] <= (head_q[reader] + 1'b1) & SLOT_MASK;
-        if (write_here && !read_here) begin
-          stored_q[reader] <= stored_q[reader] + 1'b1;
-        end else if (read_here && !write_here) begin
-          stored_q[reader] <= stored_q[reader] - 1'b1;
-        end
-      end
-    end
-
-    assign return_room[reader] = (credits_q[reader] != '0);
-
-    hdc_fifo #(
-        .T    (hbm_rd_rsp_t),
-        .DEPTH(OUT_DEPTH)
-    ) u_out_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (read_valid_q && read_reader_q[reader]),
-        .in_ready_o (out_room[reader]),
-        .in_data_i  (ram_rdata),
-        .out_valid_o(out_valid[reader]),
-        .out_ready_i(out_ready[reader]),
-        .out_data_o (out_rsp[reader]),
-        .count_o    (out_count[reader])
-    );
-
-    assign out_take[reader] = out_valid[reader] && out_ready[reader];
-  end
 
   // CLIENT RESPONSES
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_rsp
@@ -643,51 +620,17 @@ module hdc_dmi
   `HDC_ASSERT_STABLE(aw_stable_a, hbm_awvalid_o, hbm_awready_i, {hbm_awid_o, hbm_awaddr_o})
   `HDC_ASSERT_STABLE(w_stable_a, hbm_wvalid_o, hbm_wready_i, {hbm_wdata_o, hbm_wstrb_o, hbm_wuser_o
                      })
-  `HDC_ASSERT_NEVER(read_to_victim_a, r_take && (r_client == HBM_CLIENT_VICTIM))
   `HDC_ASSERT_NEVER(write_rsp_to_bank_a, b_valid_q && (b_client == HBM_CLIENT_BANK))
-  if (BANKS < MAX_BANKS) begin : gen_bank_range_check
-    `HDC_ASSERT_NEVER(read_rsp_bank_range_a,
-                      r_take && (r_client == HBM_CLIENT_BANK) &&
-        (hbm_rid_i[TRK_IDX_W+:BANK_W] >= bank_id_t'(BANKS)))
-  end
   `HDC_ASSERT_KNOWN(axi_valid_known_a, {hbm_arvalid_o, hbm_awvalid_o, hbm_wvalid_o, hbm_rready_o,
                                         hbm_bready_o})
+  `HDC_ASSERT_NEVER(w_spare_alone_a, w_spare_valid_q && !w_out_valid_q)
+  `HDC_ASSERT_NEVER(w_poison_stale_a, hbm_wvalid_o && (w_poison_q != w_poison))
+  `HDC_COVER(w_corrected_c, err_write_o.valid && (err_write_o.cls == ERR_CORRECTABLE))
+  `HDC_COVER(w_uncorrectable_c, err_write_o.valid && (err_write_o.cls == ERR_UNCORRECTABLE))
 
-
-  // Every return row of a reader is free, reserved by a read, or holds its line
-  for (genvar reader = 0; reader < READERS; reader++) begin : gen_return_checks
-    logic [  CREDIT_W:0] outstanding_q;
-    logic [CREDIT_W+2:0] rows_held;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        outstanding_q <= '0;
-      end else begin
-        outstanding_q <= outstanding_q + (CREDIT_W + 1)'(rd_accept[reader]) -
-            (CREDIT_W + 1)'(r_take && (r_reader == READER_W'(reader)));
-      end
-    end
-
-    assign rows_held = (CREDIT_W + 3)'(credits_q[reader]) + (CREDIT_W + 3)'(outstanding_q) +
-        (CREDIT_W + 3)'(r_write_q[reader]) +
-        (CREDIT_W + 3)'(stored_q[reader]) +
-        (CREDIT_W + 3)'(pick_valid_q && pick_reader_q[reader]) +
-        (CREDIT_W + 3)'(read_valid_q && read_reader_q[reader]) +
-        (CREDIT_W + 3)'(out_count[reader]);
-
-    `HDC_ASSERT(return_rows_a, rows_held == (CREDIT_W + 3)'(reader_slots(reader)))
-    `HDC_ASSERT_NEVER(out_overflow_a, read_valid_q && read_reader_q[reader] && !out_room[reader])
-    `HDC_ASSERT_NEVER(return_without_row_a, rd_accept[reader] && credits_q[reader] == '0)
+  for (genvar reader = 0; reader < READERS; reader++) begin : gen_reader_covers
     `HDC_COVER(reader_out_of_rows_c, rd_request[reader] && !return_room[reader])
-    if (reader < BANKS) begin : gen_bank_cover
-      `HDC_COVER(bank_past_eight_reads_c, outstanding_q > (CREDIT_W + 1)'(RETURN_SLOTS))
-    end
   end
-
-  `HDC_ASSERT(return_one_pick_a, $onehot0(pick))
-  `HDC_ASSERT(return_one_write_a, $onehot0(r_write_q) && (r_valid_q == (|r_write_q)))
-  `HDC_COVER(return_passes_stalled_c, (|(out_valid & ~out_ready)) && read_any)
-  `HDC_COVER(poison_in_c, hbm_rvalid_i && (|hbm_ruser_i))
 `endif
 
 endmodule

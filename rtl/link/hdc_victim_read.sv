@@ -66,6 +66,20 @@ module hdc_victim_read
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef logic [ENTRY_W-1:0] entry_t;
+
+  // Write-back queue entry, the word exactly as the data RAM gave it
+  typedef struct packed {
+    line_addr_t   addr;
+    vb_idx_t      idx;
+    victim_word_t word;
+  } hbm_entry_t;
+
+  // Write-back line error, waiting for the EVICT report register
+  typedef struct packed {
+    vb_idx_t                       idx;
+    logic                          uncorrectable;
+    logic [GRANULE_CHECK_BITS-1:0] syndrome;
+  } hbm_report_t;
   typedef logic [DIRTY_W-1:0] dirty_addr_t;
   typedef logic [OUT_COUNT_W-1:0] out_count_t;
 
@@ -220,8 +234,8 @@ module hdc_victim_read
       read_syndrome, decode_corrected_o | decode_uncorrectable_o
   );
 
-  // Host lines are reported as they leave the EVICT queue
-  assign decode_valid_o = read_valid_q && !read_to_host_q;
+  // Host and write-back lines are reported as they leave their queues
+  assign decode_valid_o = read_valid_q && read_to_snoop_q;
   assign decode_entry_o = read_entry_q;
 
   assign snoop_valid_o = read_valid_q && read_to_snoop_q;
@@ -261,7 +275,12 @@ module hdc_victim_read
       .count_o    (host_count)
   );
 
-  assign d2h_data_valid_o = evict_head_valid && !read_hold_i;
+  // A write-back report waiting for the report register holds EVICT lines back
+  logic        hbm_report_wait;
+  logic        hbm_report_post;
+  hbm_report_t hbm_report_head;
+
+  assign d2h_data_valid_o = evict_head_valid && !read_hold_i && !hbm_report_wait;
   assign host_pop = d2h_data_valid_o && d2h_data_ready_i;
 
   // EVICT DECODE
@@ -295,8 +314,9 @@ module hdc_victim_read
       evict_valid_q        <= 1'b0;
       evict_report_valid_q <= 1'b0;
     end else begin
-      evict_valid_q        <= host_pop;
-      evict_report_valid_q <= host_pop && ((|evict_corrected) || (|evict_uncorrectable));
+      evict_valid_q <= host_pop;
+      evict_report_valid_q <= (host_pop && ((|evict_corrected) || (|evict_uncorrectable))) ||
+          hbm_report_post;
     end
   end
 
@@ -306,6 +326,12 @@ module hdc_victim_read
       evict_q.tag <= {TAG_SRC_VICTIM, 3'b000, evict_head.idx};
       evict_q.poison <= evict_poison_bit || (|evict_uncorrectable) || contain_i;
       evict_q.data <= evict_data;
+    end
+    if (hbm_report_post) begin
+      evict_report_idx_q <= hbm_report_head.idx;
+      evict_report_uncorrectable_q <= hbm_report_head.uncorrectable;
+      evict_report_syndrome_q <= hbm_report_head.syndrome;
+    end else if (host_pop) begin
       evict_report_idx_q <= evict_head.idx;
       evict_report_uncorrectable_q <= |evict_uncorrectable;
       evict_report_syndrome_q <= first_syndrome(
@@ -323,36 +349,118 @@ module hdc_victim_read
   assign evict_err_syndrome_o = evict_report_syndrome_q;
 
   // WRITE-BACK QUEUE
-  hbm_wr_req_t hbm_out;
-  logic        hbm_push;
-  logic        hbm_push_ready;
-  logic        hbm_fire;
-  out_count_t  hbm_count;
+  // Lines wait for the device memory interface as the RAM gave them and are corrected as they
+  // leave, as EVICT lines are. The report of a corrected line waits for the EVICT report
+  // register, and its place in the queue is given back only when the report is posted.
+  hbm_entry_t hbm_in;
+  hbm_entry_t hbm_head;
+  logic       hbm_push;
+  logic       hbm_push_ready;
+  logic       hbm_fire;
+  logic       hbm_release;  // a line without a report leaves
+  out_count_t hbm_count;
 
   assign hbm_push = read_valid_q && !read_to_host_q && !read_to_snoop_q;
 
-  assign hbm_out.id = hbm_local_id_t'(idx_of(read_entry_q));
-  assign hbm_out.addr = addr_i[dirty_addr_t'(read_entry_q)] - {devmem_base_i, {PAGE_LINE_W{1'b0}}};
-  assign hbm_out.poison = read_poison;
-  assign hbm_out.mask = '1;
-  assign hbm_out.data = read_data;
+  assign hbm_in.addr = addr_i[dirty_addr_t'(read_entry_q)];
+  assign hbm_in.idx = idx_of(read_entry_q);
+  assign hbm_in.word = ram_rdata;
 
-  hdc_fifo #(
-      .T    (hbm_wr_req_t),
-      .DEPTH(OUT_DEPTH)
+  // A skid register of two places, so the head is decoded straight from flops
+  hdc_skid #(
+      .T(hbm_entry_t)
   ) u_hbm_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (hbm_push),
       .in_ready_o (hbm_push_ready),
-      .in_data_i  (hbm_out),
+      .in_data_i  (hbm_in),
       .out_valid_o(hbm_wr_valid_o),
       .out_ready_i(hbm_wr_ready_i),
-      .out_data_o (hbm_wr_o),
-      .count_o    (hbm_count)
+      .out_data_o (hbm_head)
   );
 
-  assign hbm_fire = hbm_wr_valid_o && hbm_wr_ready_i;
+  assign hbm_count = out_count_t'(hbm_wr_valid_o) + out_count_t'(!hbm_push_ready);
+
+  assign hbm_fire  = hbm_wr_valid_o && hbm_wr_ready_i;
+
+  // WRITE-BACK DECODE
+  line_data_t                                        hbm_data;
+  logic                                              hbm_poison_bit;
+  logic       [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] hbm_syndrome;
+  logic       [GRANULES-1:0]                         hbm_corrected;
+  logic       [GRANULES-1:0]                         hbm_uncorrectable;
+  logic                                              hbm_error;
+
+  hdc_line_pecc_dec u_hbm_decode (
+      .data_i         (hbm_head.word.data),
+      .poison_i       (hbm_head.word.poison),
+      .check_i        (hbm_head.word.check),
+      .data_o         (hbm_data),
+      .poison_o       (hbm_poison_bit),
+      .syndrome_o     (hbm_syndrome),
+      .corrected_o    (hbm_corrected),
+      .uncorrectable_o(hbm_uncorrectable)
+  );
+
+  assign hbm_error = (|hbm_corrected) || (|hbm_uncorrectable);
+
+  // Containment is taken in the first cycle a line is shown and held while it waits
+  logic hbm_shown_q;
+  logic hbm_contain_q;
+  logic hbm_contain;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hbm_shown_q   <= 1'b0;
+      hbm_contain_q <= 1'b0;
+    end else begin
+      hbm_shown_q <= hbm_wr_valid_o && !hbm_wr_ready_i;
+      if (hbm_wr_valid_o && !hbm_shown_q) hbm_contain_q <= contain_i;
+    end
+  end
+
+  assign hbm_contain = hbm_shown_q ? hbm_contain_q : contain_i;
+
+  assign hbm_wr_o.id = hbm_local_id_t'(hbm_head.idx);
+  // The device memory offset is taken on the way out, off the path from the read port
+  assign hbm_wr_o.addr = hbm_head.addr - {devmem_base_i, {PAGE_LINE_W{1'b0}}};
+  assign hbm_wr_o.poison = hbm_poison_bit || (|hbm_uncorrectable) || hbm_contain;
+  assign hbm_wr_o.mask = '1;
+  assign hbm_wr_o.data = hbm_data;
+
+  // WRITE-BACK REPORTS
+  // A report is normally posted in the cycle after its line leaves, long before the write
+  // response frees the entry. Only while the error queue stays short of room for about as long
+  // as the HBM write takes can the entry be freed and given a new line first, and the event then
+  // carries the new address.
+  hbm_report_t hbm_report_in;
+  logic        hbm_report_push;
+  logic        hbm_report_ready;
+  out_count_t  hbm_report_count;
+
+  assign hbm_report_push = hbm_fire && hbm_error;
+  assign hbm_report_in.idx = hbm_head.idx;
+  assign hbm_report_in.uncorrectable = |hbm_uncorrectable;
+  assign hbm_report_in.syndrome = first_syndrome(hbm_syndrome, hbm_corrected | hbm_uncorrectable);
+
+  hdc_fifo #(
+      .T    (hbm_report_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_hbm_report_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (hbm_report_push),
+      .in_ready_o (hbm_report_ready),
+      .in_data_i  (hbm_report_in),
+      .out_valid_o(hbm_report_wait),
+      .out_ready_i(hbm_report_post),
+      .out_data_o (hbm_report_head),
+      .count_o    (hbm_report_count)
+  );
+
+  assign hbm_report_post = hbm_report_wait && !read_hold_i;
+  assign hbm_release = hbm_fire && !hbm_error;
 
   // A host line gives back its place in the queue as it leaves
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -361,7 +469,8 @@ module hdc_victim_read
       hbm_reserved_q  <= '0;
     end else begin
       host_reserved_q <= host_reserved_q + out_count_t'(host_read_go) - out_count_t'(host_pop);
-      hbm_reserved_q  <= hbm_reserved_q + out_count_t'(hbm_read_go) - out_count_t'(hbm_fire);
+      hbm_reserved_q  <= hbm_reserved_q + out_count_t'(hbm_read_go) - out_count_t'(hbm_release) -
+          out_count_t'(hbm_report_post);
     end
   end
 
@@ -370,7 +479,12 @@ module hdc_victim_read
   `HDC_ASSERT_NEVER(host_queue_overflow_a, host_push && !host_push_ready)
   `HDC_ASSERT_NEVER(hbm_queue_overflow_a, hbm_push && !hbm_push_ready)
   `HDC_ASSERT(host_reserved_a, 32'(host_reserved_q) <= OUT_DEPTH && host_reserved_q >= host_count)
-  `HDC_ASSERT(hbm_reserved_a, 32'(hbm_reserved_q) <= OUT_DEPTH && hbm_reserved_q >= hbm_count)
+  `HDC_ASSERT(
+      hbm_reserved_a,
+      32'(hbm_reserved_q) <= OUT_DEPTH && 32'(hbm_reserved_q) >= 32'(hbm_count) + 32'(hbm_report_count))
+  `HDC_ASSERT_NEVER(hbm_report_overflow_a, hbm_report_push && !hbm_report_ready)
+  `HDC_ASSERT_NEVER(report_collision_a, hbm_report_post && host_pop)
+  `HDC_ASSERT_STABLE(hbm_out_stable_a, hbm_wr_valid_o, hbm_wr_ready_i, hbm_wr_o)
   `HDC_ASSERT_NEVER(read_two_a, host_read_go && hbm_read_go)
   `HDC_ASSERT_NEVER(read_held_a, read_hold_i && read_issue)
   `HDC_ASSERT_NEVER(snoop_read_range_a, snoop_go_o && (32'(snoop_entry_i) >= DIRTY))
@@ -380,8 +494,12 @@ module hdc_victim_read
   `HDC_COVER(evict_queue_full_c, host_count == out_count_t'(OUT_DEPTH))
   `HDC_COVER(evict_corrected_c, evict_report_valid_q && !evict_report_uncorrectable_q)
   `HDC_COVER(evict_uncorrectable_c, evict_report_valid_q && evict_report_uncorrectable_q)
+  `HDC_COVER(hbm_report_waits_c, hbm_report_wait && read_hold_i)
+  `HDC_COVER(hbm_corrected_c, hbm_report_push && !hbm_report_in.uncorrectable)
+  `HDC_COVER(hbm_uncorrectable_c, hbm_report_push && hbm_report_in.uncorrectable)
 `endif
 
   `HDC_ASSERT_INIT(dirty_count_a, DIRTY >= 2 && DIRTY <= ENTRIES)
+  `HDC_ASSERT_INIT(hbm_queue_depth_a, OUT_DEPTH == 2)
 
 endmodule

@@ -6,6 +6,7 @@ rtl/link/hdc_link.sv
 rtl/link/hdc_victim_grant.sv
 rtl/link/hdc_victim_read.sv
 rtl/link/hdc_victim_buf.sv
+rtl/link/hdc_dmi_return.sv
 rtl/link/hdc_dmi.sv
 rtl/link/hdc_flip_queue.sv
 rtl/link/hdc_flip_seq.sv

@@ -498,7 +498,8 @@ package hdc_pkg;
     ESRC_SCRUB    = 4'd9,
     ESRC_BIAS_HBM = 4'd10,
     ESRC_SNOOP    = 4'd11,  // snoop data buffer
-    ESRC_HOSTMEM  = 4'd12   // host memory engine line buffer
+    ESRC_HOSTMEM  = 4'd12,  // host memory engine line buffer
+    ESRC_DMI      = 4'd13   // device memory interface return RAM and W queue
   } err_src_e;
 
   typedef struct packed {

@@ -167,7 +167,7 @@ module hdc_top
 
   localparam int unsigned BANKS = CFG.banks;
   localparam int unsigned VB_ENTRIES = CFG.dirty_victims + CFG.clean_notices;
-  localparam int unsigned ERR_SOURCES = 2 * BANKS + PORTS + 5;
+  localparam int unsigned ERR_SOURCES = 2 * BANKS + PORTS + 7;
 
   // RESET
   logic rst_n;
@@ -737,6 +737,8 @@ module hdc_top
   hbm_wr_req_t hm_hbm_wr;
   logic        hm_hbm_wr_rsp_valid;
   hbm_wr_rsp_t hm_hbm_wr_rsp;
+  err_event_t  dmi_read_err;
+  err_event_t  dmi_write_err;
 
   hdc_dmi #(
       .CFG(CFG)
@@ -806,7 +808,9 @@ module hdc_top
       .hbm_rdata_i        (hbm_rdata_i),
       .hbm_rresp_i        (hbm_rresp_i),
       .hbm_rlast_i        (hbm_rlast_i),
-      .hbm_ruser_i        (hbm_ruser_i)
+      .hbm_ruser_i        (hbm_ruser_i),
+      .err_read_o         (dmi_read_err),
+      .err_write_o        (dmi_write_err)
   );
 
   // HOST MEMORY ENGINE
@@ -946,7 +950,8 @@ module hdc_top
   // ERROR LOG
   err_event_t [ERR_SOURCES-1:0] err_events;
 
-  assign err_events = {snp_err, hm_err, bias_err, vb_err, link_err, port_err, bank_err_data, bank_err_tag};
+  assign err_events = {dmi_write_err, dmi_read_err, snp_err, hm_err, bias_err, vb_err, link_err,
+                       port_err, bank_err_data, bank_err_tag};
 
   hdc_err_log #(
       .SOURCES(ERR_SOURCES)
