@@ -77,7 +77,8 @@ enum ErrSource : unsigned {
   kSrcHost = 8,
   kSrcBiasHbm = 10,
   kSrcSnoop = 11,
-  kSrcHostMem = 12
+  kSrcHostMem = 12,
+  kSrcDmi = 13
 };
 
 // BIAS FLIPS
