@@ -568,6 +568,22 @@ and two sources can report in one cycle.
        without a credit, retirement
      - Errors inside the block, second review row 7
      - Passes
+   * - ``link_dmi_ecc_{large,small}``
+     - Single and double flips of data, check, strobe and poison bits in
+       return RAM rows (through the RAM hook) and in W queue entries (by
+       force), while a bank or HBM holds the data back
+     - Corrected data, poison, and each event's class, source, syndrome and
+       HBM address against the test's own Hsiao code
+     - Errors inside the block (device memory interface)
+     - Passes
+   * - ``link_victim_hbm_queue_{large,small}``
+     - Device-bias dirty victims held in the HBM write-back queue while HBM
+       holds AWREADY or WREADY low, with single and double flips of the
+       queue entries
+     - Corrected data, poison in WUSER, and each event's class, source,
+       syndrome and address against the test's own Hsiao code
+     - Errors inside the block (victim data)
+     - Passes
    * - ``link_dmi_{large,small}``
      - Random reads and writes from every client against an AXI4 slave model
        with latency up to 200 cycles, responses in any order, poisoned
