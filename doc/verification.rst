@@ -578,8 +578,8 @@ and two sources can report in one cycle.
      - Passes
    * - ``link_victim_hbm_queue_{large,small}``
      - Device-bias dirty victims held in the HBM write-back queue while HBM
-       holds AWREADY or WREADY low, with single and double flips of the
-       queue entries
+       holds its ready low, with single and double flips of the queue
+       entries
      - Corrected data, poison in WUSER, and each event's class, source,
        syndrome and address against the test's own Hsiao code
      - Errors inside the block (victim data)
