@@ -125,8 +125,8 @@ bool Env::line_quiet(uint64_t line) const {
 
 bool Env::pass_since(uint64_t line, uint64_t cycle) const {
   for (const auto& entry : snoops_)
-    if (entry.second.addr == line && entry.second.state == Snoop::kDone && !entry.second.victim &&
-        entry.second.done_cycle >= cycle)
+    if (entry.second.addr == line && entry.second.answer_cycle && !entry.second.victim &&
+        entry.second.op != kSnpCur && entry.second.answer_cycle >= cycle)
       return true;
   for (const auto& entry : ss_)
     if (entry.second.addr == line && entry.second.write && entry.second.rsp_cycle >= cycle) return true;
@@ -451,6 +451,7 @@ void Env::snoop_answer(Snoop& snp) {
   unsigned rsp = t.snp_rsp_op_o;
   bool data = t.snp_rsp_data_o;
   snp.rsp = rsp;
+  snp.answer_cycle = cycle_;
   snp.forwards = data;
   snp.strict = line_quiet(snp.addr);
   snp.expect = model->arch(snp.addr);
@@ -497,8 +498,11 @@ void Env::snoop_answer(Snoop& snp) {
       chk.error("snoop %s line %llx answered %s, expected %s for a line in %s", snp_name(snp.op),
                 (unsigned long long)snp.addr, rsp_name(rsp), rsp_name(snoop_table(state, snp.op).rsp),
                 state_name(state));
-    else
+    else if (snp.op != kSnpCur)  // HP-T-09, even where the answer fits an S and an E line
       model->set_state(snp.addr, next);
+    chk.debug("snoop %llu line %llx answered %s, strict %d, model state %s, now %s", (unsigned long long)snp.id,
+              (unsigned long long)snp.addr, rsp_name(rsp), snp.strict, state_name(state),
+              state_name(model->state(snp.addr)));
   }
   snp.state = data ? Snoop::kData : Snoop::kDone;
   if (!data) snp.done_cycle = cycle_;
@@ -602,6 +606,36 @@ void Env::ss_finish(SelfSnoop& ss) {
               (unsigned long long)ss.addr, ss.m_data);
   model->write_back(ss.addr, written.data, written.poison);
   model->set_state(ss.addr, kStateI);
+
+  // Earlier port writes of the line that waited for a tracker may have been
+  // passed (BI-E-08). They were, unless the M line or a victim already held them.
+  const Op* last_earlier = nullptr;
+  uint64_t first_earlier = 0;
+  if (const auto* queue = model->pending(ss.addr)) {
+    for (uint64_t seq : *queue) {
+      const Op& op = ops_.at(seq);
+      if (!op.write || op.accept_cycle >= ss.accept_cycle) continue;
+      if (!last_earlier) first_earlier = seq;
+      last_earlier = &op;
+    }
+  }
+  if (last_earlier && !ss.vb_at_accept && !(ss.m_data && ss.result.data == last_earlier->expect.data)) {
+    chk.debug("self-snoop write of line %llx passed op %llu", (unsigned long long)ss.addr,
+              (unsigned long long)first_earlier);
+    LineValue value = model->memory(ss.addr);
+    bool replay = false;
+    for (uint64_t seq : *model->pending(ss.addr)) {
+      Op& op = ops_.at(seq);
+      replay = replay || seq == first_earlier;
+      if (!replay) continue;
+      if (op.write) {
+        hdc::merge(value.data, op.wdata, op.mask);
+        value.poison = op.partial ? (value.poison || op.wpoison) : op.wpoison;
+      }
+      op.expect = value;
+    }
+    model->arch(ss.addr) = value;
+  }
   ss.state = SelfSnoop::kLocked;
   ss.unlock_at = cycle_ + rng.range(ss_unlock_min, ss_unlock_max);
 }

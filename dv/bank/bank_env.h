@@ -82,6 +82,7 @@ struct Snoop {
   uint64_t addr = 0;
   uint64_t not_before = 0;
   uint64_t accept_cycle = 0;
+  uint64_t answer_cycle = 0;  // answered from the cache
   uint64_t done_cycle = 0;
   int must_wait = -1;     // tracker with GO before the accept and no data yet
   unsigned park_trk = 0;

@@ -52,4 +52,4 @@ BANK_DIRECTED += self-snoop-parked fixup-full replay-younger-write snoop-parked-
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))
-$(foreach size,large small,$(eval $(call bank_test,random-mix,$(size),4,s4)))
+$(foreach size,large small,$(foreach seed,1 2 4 7,$(eval $(call bank_test,random-mix,$(size),$(seed),s$(seed)))))

@@ -103,7 +103,7 @@ package hdc_bank_pkg;
   // Tracker state seen by stage 5 and the install pass
   typedef struct packed {
     logic                busy;
-    logic                holds_snoop;  // GO held for an install, or a lock
+    logic                holds_snoop;  // GO held for an install, or a write lock
     trk_kind_e           kind;
     logic                is_write;
     logic                install;      // the pass writes the tag row

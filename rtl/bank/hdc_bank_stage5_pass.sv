@@ -314,6 +314,9 @@ module hdc_bank_stage5_pass
 
   // CHECKS
   `HDC_ASSERT_NEVER(snoop_parks_a, park_o && op.kind == BOP_SNOOP)
+  `HDC_ASSERT_NEVER(snoop_waits_on_device_line_a,
+                    snp_rsp_valid_o && snp_rsp_o.result == SNR_WAIT &&
+                    view_i.kind == TRK_SELF_SNOOP)
   `HDC_ASSERT_NEVER(answer_and_park_a,
                     (snp_rsp_valid_o || ss_rsp_valid_o || maint_done_o) && park_o)
   `HDC_ASSERT_NEVER(port_kind_a,

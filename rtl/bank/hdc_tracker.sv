@@ -280,8 +280,8 @@ module hdc_tracker
 
   always_comb begin
     view_o.busy = busy_q;
-    view_o.holds_snoop = busy_q && ((kind_q inside {TRK_WRITE_LOCK, TRK_SELF_SNOOP}) ||
-                                    (needs_go && go_q && install_tag));
+    // A self-snoop lock holds a device-bias line, which a snoop answers at once
+    view_o.holds_snoop = busy_q && ((kind_q == TRK_WRITE_LOCK) || (needs_go && go_q && install_tag));
     view_o.kind = kind_q;
     view_o.is_write = is_write;
     view_o.install = install_tag;
