@@ -854,8 +854,9 @@ when it leaves stage 5, or later when its data is read:
   clean-evict notices), which in the small build differs from the victim tag
   numbering that grants and allocations use (notices from 16).
 - ``SNR_WAIT`` names the tracker the snoop must wait for (GO held and not yet
-  installed, or a write or self-snoop lock), and the bank has changed
-  nothing. The snoop engine issues the snoop again after a
+  installed, or a write lock), and the bank has changed nothing. A snoop of
+  a line under a self-snoop lock is a snoop of a device-bias line and is
+  answered RspIHitI at once. The snoop engine issues the snoop again after a
   ``release_valid_o`` pulse for that tracker in the same cycle as the answer
   or later.
 - ``SNR_RETRY`` means an older action on the set replayed the snoop. It is

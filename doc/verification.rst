@@ -206,7 +206,7 @@ Every bank test checks, besides its own checks:
   RspIHitI), RspIHitI for every device-bias line, and the data and poison of
   a forwarded line;
 - ``SNR_WAIT`` only while a tracker of the line holds GO-S, GO-E or GO-M and
-  installs, or a write or self-snoop lock is possible, and never an answer
+  installs, or a write lock is possible, and never an answer
   from the cache while a tracker of the line has had GO since an earlier
   cycle and not yet its data (HP-E-14);
 - ``SNR_VICTIM`` only for an entry that holds the line in the victim view, or
@@ -480,7 +480,7 @@ Every bank test checks, besides its own checks:
        patrol, a CleanEvict for the clean line and poison for the dirty one
      - Patrol scrubber
      - Passes
-   * - ``bank-random-mix-{large,small}-s4``
+   * - ``bank-random-mix-{large,small}-s{1,2,4,7}``
      - The random traffic with snoops, self-snoops of quiet device-bias
        lines, flushes by line and by way, and scrub passes mixed in
      - The common checks above
