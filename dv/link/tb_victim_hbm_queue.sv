@@ -529,6 +529,14 @@ module tb_victim_hbm_queue;
     $asserton(0, dut.hbm_stable_a);
     check(lines_seen == ROUND_LINES * round, "a line left while HBM held ready low");
 
+    // Containment rising while the head line is shown keeps that line as it was
+    // shown, and reaches every line shown after it
+    if (round % 8 == 3) begin
+      contain = 1'b1;
+      for (int line = 1; line < int'(ROUND_LINES); line++) victims[line_idx[line]].contained = 1;
+      repeat ($urandom_range(1, 4)) @(negedge clk);
+    end
+
     // HBM takes the lines, with gaps
     lines_out = 0;
     for (int waited = 0; waited < int'(WAIT_LIMIT) && !lines_out; waited++) begin
