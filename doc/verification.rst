@@ -579,9 +579,10 @@ and two sources can report in one cycle.
    * - ``link_victim_hbm_queue_{large,small}``
      - Device-bias dirty victims held in the HBM write-back queue while HBM
        holds its ready low, with single and double flips of the queue
-       entries
-     - Corrected data, poison in WUSER, and each event's class, source,
-       syndrome and address against the test's own Hsiao code
+       entries, and containment raised while the head line is shown
+     - Corrected data, poison in WUSER (a line shown before containment
+       rose keeps its poison), and each event's class, source, syndrome
+       and address against the test's own Hsiao code
      - Errors inside the block (victim data)
      - Passes
    * - ``link_dmi_{large,small}``

@@ -86,9 +86,9 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | flip time, large build, idle page, to device and to host bias | reported | 835 and 131 cycles | make test (top_flip_time_large) |
 | flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,006 and 388 cycles | make test (top_flip_time_large) |
 | device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 22.8 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
-| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | large -265 ps, small -139 ps | make synth |
-| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | large -462 ps (26,779 failing endpoints), small -325 ps (1,118) | make synth |
-| cells and area, macros included, before layout | reported | large 1,778,239 cells, 729,181 um2; small 540,887 cells, 166,430 um2 | make synth |
+| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | large -264 ps, small -127 ps | make synth |
+| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | large -373 ps (25,281 failing endpoints), small -369 ps (1,961) | make synth |
+| cells and area, macros included, before layout | reported | large 1,876,032 cells, 744,759 um2; small 585,021 cells, 175,047 um2 | make synth |
 
 The synthesis figures are the synthesis tool's estimate before layout, with
 10% of the period held back for layout (`syn/README.rst`). Both builds miss
@@ -139,9 +139,11 @@ Every test of `make test` passes except the two listed in
 Targets missed and features not complete:
 
 - Timing. Both builds miss 1876 ps at the slow corner in synthesis, after
-  two rounds of fixes in the RTL (SYNTH_FIGURES). The worst paths left are
-  stage 5 of the bank to the wait buffer's park insert (tail and
-  predecessor registers), stage 5 to the data RAM's write data in the small
+  two rounds of fixes in the RTL (large -264 ps, small -127 ps, the tool's
+  estimate before layout, `make synth`; the first round left -448 ps and
+  -474 ps). The worst paths left are stage 5 of the bank and the wait
+  buffer's own leave index to its park insert (tail, predecessor and
+  ahead registers), stage 5 to the data RAM's write data in the small
   build, the ingress reorder buffer's free-slot choice and order list, the
   AXI address inputs of the ingress, the host memory port's request valids,
   and the bias unit's answer. The synthesis report picks out the paths that
