@@ -1519,8 +1519,8 @@ updates its output, and a test watches the rows it flipped.
 ``top_flip_time`` reports the flip of an idle page and of a page with 64
 dirty lines, each way, in cycles from the FLIP_CMD write to ``irq_done_o``.
 In the small build, with the host answering after about 60 cycles, an idle
-page took 2,794 cycles to device bias and 275 to host bias, and a page of 64
-dirty lines 3,606 and 1,234 cycles. The large build's figures are in the
+page took 2,795 cycles to device bias and 276 to host bias, and a page of 64
+dirty lines 3,567 and 1,252 cycles. The large build's figures are in the
 README.
 
 The status above is from one run of both builds.
@@ -1673,8 +1673,24 @@ for the units they left: three for the snoop engine and two each for the
 host memory engine, the victim buffer, the device memory interface, the
 flip sequencer, the bias unit and the bank. Row 56 of that draw (a
 generate loop one pass past its end) does not build, and left the table
-through ``mutate.py prune --check-build``. The table holds 49 rows, 27 in
-control logic and 22 in data paths, and every unit runs in CI.
+through ``mutate.py prune --check-build``.
+
+The protection of the device memory interface's return RAM and of the snoop
+engine's output queue rewrote the lines of rows 38, 57 and 63, which left
+the table. A fourth draw (seed 4) added 15 rows over the new and changed
+modules: three for the device memory interface and two each for the snoop
+engine's data path, the host memory engine's tracker allocation, the link's
+D2H side, the ingress drain bitmaps, the bank's back end and the victim
+buffer's read side. Row 71 of that draw (a generate loop one pass past its
+end) does not build and left through ``mutate.py prune --check-build``. Row
+82 (the bank's fatal flag) passed the bank's random tests and row 81 (the
+response-room give-back of a read parked from the data stages) passed them
+too, so ``bank-tag-ecc-large`` and ``bank-ecc-granule-large`` were added to
+them, and each kills its row. Row 83 (the reset of the write-back queue's
+containment latch, inverted) passed the victim buffer tests until
+``link_victim_hbm_queue`` raised containment while a line is shown. The
+table holds 60 rows, 32 in control logic and 28 in data paths, and every
+unit runs in CI.
 
 Row 32 (the fatal flag of a tag row with one bad way) passed the bank's
 random tests and is killed by ``top_tag_uncorrectable_small``, which
@@ -1696,7 +1712,7 @@ random tests and is killed by ``top_tag_uncorrectable_small``, which
   clears the flag on release and the arbiter sets it again at stage 1. This
   too is argued in the table and counted as equivalent without a tool proof.
 
-In the last run of ``.ci/run`` the other 43 rows were killed by their tests.
+In the last run of ``.ci/run`` the other 54 rows were killed by their tests.
 
 Planned tests
 -------------
@@ -1835,11 +1851,12 @@ The coverage target will require each point to be hit at least once over the
 What has been run
 -----------------
 
-``make test`` holds 368 tests, and every one of them passed in one run of
-``.ci/run`` on a clean clone, on an 8-core machine. No test is on the list of
-known failures. ``make lint`` and ``make elab`` passed in the same run, and
-``make mutants`` ran every row of the table (see Mutants). ``make model`` was
-run on what it held at an earlier landing. Not run yet: line, branch and
-cover-point coverage, formal proofs (no property is written), the bank
-pipeline model under ``make model``, the replays of cases ``model-01`` to
-``model-04``, and any simulation of the synthesized netlist.
+``make test`` holds 420 tests. In one run of ``.ci/run`` on a clean clone,
+on an 8-core machine, 418 of them passed and the two on the list of known
+failures (``bank-snoop-parked-lock-drop-large`` and ``-small``) failed as
+listed. ``make lint`` and ``make elab`` passed in the same run, and
+``make mutants`` ran every row of the table (see Mutants). ``make synth`` was
+run on the same RTL outside CI. ``make model`` was run on what it held at an
+earlier landing. Not run yet: line, branch and cover-point coverage, formal
+proofs (no property is written), the bank pipeline model under
+``make model``, and any simulation of the synthesized netlist.

@@ -83,8 +83,8 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | 99.5% | make test (top_host_bandwidth_large) |
 | snoop response with no conflicting tracker, idle | 16 cycles | 12 cycles, both builds | make test (top_snoop_latency_idle_large, _small) |
 | snoop response, 99th percentile, all ports saturated, large build | 48 cycles | 16 cycles | make test (top_snoop_latency_loaded_large) |
-| flip time, large build, idle page, to device and to host bias | reported | 835 and 131 cycles | make test (top_flip_time_large) |
-| flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,006 and 388 cycles | make test (top_flip_time_large) |
+| flip time, large build, idle page, to device and to host bias | reported | 836 and 132 cycles | make test (top_flip_time_large) |
+| flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,013 and 394 cycles | make test (top_flip_time_large) |
 | device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 22.8 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
 | worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | large -264 ps, small -127 ps | make synth |
 | worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | large -373 ps (25,281 failing endpoints), small -369 ps (1,961) | make synth |
@@ -107,9 +107,10 @@ the clock, listed below.
 | `make test-NAME` | one test |
 
 CI runs `.ci/run`, which calls `make lint test elab mutants`. On a clean
-clone on an 8-core machine it took 52 minutes: lint 3 minutes, the 368 tests
-48 minutes (the top-level tests of the large build run at a few hundred
-cycles a second in the simulator), elab 1 minute and the mutants 9 minutes.
+clone on an 8-core machine it took 60 minutes: lint 3 minutes, the 420 tests
+about 52 minutes (the top-level tests of the large build run at a few
+hundred cycles a second in the simulator), elab 1 minute and the 60 mutants
+about 4 minutes.
 That is far from the ten-minute aim (listed below). The tools and their
 versions are listed in `tools/README.rst`.
 
@@ -181,7 +182,7 @@ Weaknesses found and not yet mended:
 - `rtl/top/hdc_top.sv` has about 900 lines, past the 600-line split guide.
   Nearly all of them are declarations and port connections of the units,
   which a split would only move into another wrapper.
-- `.ci/run` takes CI_MINUTES minutes on 8 cores against its ten-minute aim.
+- `.ci/run` takes 60 minutes on 8 cores against its ten-minute aim.
   The simulator runs the large build's top level at a few hundred cycles a
   second, and the top-level tests of both builds take most of it.
 - Line and branch coverage, formal proofs and layout are not run yet.
