@@ -324,9 +324,10 @@ module hdc_bank_stage5_pass
   `HDC_ASSERT_NEVER(ss_lock_without_tracker_a,
                     alloc_o && op.kind == BOP_SELF_SNOOP && !trk_any_free_i)
   `HDC_ASSERT_NEVER(flip_takes_kept_a, alloc_o && op.kind == BOP_MAINT && !trk_room_i)
-  `HDC_ASSERT_NEVER(
-      mark_without_room_a,
-      data_req_o && !mark_room_i && !data_op_o.tag_poison && !data_op_o.clean && ((data_op_o.kind == DT_SNOOP && pass.snp_op == SNP_CUR) || (data_op_o.kind == DT_SS && !pass.ss_write) || data_op_o.kind == DT_SCRUB))
+  `HDC_ASSERT_NEVER(mark_without_room_a,
+                    data_req_o && !mark_room_i && !data_op_o.tag_poison && !data_op_o.clean &&
+                    ((data_op_o.kind == DT_SNOOP && pass.snp_op == SNP_CUR) ||
+                     (data_op_o.kind == DT_SS && !pass.ss_write) || data_op_o.kind == DT_SCRUB))
   `HDC_ASSERT_INIT(kept_trackers_a, CFG.self_snoop_trackers >= 1)
 
 endmodule
