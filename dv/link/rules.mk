@@ -1,7 +1,7 @@
 # Unit tests of the host link interface, victim buffer, device memory interface and bias lookup.
 
 LINK_BUILD := $(BUILD_DIR)/link
-LINK_SOURCES := +incdir+rtl/lib rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv \
+LINK_SOURCES := +incdir+rtl/lib +incdir+dv/common rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv \
 	rtl/lib/hdc_secded_pkg.sv rtl/lib/hdc_ram_pkg.sv rtl/lib/hdc_secded_enc.sv \
 	rtl/lib/hdc_secded_dec.sv rtl/lib/hdc_line_ecc_enc.sv rtl/lib/hdc_line_ecc_dec.sv \
 	rtl/lib/hdc_line_pecc_enc.sv rtl/lib/hdc_line_pecc_dec.sv rtl/lib/hdc_ram_1r1w.sv \

@@ -1,7 +1,7 @@
 # Unit tests of the snoop engine.
 
 SNOOP_BUILD := $(BUILD_DIR)/snoop
-SNOOP_SOURCES := +incdir+rtl/lib rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv \
+SNOOP_SOURCES := +incdir+rtl/lib +incdir+dv/common rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv \
 	rtl/lib/hdc_secded_pkg.sv rtl/lib/hdc_ram_pkg.sv rtl/lib/hdc_secded_enc.sv \
 	rtl/lib/hdc_secded_dec.sv rtl/lib/hdc_line_pecc_enc.sv rtl/lib/hdc_line_pecc_dec.sv \
 	rtl/lib/hdc_ram_1r1w.sv rtl/lib/hdc_ram_1r1w_array.sv rtl/lib/hdc_rr_arb.sv rtl/lib/hdc_fifo.sv \
