@@ -3,6 +3,9 @@
 # SIMULATION
 SIM_VERILATE ?= poppy verilate
 SIM_RUN ?= poppy sim
+# Random start state of a unit in the simulator's own runs: module, seed. The
+# unit runs in two states, its flops drawn from the seed; the testbench keeps four.
+SIM_RANDOM_START = --two-state=random:$(2) --two-state-module $(1)
 
 # OPEN TOOLS
 VERILATOR ?= verilator
@@ -17,7 +20,7 @@ EQUIV ?= eqcheck
 PNR ?= laypnr
 
 # Every tool the CI targets call
-CI_TOOLS := poppy gatesyn verilator slang
+CI_TOOLS := poppy gatesyn verilator slang yosys sby bitwuzla
 
 .PHONY: check-tools
 check-tools:
