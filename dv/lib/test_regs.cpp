@@ -115,6 +115,10 @@ class Bench {
     dut_.flip_done_i = 0;
     dut_.elog_rdata_i = 0;
     dut_.elog_error_i = 0;
+    // Reset falls after an evaluation, so the asynchronous reset sees an edge
+    // and clears flops that start from a random value
+    dut_.rst_ni = 1;
+    dut_.eval();
     dut_.rst_ni = 0;
     dut_.eval();
     edge();

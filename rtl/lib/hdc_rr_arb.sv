@@ -1,4 +1,4 @@
-// Round-robin arbiter with a one-hot combinational grant.
+// Round-robin arbiter with a one-hot combinational grant, for a few requesters.
 
 `include "hdc_assert.svh"
 
@@ -20,10 +20,25 @@ module hdc_rr_arb #(
   logic [N-1:0] masked_first;
   logic [N-1:0] plain_first;
 
+  // Prefix OR in log steps rather than a carry chain
+  function automatic logic [N-1:0] fill_up(logic [N-1:0] vector);
+    logic [N-1:0] filled;
+    filled = vector;
+    for (int unsigned step = 1; step < N; step = step * 2) filled = filled | (filled << step);
+    return filled;
+  endfunction
+
+  // Lowest set bit
+  function automatic logic [N-1:0] lowest_of(logic [N-1:0] vector);
+    logic [N-1:0] below;
+    below = fill_up(vector << 1);
+    return vector & ~below;
+  endfunction
+
   // GRANT
   assign masked = req_i & priority_q;
-  assign masked_first = masked & (~masked + 1'b1);
-  assign plain_first = req_i & (~req_i + 1'b1);
+  assign masked_first = lowest_of(masked);
+  assign plain_first = lowest_of(req_i);
   assign gnt_o = (|masked) ? masked_first : plain_first;
 
   // POINTER
@@ -33,7 +48,7 @@ module hdc_rr_arb #(
     if (!rst_ni) begin
       priority_q <= '1;
     end else if (advance_i && (|gnt_o)) begin
-      priority_q <= gnt_o[N-1] ? '1 : ~((gnt_o << 1) - 1'b1);
+      priority_q <= gnt_o[N-1] ? '1 : fill_up(gnt_o << 1);
     end
   end
 
