@@ -100,6 +100,38 @@ package hdc_cfg_pkg;
       flip_queue: 8
   };
 
+  // Proofs of the trackers and the snoop engine only, never a shipped build
+  localparam hdc_cfg_t CFG_FORMAL = '{
+      sets: 4,
+      ways: 2,
+      banks: 2,
+      bank_bits: 1,
+      sets_per_bank: 2,
+      set_bits: 1,
+      tag_bits: 40,
+      host_trackers: 8,
+      trackers_per_bank: 4,
+      self_snoop_trackers: 1,
+      hm_trackers: 4,
+      dirty_victims: 2,
+      clean_notices: 2,
+      snoop_credits: 4,
+      rx_pool_entries: 4,
+      h2d_rsp_credits: 2,
+      wait_entries: 4,
+      wait_self_snoop: 1,
+      wait_maint: 1,
+      line_buffers: 4,
+      ports: 1,
+      port_data_bits: 256,
+      port_ids: 4,
+      rob_entries: 8,
+      wlb_entries: 4,
+      bias_entries: 16,
+      bias_reads: 1,
+      flip_queue: 1
+  };
+
   function automatic hdc_cfg_t cfg_of(hdc_build_e build);
     return (build == BUILD_SMALL) ? CFG_SMALL : CFG_LARGE;
   endfunction

@@ -1,0 +1,21 @@
+# Proofs of stage 5, the trackers and the snoop engine at four trackers and two sets.
+
+SBY ?= sby
+FORMAL_BUILD := $(BUILD_DIR)/formal
+# Unit and task of each run
+FORMAL_RUNS := stage5-prove tracker-prove snoop-prove tracker-release
+FORMAL_KNOWN := dv/formal/known_failures.txt
+
+.PHONY: formal
+formal: $(addprefix formal-,$(FORMAL_RUNS))
+	python3 dv/formal/formal_report.py --known $(FORMAL_KNOWN) $(addprefix $(FORMAL_BUILD)/,$(FORMAL_RUNS))
+
+# A run that fails still leaves its status for the report, which decides.
+# The prover's ABC stalls under a long TMPDIR, so it gets a short one.
+.PHONY: $(addprefix formal-,$(FORMAL_RUNS))
+$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	rm -rf $(FORMAL_BUILD)/$*
+	-TMPDIR=/tmp timeout 900 $(SBY) -f dv/formal/hdc_$(word 1,$(subst -, ,$*))_formal.sby \
+		-d $(FORMAL_BUILD)/$* $(word 2,$(subst -, ,$*)) > $(FORMAL_BUILD)/$*.txt 2>&1
+	@tail -n 1 $(FORMAL_BUILD)/$*.txt
