@@ -1,10 +1,11 @@
 -- SIZES
 const
-  LINES: 3;         -- lines 0 and 1 share set 0, line 2 is in set 1
-  TRACKERS: 4;
+  LINES: 2;         -- lines 0 and 1 share set 0, and set 1 stays empty
+  TRACKERS: 3;
   WAIT_ENTRIES: 2;
   PORT_OPS: 3;
   STAGES: 7;        -- five tag stages, then data read and data correct
+  WAKE_LAG: false;  -- offer parked entries a cycle after their condition holds
 
 -- TYPES
 type
@@ -43,6 +44,16 @@ type
     line: line_t;
     write: boolean;
     seq: seq_t;
+    awake: boolean;        -- wake condition as sampled at the start of the cycle
+  end;
+
+  insert_kind_t: enum { I_NONE, I_NEW, I_HELD };
+
+  park_register_t: record
+    kind: insert_kind_t;
+    line: line_t;
+    write: boolean;
+    seq: seq_t;
   end;
 
   tracker_kind_t: enum { T_FILL, T_LOCK };
@@ -68,6 +79,8 @@ var
   stage: array [stage_t] of operation_t;
   wait: array [wait_t] of wait_entry_t;   -- in arrival order
   reserved: wait_count_t;                  -- reserved at stage 1, not yet in the queue
+  park_reg: park_register_t;               -- park of stage 5, written into the buffer a cycle later
+  inserting: park_register_t;              -- the park register of the cycle before, written now
   tracker: array [tracker_t] of tracker_entry_t;
   row: array [set_t] of row_t;
   memory: array [line_t] of value_t;
@@ -91,6 +104,7 @@ var
   snoop_line: line_t;
   error_left: boolean;
   error_armed: boolean;
+  tag_write: boolean;                      -- stage 5 writes the tag row this cycle
 
 -- HELPERS
 function set_of(line: line_t): set_t;
@@ -136,6 +150,8 @@ begin
 end;
 
 -- An older entry of the line that this operation must queue behind.
+-- An entry still in the park register is the newest of its line, and the
+-- stage-3 lookup sees it through the bypass.
 function line_queued(op: operation_t): boolean;
 var seen_self: boolean;
 var result: boolean;
@@ -149,6 +165,14 @@ begin
       elsif wait[w].line = op.line & (op.write | wait[w].state != W_IN_FLIGHT) then
         result := true;
       end;
+    end;
+  end;
+  if !seen_self then
+    if inserting.kind = I_NEW & inserting.line = op.line then
+      result := true;
+    end;
+    if park_reg.kind = I_NEW & park_reg.line = op.line then
+      result := true;
     end;
   end;
   return result;
@@ -166,16 +190,17 @@ begin
   return found;
 end;
 
-procedure append_entry(state: wait_state_t; op: operation_t);
+procedure append_entry(state: wait_state_t; line: line_t; write: boolean; seq: seq_t);
 var placed: boolean;
 begin
   placed := false;
   for w: wait_t do
     if !placed & wait[w].state = W_FREE then
       wait[w].state := state;
-      wait[w].line := op.line;
-      wait[w].write := op.write;
-      wait[w].seq := op.seq;
+      wait[w].line := line;
+      wait[w].write := write;
+      wait[w].seq := seq;
+      wait[w].awake := false;
       placed := true;
     end;
   end;
@@ -193,16 +218,37 @@ begin
   wait[WAIT_ENTRIES - 1].state := W_FREE;
 end;
 
--- Park an operation, or keep its released slot; the entry keeps its place in line order.
+-- Park an operation into the park register. A released operation keeps its
+-- entry, which stays in flight until the insert writes its new record.
 procedure park(op: operation_t);
 begin
+  assert park_reg.kind = I_NONE "two parks in one cycle";
   if op.class = C_RELEASE then
-    wait[find_entry(op.seq)].state := W_PARKED;
+    park_reg.kind := I_HELD;
   else
     assert reserved > 0 "parking without a reserved entry";
-    reserved := reserved - 1;
-    append_entry(W_PARKED, op);
+    park_reg.kind := I_NEW;
   end;
+  park_reg.line := op.line;
+  park_reg.write := op.write;
+  park_reg.seq := op.seq;
+end;
+
+-- The insert cycle: the reservation is given back as the entry becomes valid.
+procedure insert_parked();
+begin
+  switch inserting.kind
+  case I_NEW:
+    reserved := reserved - 1;
+    append_entry(W_PARKED, inserting.line, inserting.write, inserting.seq);
+  case I_HELD:
+    assert wait[find_entry(inserting.seq)].state = W_RELEASED "held entry not in flight";
+    wait[find_entry(inserting.seq)].state := W_PARKED;
+    wait[find_entry(inserting.seq)].awake := false;
+  else
+  end;
+  undefine inserting;
+  inserting.kind := I_NONE;
 end;
 
 procedure give_back(op: operation_t);
@@ -268,6 +314,18 @@ begin
   end;
 end;
 
+-- With WAKE_LAG the condition is sampled before this cycle's actions, as the
+-- wait buffer's awake flops do, so an entry is offered a cycle after its
+-- condition holds. Without it the arbiter sees the condition of the same cycle.
+procedure sample_wake();
+begin
+  for w: wait_t do
+    if wait[w].state = W_PARKED then
+      wait[w].awake := !line_blocked(wait[w].line);
+    end;
+  end;
+end;
+
 procedure clear_op(var op: operation_t);
 begin
   undefine op;
@@ -299,7 +357,7 @@ begin
         wait[find_entry(op.seq)].state := W_IN_FLIGHT;
       else
         reserved := reserved - 1;
-        append_entry(W_IN_FLIGHT, op);
+        append_entry(W_IN_FLIGHT, op.line, op.write, op.seq);
       end;
       changed := true;
     elsif !free_tracker_exists() |
@@ -316,6 +374,7 @@ begin
         end;
         undefine row[s];
         row[s].state := INVALID;
+        tag_write := true;
       end;
       if op.hit then
         allocate(T_LOCK, op);
@@ -328,6 +387,7 @@ begin
     end;
 
   case C_INSTALL:
+    tag_write := true;
     row[s].state := CLEAN;
     row[s].line := x;
     row[s].value := memory[x];
@@ -342,6 +402,7 @@ begin
     changed := true;
 
   case C_WRITE_PASS:
+    tag_write := true;
     assert row[s].state != INVALID & row[s].line = x "write pass without its line";
     row[s].value := other_value(latest[x]);
     row[s].state := DIRTY;
@@ -361,6 +422,7 @@ begin
       end;
       undefine row[s];
       row[s].state := INVALID;
+      tag_write := true;
       changed := true;
     end;
     clear_op(op);
@@ -369,6 +431,7 @@ begin
     if row[s].state = CLEAN & row[s].line = x then
       undefine row[s];
       row[s].state := INVALID;
+      tag_write := true;
       changed := true;
     end;
     clear_op(op);
@@ -386,6 +449,7 @@ begin
     assert wait[w].state = W_IN_FLIGHT "read left the data array without its entry";
     if op.data_error & op.clean then
       wait[w].state := W_PARKED;
+      wait[w].awake := false;
       fixup_pending := true;
       fixup_line := op.line;
     else
@@ -444,7 +508,7 @@ begin
 
   -- oldest parked entry of a line whose blocking has cleared
   for w: wait_t do
-    if !picked & wait[w].state = W_PARKED & !line_blocked(wait[w].line) &
+    if !picked & wait[w].state = W_PARKED & wait[w].awake &
        !(exists v: wait_t do v < w & wait[v].state != W_FREE & wait[v].line = wait[w].line end) then
       op.class := C_RELEASE;
       op.line := wait[w].line;
@@ -479,6 +543,11 @@ begin
     wait[w].state := W_FREE;
   end;
   reserved := 0;
+  undefine park_reg;
+  park_reg.kind := I_NONE;
+  undefine inserting;
+  inserting.kind := I_NONE;
+  tag_write := false;
   undefine tracker;
   for t: tracker_t do
     tracker[t].busy := false;
@@ -568,12 +637,22 @@ end;
 rule "clock"
   exists i: stage_t do !idle(stage[i]) end | snoop_pending | fixup_pending | port_valid |
   (exists t: tracker_t do tracker[t].busy & tracker[t].phase = T_READY end) |
-  (exists w: wait_t do wait[w].state = W_PARKED end)
+  (exists w: wait_t do wait[w].state = W_PARKED end) | park_reg.kind != I_NONE
 ==>
 var changed: boolean;
 var five_set: set_t;
 var moved: boolean;
 begin
+  if WAKE_LAG then
+    sample_wake();
+  end;
+
+  -- The park of the cycle before is written into the buffer in this cycle
+  inserting := park_reg;
+  undefine park_reg;
+  park_reg.kind := I_NONE;
+  tag_write := false;
+
   -- data correct, then data read
   if !idle(stage[7]) then
     stage_seven(stage[7]);
@@ -612,18 +691,28 @@ begin
     end;
   end;
 
-  -- advance stages 1 to 4
+  insert_parked();
+  if !WAKE_LAG then
+    sample_wake();
+  end;
+
+  -- advance stages 1 to 4; a tag write takes the RAM, so stage 1 holds and the arbiter waits
   stage[5] := stage[4];
   stage[4] := stage[3];
   stage[3] := stage[2];
   if !idle(stage[3]) then
     lookup_tables(stage[3]);
   end;
-  stage[2] := stage[1];
-  if !idle(stage[2]) then
-    lookup_tag(stage[2]);
+  if tag_write then
+    clear_op(stage[2]);
+  else
+    stage[2] := stage[1];
+    if !idle(stage[2]) then
+      lookup_tag(stage[2]);
+    end;
+    arbitrate(stage[1]);
   end;
-  arbitrate(stage[1]);
+  tag_write := false;
 end;
 
 -- INVARIANTS
@@ -663,11 +752,16 @@ invariant "wait buffer within its size"
 liveness "every operation, tracker and wait entry retires"
   (forall s: seq_t do s < issued -> op_done[s] end) &
   (forall t: tracker_t do !tracker[t].busy end) &
-  (forall w: wait_t do wait[w].state = W_FREE end);
+  (forall w: wait_t do wait[w].state = W_FREE end) & park_reg.kind = I_NONE;
 
 -- REACHED
 cover "operation parked behind a tracker" exists w: wait_t do wait[w].state = W_PARKED end;
 cover "wait buffer full" wait_used() = WAIT_ENTRIES;
+cover "wait buffer full with an entry in the park register"
+  wait_used() = WAIT_ENTRIES & park_reg.kind = I_NEW;
+cover "a park followed by its line one stage behind"
+  park_reg.kind = I_NEW & !idle(stage[3]) & stage[3].line = park_reg.line & stage[3].queued;
+cover "a released operation parks again" park_reg.kind = I_HELD;
 cover "read replayed after a data error" fixup_pending;
 cover "snoop parked on a lock" snoop_pending & !snoop_left & line_tracked(snoop_line);
 cover "dirty victim in flight" victim_busy;

@@ -4,6 +4,7 @@ MODEL_DIR := $(BUILD_DIR)/model
 MODELS := host_port bank_pipe
 MODEL_CC ?= cc
 MODEL_CFLAGS := -O2 -mcx16
+MODEL_THREADS ?= 4
 
 .PHONY: $(addprefix model-,$(MODELS))
 
@@ -14,7 +15,7 @@ RUMUR_FLAGS_bank_pipe := --deadlock-detection off
 
 $(MODEL_DIR)/%.c: model/%.m
 	mkdir -p $(MODEL_DIR)
-	$(RUMUR) $(RUMUR_FLAGS_$*) --output $@ $<
+	$(RUMUR) --threads $(MODEL_THREADS) $(RUMUR_FLAGS_$*) --output $@ $<
 
 $(MODEL_DIR)/%: $(MODEL_DIR)/%.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread

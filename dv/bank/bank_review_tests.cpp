@@ -381,3 +381,154 @@ bool test_snoop_parked_lock_drop(Env& env) {
                 timings);
   return finish(env);
 }
+
+// PARK REGISTER HAZARDS
+// A parked operation reaches the wait buffer a cycle after its stage 5. These
+// tests put its line's next operations one to four cycles behind it, free its
+// predecessor in the cycle of the write, and fill the buffer while replays from
+// the data stages need entries. The model checks every value in line order.
+
+namespace {
+
+void slow_fills(Env& env) {
+  env.knobs.go_min = 90;
+  env.knobs.go_max = 140;
+  env.knobs.data_min = 90;
+  env.knobs.data_max = 140;
+  env.knobs.hbm_min = 90;
+  env.knobs.hbm_max = 140;
+}
+
+void quick_fills(Env& env) {
+  env.knobs.go_min = 4;
+  env.knobs.go_max = 12;
+  env.knobs.data_min = 4;
+  env.knobs.data_max = 12;
+  env.knobs.hbm_min = 8;
+  env.knobs.hbm_max = 16;
+}
+
+// One line of each kind by round: host, device memory in host bias, device bias
+uint64_t round_line(Env& env, unsigned round, unsigned set, uint64_t index) {
+  switch (round % 3) {
+    case 0: return env.host_line(set, index);
+    case 1: return env.dev_line(set, index, false);
+    default: return env.dev_line(set, index, true);
+  }
+}
+
+// Reads, full writes and partial writes in a repeating order from every port
+Op& train_op(Env& env, uint64_t line, unsigned k, uint64_t at) {
+  unsigned port = k % env.geo_.ports;
+  switch (k % 4) {
+    case 0: return env.write(line, port, env.rng.line(), hdc::kFullMask, false, at);
+    case 1: return env.read(line, port, true, at);
+    case 2: return env.write(line, port, env.rng.line(), hdc::LineMask(0xff) << (8 * (k % 8)), false, at);
+    default: return env.read(line, port, true, at);
+  }
+}
+
+}  // namespace
+
+// A miss takes the line's tracker, and a train of operations to the line
+// follows it gap cycles apart. Each operation of the train parks behind the
+// one before, which is still in the park register for gap 1 and 2.
+bool test_park_order(Env& env) {
+  start(env);
+  slow_fills(env);
+  env.knobs.watchdog = 5000;
+  unsigned round = 0, on_time = 0, total = 0;
+  for (unsigned gap = 1; gap <= 4; gap++) {
+    for (unsigned offset = 1; offset <= 4; offset++) {
+      uint64_t line = round_line(env, round, 20 + round % 40, 600 + round);
+      round++;
+      uint64_t at = env.now() + 2;
+      Op& miss = env.read(line, 0, true, at);
+      std::vector<Op*> train;
+      for (unsigned k = 0; k < 8; k++) train.push_back(&train_op(env, line, k + offset, at + offset + k * gap));
+      bool ok = env.drain(kDrain);
+      env.chk.check(ok && miss.done, "gap %u, offset %u: the miss of line %llx did not complete", gap, offset,
+                    (unsigned long long)line);
+      unsigned waited = 0;
+      for (size_t k = 0; k < train.size(); k++) {
+        Op& op = *train[k];
+        env.chk.check(op.done, "gap %u, offset %u: operation %zu of the train did not complete", gap, offset, k);
+        on_time += op.accept_cycle == op.not_before ? 1 : 0;
+        total++;
+        waited += (op.write && op.done_cycle > miss.done_cycle) ? 1 : 0;
+      }
+      env.chk.check(waited > 0, "gap %u, offset %u: no write of the train waited for the fill", gap, offset);
+    }
+  }
+
+  // A tag write can hold the arbiter for a cycle and stretch one gap
+  env.chk.info("%u of %u train operations accepted in their planned cycle", on_time, total);
+  env.chk.check(2 * on_time >= total, "only %u of %u train operations were accepted in their planned cycle", on_time,
+                total);
+  return finish(env);
+}
+
+// Operations stream into one line, one a cycle or two, across its fill and
+// install, so that entries of the line are released and freed at stage 5 in
+// the cycles where younger ones are written into the buffer. A second line of
+// the set runs the same way a few cycles behind.
+bool test_park_release(Env& env) {
+  start(env);
+  quick_fills(env);
+  env.knobs.watchdog = 5000;
+  unsigned round = 0;
+  for (unsigned spacing = 1; spacing <= 2; spacing++) {
+    for (unsigned repeat = 0; repeat < 6; repeat++) {
+      unsigned set = 70 + round % 30;
+      uint64_t first = round_line(env, round, set, 900 + round);
+      uint64_t second = round_line(env, round + 1, set, 950 + round);
+      round++;
+      uint64_t at = env.now() + 2;
+      std::vector<Op*> ops;
+      for (unsigned k = 0; k < 48; k++) {
+        ops.push_back(&train_op(env, first, k + repeat, at + k * spacing));
+        if (k % 3 == 2) ops.push_back(&train_op(env, second, k, at + k * spacing + 1));
+      }
+      bool ok = env.drain(kDrain);
+      unsigned done = 0;
+      for (Op* op : ops) done += op->done ? 1 : 0;
+      env.chk.check(ok && done == ops.size(), "spacing %u, repeat %u: %u of %zu operations completed", spacing, repeat,
+                    done, ops.size());
+    }
+  }
+  return finish(env);
+}
+
+// Every port tracker is busy and the wait buffer is full of misses and of
+// operations behind them, while reads of lines with a double-bit error replay
+// from the data stages and need entries of their own.
+bool test_park_full_replays(Env& env) {
+  start(env);
+  Rams rams = find_rams(env);
+  if (rams.data.empty()) return false;
+  std::vector<uint64_t> broken;
+  for (unsigned i = 0; i < 4; i++) {
+    Kind kind = (i % 2) ? kDeviceE : kHostE;
+    uint64_t line = install(env, kind, 100 + i, 700 + i);
+    break_granule(env, rams, locate(env, rams, line), i + 2);
+    broken.push_back(line);
+  }
+  slow_fills(env);
+  env.knobs.watchdog = 8000;
+  unsigned trackers = env.geo_.trackers;
+  for (unsigned pass = 0; pass < 2; pass++) {
+    uint64_t at = env.now() + 2;
+    std::vector<Op*> ops;
+    for (unsigned i = 0; i < trackers + 24; i++) {
+      uint64_t line = round_line(env, i, (i * 5 + pass) % env.geo_.sets(), 1100 + 64 * pass + i);
+      ops.push_back(&env.read(line, i, true, at + i));
+      if (i % 4 == 3) ops.push_back(&train_op(env, line, i, at + i + 1));
+      if (i % 6 == 5) ops.push_back(&env.read(broken[(i / 6) % broken.size()], i + 1, true, at + i + 2));
+    }
+    bool ok = env.drain(kDrain);
+    unsigned done = 0;
+    for (Op* op : ops) done += op->done ? 1 : 0;
+    env.chk.check(ok && done == ops.size(), "pass %u: %u of %zu operations completed", pass, done, ops.size());
+  }
+  return finish(env);
+}

@@ -715,6 +715,14 @@ bool test_fixup_full(Env& env);
 // DESIGN REVIEW TESTS
 bool test_replay_younger_write(Env& env);
 bool test_snoop_parked_lock_drop(Env& env);
+bool test_park_order(Env& env);
+bool test_park_release(Env& env);
+bool test_park_full_replays(Env& env);
+
+// WAIT-BUFFER HAZARD TESTS
+bool test_park_next_cycle(Env& env);
+bool test_park_release_insert(Env& env);
+bool test_park_full(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -756,6 +764,12 @@ int main(int argc, char** argv) {
       {"fixup-full", test_fixup_full},
       {"replay-younger-write", test_replay_younger_write},
       {"snoop-parked-lock-drop", test_snoop_parked_lock_drop},
+      {"park-next-cycle", test_park_next_cycle},
+      {"park-release-insert", test_park_release_insert},
+      {"park-order", test_park_order},
+      {"park-release", test_park_release},
+      {"park-full-replays", test_park_full_replays},
+      {"park-full", test_park_full},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

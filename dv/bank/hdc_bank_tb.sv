@@ -384,6 +384,7 @@ module hdc_bank_tb
       .hbm_rsp_valid_i,
       .hbm_rsp_ready_o,
       .hbm_rsp_i        (hbm_rsp),
+      .hbm_rsp_logged_i (1'b0),
       .bias_req_valid_o,
       .bias_req_ready_i,
       .bias_req_o       (bias_req),

@@ -1,4 +1,5 @@
 # Bank unit tests: the bank alone under a C++ testbench with a reference model.
+BANK_TB_TIMEOUT ?= 300
 
 BANK_TB_DIR := $(BUILD_DIR)/bank_tb
 BANK_TB_LIB_PKGS := rtl/lib/hdc_secded_pkg.sv $(filter-out rtl/lib/hdc_secded_pkg.sv,$(sort $(wildcard rtl/lib/*_pkg.sv)))
@@ -9,16 +10,19 @@ BANK_TB_CPP := dv/bank/bank_tests.cpp dv/bank/bank_ecc.cpp dv/bank/bank_pass_tes
 	dv/bank/bank_env.cpp \
 	dv/bank/bank_engines.cpp dv/bank/bank_model.cpp \
 	dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
+BANK_TB_CPP += dv/bank/bank_park_tests.cpp
+# Protocol assertions bound into the bank, its tracker slice and trackers
+BANK_TB_SVA := -f dv/formal/sva_bank.f
 BANK_TB_DEPS := $(BANK_TB_RTL) $(wildcard rtl/lib/*.svh) rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
-	dv/bank/hdc_bank_tb.sv $(BANK_TB_CPP) $(wildcard dv/bank/*.h dv/common/*.h)
-BANK_TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/lib \
+	dv/bank/hdc_bank_tb.sv $(BANK_TB_CPP) $(wildcard dv/bank/*.h dv/common/*.h) $(shell cat dv/formal/sva_bank.f)
+BANK_TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl/lib \
 	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/bank" --top-module hdc_bank_tb -o simv
 
 # Build parameter and bank index of each testbench build
 BANK_TB_PARAMS_large := -GBUILD=0 -GBANK=5
 BANK_TB_PARAMS_small := -GBUILD=1 -GBANK=1
 
-BANK_TB_SOURCES = $(BANK_TB_VFLAGS) $(BANK_TB_PARAMS_$*) $(BANK_TB_RTL) -f rtl/bank/bank.f dv/bank/hdc_bank_tb.sv \
+BANK_TB_SOURCES = $(BANK_TB_VFLAGS) $(BANK_TB_PARAMS_$*) $(BANK_TB_RTL) -f rtl/bank/bank.f $(BANK_TB_SVA) dv/bank/hdc_bank_tb.sv \
 	$(BANK_TB_CPP)
 
 # The simulator's build checks itself by running the bench for a limited time, and on
@@ -40,7 +44,7 @@ TESTS += bank-$(1)-$(2)$(if $(4),-$(4))
 test-bank-$(1)-$(2)$(if $(4),-$(4)):
 	@mkdir -p $(BANK_TB_DIR)
 	flock $(BANK_TB_DIR)/$(2).lock $(MAKE) --no-print-directory $(BANK_TB_DIR)/$(2)/simv
-	timeout 300 $(BANK_TB_DIR)/$(2)/simv +test=$(1) +seed=$(3)
+	timeout $(BANK_TB_TIMEOUT) $(BANK_TB_DIR)/$(2)/simv +test=$(1) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3)
 endef
 
 BANK_DIRECTED := miss-hit write evict noalloc two-writes stride install-race merge poison \
@@ -49,6 +53,10 @@ BANK_DIRECTED := miss-hit write evict noalloc two-writes stride install-race mer
 	snoop-poison snoop-ecc snoop-dropped-lock self-snoop self-snoop-wait self-snoop-busy self-snoop-stream \
 	maint-line maint-way maint-own scrub fill-depth fill-reserve
 BANK_DIRECTED += self-snoop-parked fixup-full replay-younger-write snoop-parked-lock-drop
+# Wait-buffer hazards: a park with a younger operation of the line behind it, a release beside an insert, a full buffer
+BANK_DIRECTED += park-next-cycle park-release-insert park-full
+# Park register hazards: line order behind a delayed insert, releases beside inserts, a full buffer with replays
+BANK_DIRECTED += park-order park-release park-full-replays
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))

@@ -13,5 +13,6 @@ rtl/bank/hdc_bank_arb.sv
 rtl/bank/hdc_bank_pass_io.sv
 rtl/bank/hdc_bank_data_path.sv
 rtl/bank/hdc_bank_err.sv
+rtl/bank/hdc_bank_front.sv
 rtl/bank/hdc_bank_back.sv
 rtl/bank/hdc_bank.sv

@@ -50,6 +50,7 @@ module hdc_bank
     input  logic        hbm_rsp_valid_i,
     output logic        hbm_rsp_ready_o,
     input  hbm_rd_rsp_t hbm_rsp_i,
+    input  logic        hbm_rsp_logged_i, // poison already logged by the device memory interface
 
     // Bias lookups on device-memory misses and upgrades
     output logic      bias_req_valid_o,
@@ -106,48 +107,35 @@ module hdc_bank
     output logic       fatal_o      // uncorrectable tag error
 );
 
-  localparam int unsigned WAIT_KEPT = CFG.wait_self_snoop + CFG.wait_maint;
-
   // GRANTS AND DATA STAGES
-  vb_grant_t                               dirty_grant;
-  vb_grant_t                               notice_grant;
-  logic                                    dirty_used_q;
-  vb_idx_t                                 dirty_used_idx_q;
-  logic                                    notice_used_q;
-  vb_idx_t                                 notice_used_idx_q;
+  vb_grant_t  dirty_grant;
+  vb_grant_t  notice_grant;
+  logic       dirty_used_q;
+  vb_idx_t    dirty_used_idx_q;
+  logic       notice_used_q;
+  vb_idx_t    notice_used_idx_q;
   // verilator lint_off UNUSEDSIGNAL
   // Each unit reads only the fields of the last data stage it needs
-  data_op_t                                dt2;
+  data_op_t   dt2;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [$clog2(WAIT_ENTRIES+1)-1:0] wait_used;
 
   // STAGE 1
-  logic                                    s1_valid;
-  bank_op_t                                s1_op;
-  logic                                    s1_wait_reserve;
-  logic                                    s1_rsp_reserve;
-  logic                                    s1_held;
-  logic                                    port_room;
-  logic                                    rsp_room;
-  logic                                    fix_valid;
-  bank_op_t                                fix_op;
-  logic                                    fix_take;
-  logic                                    pass_valid;
-  bank_op_t                                pass_op;
-  logic                                    pass_take;
-  trk_idx_t                                pass_trk;
-  bank_op_e                                pass_kind;
-  line_addr_t                              pass_line;
-  lb_idx_t                                 pass_lb;
-  logic                                    release_valid;
-  bank_op_t                                release_op;
-  logic                                    release_take;
-  stage5_t                                 st5;
-  bank_op_t                                snp_op;
-  bank_op_t                                ss_op;
-  bank_op_t                                maint_op;
-  logic                                    ss_room;
-  logic                                    maint_room;
+  logic       s1_rsp_reserve;
+  logic       rsp_room;
+  logic       fix_valid;
+  bank_op_t   fix_op;
+  logic       fix_take;
+  logic       pass_valid;
+  bank_op_t   pass_op;
+  logic       pass_take;
+  trk_idx_t   pass_trk;
+  bank_op_e   pass_kind;
+  line_addr_t pass_line;
+  lb_idx_t    pass_lb;
+  stage5_t    st5;
+  bank_op_t   snp_op;
+  bank_op_t   ss_op;
+  bank_op_t   maint_op;
 
   always_comb begin
     pass_op = '0;
@@ -200,150 +188,53 @@ module hdc_bank
       .maint_done_o    (maint_done_o)
   );
 
-  hdc_bank_arb u_arb (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .enable_i         (init_done_o),
-      .block_i          (s1_held),
-      .req_valid_i      (req_valid_i),
-      .req_ready_o      (req_ready_o),
-      .req_i            (req_i),
-      .port_room_i      (port_room),
-      .rsp_room_i       (rsp_room),
-      .fix_valid_i      (fix_valid),
-      .fix_op_i         (fix_op),
-      .fix_take_o       (fix_take),
-      .pass_valid_i     (pass_valid),
-      .pass_op_i        (pass_op),
-      .pass_take_o      (pass_take),
-      .release_valid_i  (release_valid),
-      .release_op_i     (release_op),
-      .release_take_o   (release_take),
-      .snp_valid_i      (snp_valid_i),
-      .snp_op_i         (snp_op),
-      .snp_take_o       (snp_ready_o),
-      .ss_valid_i       (ss_valid_i),
-      .ss_op_i          (ss_op),
-      .ss_room_i        (ss_room),
-      .ss_take_o        (ss_ready_o),
-      .maint_valid_i    (maint_valid),
-      .maint_op_i       (maint_op),
-      .maint_room_i     (maint_room),
-      .maint_take_o     (maint_ready_o),
-      .s1_valid_o       (s1_valid),
-      .s1_op_o          (s1_op),
-      .s1_wait_reserve_o(s1_wait_reserve),
-      .s1_rsp_reserve_o (s1_rsp_reserve)
-  );
 
-  // STAGES 2 TO 4
-  logic                          tag_we;
-  tag_word_t  [    MAX_WAYS-1:0] tag_row;
-  logic                          replay;
-  logic                          park;
-  wait_park_t                    park_rec;
-  wait_idx_t                     park_idx;
-  logic                          unreserve_wait;
-  logic                          free_wait;
-  logic                          park_data;
-  wait_park_t                    park_data_rec;
-  logic                          unreserve_wait_data;
-  logic                          free_wait_data;
-  line_addr_t                    lookup_line;
-  logic                          trk_hit;
-  trk_idx_t                      trk_idx;
-  logic       [    MAX_WAYS-1:0] trk_reserved;
-  logic                          set_busy;
-  trk_idx_t                      set_trk;
-  logic                          wait_hit;
-  wait_idx_t                     wait_tail;
-  logic                          wait_pass;
-  logic                          plru_update;
-  way_t                          plru_way;
-  wait_idx_t                     park_data_idx;
-  logic       [WAIT_ENTRIES-1:0] wait_pred;
-  logic       [WAIT_ENTRIES-1:0] wait_replayed;
-  logic                          free_wait_now;
-  logic                          wait_leave;
-  wait_idx_t                     wait_leave_idx;
-  logic                          wait_leave_pred_valid;
-  wait_idx_t                     wait_leave_pred;
-  logic       [ DATA_STAGES-1:0] data_read;
-  line_addr_t [ DATA_STAGES-1:0] data_line;
-  logic       [      FIXUPS-1:0] mark_valid;
-  line_addr_t [      FIXUPS-1:0] mark_line;
+  // STAGE 5 INTERFACE
+  logic                         tag_we;
+  tag_word_t  [   MAX_WAYS-1:0] tag_row;
+  logic                         replay;
+  logic                         park;
+  wait_park_t                   park_rec;
+  lb_idx_t                      st4_lb;
+  logic                         unreserve_wait;
+  logic                         free_wait;
+  logic                         park_data;
+  wait_park_t                   park_data_rec;
+  logic                         unreserve_wait_data;
+  logic                         free_wait_data;
+  line_addr_t                   lookup_line;
+  logic                         trk_hit;
+  trk_idx_t                     trk_idx;
+  logic       [   MAX_WAYS-1:0] trk_reserved;
+  logic                         set_busy;
+  trk_idx_t                     set_trk;
+  logic                         plru_update;
+  way_t                         plru_way;
+  logic       [DATA_STAGES-1:0] data_read;
+  line_addr_t [DATA_STAGES-1:0] data_line;
+  logic       [     FIXUPS-1:0] mark_valid;
+  line_addr_t [     FIXUPS-1:0] mark_line;
 
-  hdc_tag_pipe #(
-      .CFG       (CFG),
-      .BANK      (BANK),
-      .VB_ENTRIES(VB_ENTRIES)
-  ) u_tag_pipe (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .csr_i             (csr_i),
-      .init_done_o       (init_done_o),
-      .s1_valid_i        (s1_valid),
-      .s1_op_i           (s1_op),
-      .s1_held_o         (s1_held),
-      .tag_we_i          (tag_we),
-      .tag_row_i         (tag_row),
-      .replay_i          (replay),
-      .replay_set_i      (st5.set),
-      .park_new_i        (park && !park_rec.op.wait_held),
-      .park_line_i       (st5.op.req.addr),
-      .park_idx_i        (park_idx),
-      .free_i            (free_wait_now),
-      .free_idx_i        (st5.op.wait_idx),
-      .free_data_i       (free_wait_data),
-      .free_data_idx_i   (dt2.op.wait_idx),
-      .park_data_new_i   (park_data && !park_data_rec.op.wait_held),
-      .park_data_line_i  (dt2.op.req.addr),
-      .park_data_idx_i   (park_data_idx),
-      .data_read_i       (data_read),
-      .data_line_i       (data_line),
-      .mark_valid_i      (mark_valid),
-      .mark_line_i       (mark_line),
-      .wait_pred_i       (wait_pred),
-      .wait_replayed_i   (wait_replayed),
-      .leave_i           (wait_leave),
-      .leave_idx_i       (wait_leave_idx),
-      .leave_pred_valid_i(wait_leave_pred_valid),
-      .leave_pred_i      (wait_leave_pred),
-      .lookup_line_o     (lookup_line),
-      .trk_hit_i         (trk_hit),
-      .trk_idx_i         (trk_idx),
-      .reserved_i        (trk_reserved),
-      .set_busy_i        (set_busy),
-      .set_trk_i         (set_trk),
-      .wait_valid_i      (wait_hit),
-      .wait_tail_i       (wait_tail),
-      .wait_pass_i       (wait_pass),
-      .vb_view_i         (vb_view_i),
-      .plru_update_i     (plru_update),
-      .plru_set_i        (st5.set),
-      .plru_way_i        (plru_way),
-      .st5_o             (st5)
-  );
 
   // STAGE 5 AND LINE BUFFERS
-  logic                      trk_room;
-  logic                      trk_any_free;
-  trk_idx_t                  trk_free;
-  logic       [TRACKERS-1:0] trk_mergeable;
-  logic       [TRACKERS-1:0] trk_busy;
-  trk_view_t                 trk_view;
-  logic                      lb_low_valid;
-  logic                      lb_high_valid;
-  lb_idx_t                   lb_high;
-  logic                      lb_take_high;
-  logic                      alloc;
-  trk_alloc_t                alloc_rec;
-  logic                      merge;
-  merge_t                    merge_target;
-  logic                      pass_back;
-  logic                      pass_done;
-  logic                      vb_alloc;
-  vb_alloc_t                 vb_alloc_rec;
+  logic                         trk_room;
+  logic                         trk_any_free;
+  trk_idx_t                     trk_free;
+  logic       [   TRACKERS-1:0] trk_mergeable;
+  logic       [   TRACKERS-1:0] trk_busy;
+  trk_view_t                    trk_view;
+  logic                         lb_low_valid;
+  logic                         lb_high_valid;
+  lb_idx_t                      lb_high;
+  logic                         lb_take_high;
+  logic                         alloc;
+  trk_alloc_t                   alloc_rec;
+  logic                         merge;
+  merge_t                       merge_target;
+  logic                         pass_back;
+  logic                         pass_done;
+  logic                         vb_alloc;
+  vb_alloc_t                    vb_alloc_rec;
 
   // VICTIM BUFFER GRANTS
   // A grant stays up for a cycle or two after the registered allocation names
@@ -382,54 +273,71 @@ module hdc_bank
     end
   end
 
-  // WAIT BUFFER
-  hdc_wait_buf #(
-      .KEPT      (WAIT_KEPT),
-      .KEPT_MAINT(CFG.wait_maint),
+
+  // ARBITER, TAG STAGES AND WAIT BUFFER
+  hdc_bank_front #(
+      .CFG       (CFG),
+      .BANK      (BANK),
       .VB_ENTRIES(VB_ENTRIES)
-  ) u_wait_buf (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .port_room_o       (port_room),
-      .ss_room_o         (ss_room),
-      .maint_room_o      (maint_room),
-      .reserve_i         (s1_wait_reserve),
-      .unreserve_late_i  (unreserve_wait),
-      .unreserve_data_i  (unreserve_wait_data),
-      .lookup_line_i     (lookup_line),
-      .lookup_valid_o    (wait_hit),
-      .lookup_tail_o     (wait_tail),
-      .lookup_pass_o     (wait_pass),
-      .park_i            (park),
-      .park_i_rec        (park_rec),
-      .park_pred_valid_i (st5.pred_valid && !st5.op.wait_held),
-      .park_pred_i       (st5.pred),
-      .park_idx_o        (park_idx),
-      .park_data_i       (park_data),
-      .park_data_rec_i   (park_data_rec),
-      .park_data_idx_o   (park_data_idx),
-      .pred_valid_o      (wait_pred),
-      .replayed_o        (wait_replayed),
-      .free_now_o        (free_wait_now),
-      .leave_o           (wait_leave),
-      .leave_idx_o       (wait_leave_idx),
-      .leave_pred_valid_o(wait_leave_pred_valid),
-      .leave_pred_o      (wait_leave_pred),
-      .free_i            (free_wait),
-      .free_idx_i        (st5.op.wait_idx),
-      .free_data_i       (free_wait_data),
-      .free_data_idx_i   (dt2.op.wait_idx),
-      .release_valid_o   (release_valid),
-      .release_op_o      (release_op),
-      .release_take_i    (release_take),
-      .trk_busy_i        (trk_busy),
-      .trk_room_i        (trk_room),
-      .trk_any_free_i    (trk_any_free),
-      .dirty_grant_i     (dirty_grant.valid),
-      .notice_grant_i    (notice_grant.valid),
-      .lb_room_i         (lb_low_valid),
-      .vb_view_i         (vb_view_i),
-      .used_o            (wait_used)
+  ) u_front (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .csr_i                (csr_i),
+      .init_done_o          (init_done_o),
+      .req_valid_i          (req_valid_i),
+      .req_ready_o          (req_ready_o),
+      .req_i                (req_i),
+      .rsp_room_i           (rsp_room),
+      .fix_valid_i          (fix_valid),
+      .fix_op_i             (fix_op),
+      .fix_take_o           (fix_take),
+      .pass_valid_i         (pass_valid),
+      .pass_op_i            (pass_op),
+      .pass_take_o          (pass_take),
+      .snp_valid_i          (snp_valid_i),
+      .snp_op_i             (snp_op),
+      .snp_take_o           (snp_ready_o),
+      .ss_valid_i           (ss_valid_i),
+      .ss_op_i              (ss_op),
+      .ss_take_o            (ss_ready_o),
+      .maint_valid_i        (maint_valid),
+      .maint_op_i           (maint_op),
+      .maint_take_o         (maint_ready_o),
+      .s1_rsp_reserve_o     (s1_rsp_reserve),
+      .tag_we_i             (tag_we),
+      .tag_row_i            (tag_row),
+      .replay_i             (replay),
+      .park_i               (park),
+      .park_rec_i           (park_rec),
+      .unreserve_wait_i     (unreserve_wait),
+      .free_wait_i          (free_wait),
+      .plru_update_i        (plru_update),
+      .plru_way_i           (plru_way),
+      .park_data_i          (park_data),
+      .park_data_rec_i      (park_data_rec),
+      .unreserve_wait_data_i(unreserve_wait_data),
+      .free_wait_data_i     (free_wait_data),
+      .dt2_wait_idx_i       (dt2.op.wait_idx),
+      .dt2_line_i           (dt2.op.req.addr),
+      .data_read_i          (data_read),
+      .data_line_i          (data_line),
+      .mark_valid_i         (mark_valid),
+      .mark_line_i          (mark_line),
+      .lookup_line_o        (lookup_line),
+      .trk_hit_i            (trk_hit),
+      .trk_idx_i            (trk_idx),
+      .trk_reserved_i       (trk_reserved),
+      .set_busy_i           (set_busy),
+      .set_trk_i            (set_trk),
+      .trk_busy_i           (trk_busy),
+      .trk_room_i           (trk_room),
+      .trk_any_free_i       (trk_any_free),
+      .dirty_grant_i        (dirty_grant.valid),
+      .notice_grant_i       (notice_grant.valid),
+      .lb_room_i            (lb_low_valid),
+      .vb_view_i            (vb_view_i),
+      .st5_o                (st5),
+      .st4_lb_o             (st4_lb)
   );
 
   // TRACKERS
@@ -512,6 +420,7 @@ module hdc_bank
       .hbm_rsp_valid_i  (hbm_rsp_valid_i),
       .hbm_rsp_ready_o  (hbm_rsp_ready_o),
       .hbm_rsp_i        (hbm_rsp_i),
+      .hbm_rsp_logged_i (hbm_rsp_logged_i),
       .hbm_fill_lb_o    (hbm_fill_lb),
       .bias_req_valid_o (bias_req_valid_o),
       .bias_req_ready_i (bias_req_ready_i),
@@ -537,6 +446,7 @@ module hdc_bank
       .rst_ni               (rst_ni),
       .contain_i            (contain_i),
       .st5_i                (st5),
+      .st4_lb_i             (st4_lb),
       .trk_room_i           (trk_room),
       .trk_any_free_i       (trk_any_free),
       .trk_free_i           (trk_free),
@@ -627,7 +537,6 @@ module hdc_bank
 
   // CHECKS
 
-  `HDC_ASSERT(wait_never_overflows_a, int'(wait_used) <= WAIT_ENTRIES)
   `HDC_ASSERT(tracker_count_a, int'(trk_count) <= TRACKERS)
   `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !init_done_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp_o)

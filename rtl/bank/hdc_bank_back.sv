@@ -16,6 +16,7 @@ module hdc_bank_back
 
     // Stage 5 and the state it reads
     input stage5_t                    st5_i,
+    input lb_idx_t                    st4_lb_i,         // buffer of the operation in stage 4
     input logic                       trk_room_i,
     input logic                       trk_any_free_i,
     input trk_idx_t                   trk_free_i,
@@ -234,7 +235,7 @@ module hdc_bank_back
       .old_bad_i        (array_uncorrectable),
       .wdata_valid_i    (wdata_valid_i),
       .wdata_i          (wdata_i),
-      .read_lb_i        (lb_read),
+      .read_next_lb_i   (st4_lb_i),
       .read_data_o      (lb_read_data),
       .read_poison_o    (lb_read_poison),
       .read_bad_o       (lb_read_bad),
@@ -242,6 +243,17 @@ module hdc_bank_back
       .rsp_data_o       (lb_rsp_data),
       .rsp_poison_o     (lb_rsp_poison)
   );
+
+  // The buffer read for a data write was chosen from stage 4
+`ifndef SYNTHESIS
+  lb_idx_t early_lb_q;
+
+  always_ff @(posedge clk_i) begin
+    early_lb_q <= st4_lb_i;
+  end
+
+  `HDC_ASSERT_NEVER(early_read_lb_a, st5_i.valid && (data_we || tag_we_o) && lb_read != early_lb_q)
+`endif
 
   // DATA ARRAY
   hdc_data_array #(

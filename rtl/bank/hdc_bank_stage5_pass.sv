@@ -7,7 +7,8 @@ module hdc_bank_stage5_pass
   import hdc_bank_pkg::*;
 #(
     parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
-    parameter int unsigned VB_ENTRIES = 32
+    parameter int unsigned VB_ENTRIES = 32,
+    localparam int unsigned VB_VIEW_W = (VB_ENTRIES > 1) ? $clog2(VB_ENTRIES) : 1
 ) (
     input logic clk_i,  // checks only
     input logic rst_ni,
@@ -83,9 +84,13 @@ module hdc_bank_stage5_pass
   // The tracker seen at stage 3 may have freed since, or been taken for another line
   assign line_locked = st5_i.trk_hit && view_i.busy && view_i.req.addr == op.req.addr;
 
-  // The entry seen at stage 3 may have retired since, and then the line is not cached
-  assign victim_held = st5_i.vb_hit && vb_view_i[st5_i.vb_idx].valid &&
-                       vb_view_i[st5_i.vb_idx].addr == op.req.addr;
+  // The entry seen at stage 3 may have retired since, and then the line is not cached.
+  // A view position is below VB_ENTRIES, so the index is cut to the view's width.
+  logic [VB_VIEW_W-1:0] view_place;
+
+  assign view_place = st5_i.vb_idx[VB_VIEW_W-1:0];
+  assign victim_held = st5_i.vb_hit && vb_view_i[view_place].valid &&
+                       vb_view_i[view_place].addr == op.req.addr;
 
   // The way a maintenance pass removes
   assign way = pass.way;
@@ -314,9 +319,9 @@ module hdc_bank_stage5_pass
 
   // CHECKS
   `HDC_ASSERT_NEVER(snoop_parks_a, park_o && op.kind == BOP_SNOOP)
-  `HDC_ASSERT_NEVER(snoop_waits_on_device_line_a,
-                    snp_rsp_valid_o && snp_rsp_o.result == SNR_WAIT &&
-                    view_i.kind == TRK_SELF_SNOOP)
+  `HDC_ASSERT_NEVER(
+      snoop_waits_on_device_line_a,
+      snp_rsp_valid_o && snp_rsp_o.result == SNR_WAIT && view_i.kind == TRK_SELF_SNOOP)
   `HDC_ASSERT_NEVER(answer_and_park_a,
                     (snp_rsp_valid_o || ss_rsp_valid_o || maint_done_o) && park_o)
   `HDC_ASSERT_NEVER(port_kind_a,
@@ -324,10 +329,12 @@ module hdc_bank_stage5_pass
   `HDC_ASSERT_NEVER(ss_lock_without_tracker_a,
                     alloc_o && op.kind == BOP_SELF_SNOOP && !trk_any_free_i)
   `HDC_ASSERT_NEVER(flip_takes_kept_a, alloc_o && op.kind == BOP_MAINT && !trk_room_i)
-  `HDC_ASSERT_NEVER(mark_without_room_a,
-                    data_req_o && !mark_room_i && !data_op_o.tag_poison && !data_op_o.clean &&
-                    ((data_op_o.kind == DT_SNOOP && pass.snp_op == SNP_CUR) ||
-                     (data_op_o.kind == DT_SS && !pass.ss_write) || data_op_o.kind == DT_SCRUB))
+  `HDC_ASSERT_NEVER(
+      mark_without_room_a,
+      data_req_o && !mark_room_i && !data_op_o.tag_poison && !data_op_o.clean && ((data_op_o.kind == DT_SNOOP && pass.snp_op == SNP_CUR) || (data_op_o.kind == DT_SS && !pass.ss_write) || data_op_o.kind == DT_SCRUB))
   `HDC_ASSERT_INIT(kept_trackers_a, CFG.self_snoop_trackers >= 1)
+  `HDC_ASSERT_INIT(view_width_a, (1 << VB_VIEW_W) == VB_ENTRIES && VB_VIEW_W <= VB_IDX_W)
+  `HDC_ASSERT_NEVER(view_place_range_a,
+                    st5_i.valid && st5_i.vb_hit && int'(st5_i.vb_idx) >= VB_ENTRIES)
 
 endmodule

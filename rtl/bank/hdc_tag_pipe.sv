@@ -30,6 +30,9 @@ module hdc_tag_pipe
     input logic       park_new_i,
     input line_addr_t park_line_i,
     input wait_idx_t  park_idx_i,
+    input logic       insert_valid_i,    // the park of the cycle before is written now
+    input line_addr_t insert_line_i,
+    input wait_idx_t  insert_idx_i,
     input logic       free_i,
     input wait_idx_t  free_idx_i,
     input logic       free_data_i,
@@ -69,7 +72,8 @@ module hdc_tag_pipe
     input set_t plru_set_i,
     input way_t plru_way_i,
 
-    output stage5_t st5_o
+    output stage5_t st5_o,
+    output lb_idx_t st4_lb_o  // line buffer that stage 5 will read next cycle
 );
 
   localparam int unsigned WAYS = CFG.ways;
@@ -336,9 +340,12 @@ module hdc_tag_pipe
   // is rewritten and replayed, so its words are never used for the test.
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      devmem_ways3[way] = is_devmem(csr_i, {
-        raw_row_q[way*WORD_W+WORD_DATA_W-1-:TAG_BITS], st3_q.set[SET_BITS-1:0], BANK_BITS'(BANK)
-      });
+      devmem_ways3[way] = is_devmem(
+        csr_i,
+        {
+          raw_row_q[way*WORD_W+WORD_DATA_W-1-:TAG_BITS], st3_q.set[SET_BITS-1:0], BANK_BITS'(BANK)
+        }
+      );
     end
   end
 
@@ -367,6 +374,12 @@ module hdc_tag_pipe
     end
     if ((free_i && free_idx_i == pred3) || (free_data_i && free_data_idx_i == pred3)) begin
       pred_valid3 = 1'b0;
+    end
+
+    // The entry being written is not in the lookup yet, and is the newest of its line
+    if (insert_valid_i && insert_line_i == st3_q.op.req.addr && !st3_q.op.wait_held) begin
+      pred_valid3 = 1'b1;
+      pred3 = insert_idx_i;
     end
     if (park_new_i && park_line_i == st3_q.op.req.addr && !st3_q.op.wait_held) begin
       pred_valid3 = 1'b1;
@@ -649,6 +662,8 @@ module hdc_tag_pipe
     end
   end
 
+  assign st4_lb_o = st4_q.op.fix_lb;
+
   // STAGE 5 REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -694,13 +709,13 @@ module hdc_tag_pipe
   `HDC_ASSERT_NEVER(pick_while_held_a, s1_valid_i && s1_held_o)
   `HDC_ASSERT_NEVER(ram_enable_a, (st1_go || ram_we) && !ram_ce_q)
   `HDC_ASSERT_NEVER(ram_read_set_a, st1_go && ram_set_q != st1_q.set)
-  `HDC_ASSERT_NEVER(ram_write_set_a,
-                    ram_we && ram_set_q != (init_busy_q ? init_set_q : st5_o.set))
+  `HDC_ASSERT_NEVER(ram_write_set_a, ram_we && ram_set_q != (init_busy_q ? init_set_q : st5_o.set))
   `HDC_COVER(order_hold_new_c, order_hold4 && !st4_q.op.wait_held)
   `HDC_COVER(order_hold_released_c, order_hold4 && st4_q.op.wait_held)
   `HDC_COVER(pred_from_data_park_c, park_data_new_i && pred_valid3 && pred3 == park_data_idx_i)
   `HDC_ASSERT_NEVER(write_without_slot_a, tag_we_i && !(st5_o.valid && st5_o.tag_slot))
-  `HDC_ASSERT_KNOWN(stage_valid_known_a, {st1_q.valid, st2_q.valid, st3_q.valid, st4_q.valid, st5_o.valid})
+  `HDC_ASSERT_KNOWN(stage_valid_known_a, {st1_q.valid, st2_q.valid, st3_q.valid, st4_q.valid,
+                                          st5_o.valid})
   `HDC_ASSERT_NEVER(row_error_a, st4_q.valid && (row_error4 != (fixed4 || (|bad4))))
   `HDC_ASSERT_INIT(word_code_a, hdc_secded_pkg::check_bits(WORD_DATA_W) == TAG_CHECK_W)
   `HDC_ASSERT_INIT(ways_a, WAYS <= MAX_WAYS && SET_BITS <= SET_W)

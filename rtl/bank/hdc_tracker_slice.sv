@@ -7,7 +7,8 @@ module hdc_tracker_slice
   import hdc_bank_pkg::*;
 #(
     parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
-    parameter int unsigned BANK = 0
+    parameter int unsigned BANK = 0,
+    localparam int unsigned TRACKER_COUNT = CFG.trackers_per_bank
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -35,8 +36,8 @@ module hdc_tracker_slice
     input  merge_t                    merge_target_i,
     input  trk_idx_t                  view_idx_i,
     output trk_view_t                 view_o,
-    output logic       [TRACKERS-1:0] busy_o,
-    output logic       [TRACKERS-1:0] mergeable_o,
+    output logic       [TRACKER_COUNT-1:0] busy_o,
+    output logic       [TRACKER_COUNT-1:0] mergeable_o,
 
     // Passes through the pipeline
     output logic       pass_valid_o,
@@ -100,6 +101,7 @@ module hdc_tracker_slice
     // The data goes to the line buffers
     input  hbm_rd_rsp_t hbm_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic        hbm_rsp_logged_i,
     output lb_idx_t     hbm_fill_lb_o,
 
     // Bias
@@ -127,7 +129,7 @@ module hdc_tracker_slice
   localparam int unsigned SET_BITS = CFG.set_bits;
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK);
 
-  typedef logic [TRACKERS-1:0] trk_mask_t;
+  typedef logic [TRACKER_COUNT-1:0] trk_mask_t;
 
   // Lowest set bit, searched as a tree of two-way choices
   typedef trk_mask_t index_mask_t;
@@ -142,7 +144,7 @@ module hdc_tracker_slice
     return (|upper) ? first_index(upper) : first_index(requests);
   endfunction
 
-  trk_view_t [TRACKERS-1:0] view;
+  trk_view_t [TRACKER_COUNT-1:0] view;
   trk_mask_t busy;
   trk_mask_t has_way;
   trk_mask_t has_lb;
@@ -155,8 +157,8 @@ module hdc_tracker_slice
   trk_mask_t lb_req;
   trk_mask_t pass_req;
   trk_mask_t flip_done;
-  d2h_req_op_e [TRACKERS-1:0] d2h_op;
-  pool_idx_t [TRACKERS-1:0] pool_entry;
+  d2h_req_op_e [TRACKER_COUNT-1:0] d2h_op;
+  pool_idx_t [TRACKER_COUNT-1:0] pool_entry;
 
   trk_idx_t d2h_pick, bias_pick, hbm_pick, pull_pick, pool_pick, lb_pick, pass_pick;
   trk_idx_t d2h_next_q, bias_next_q, hbm_next_q, pull_next_q, pool_next_q, lb_next_q, pass_next_q;
@@ -175,7 +177,7 @@ module hdc_tracker_slice
   assign bias_valid = bias_rsp_valid_i && (bias_rsp_i.tag[TRK_ID_W-1:TRK_IDX_W] == BANK_ID);
   assign bias_idx = bias_rsp_i.tag[TRK_IDX_W-1:0];
 
-  for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_trk
+  for (genvar trk = 0; trk < TRACKER_COUNT; trk++) begin : gen_trk
     localparam trk_idx_t IDX = trk_idx_t'(trk);
     logic fill_done;
     logic wdata_done;
@@ -254,7 +256,7 @@ module hdc_tracker_slice
     if (!rst_ni) begin
       room_q <= 1'b1;
     end else begin
-      room_q <= (TRACKERS - int'(busy_count_o) - int'(alloc_i)) > int'(CFG.self_snoop_trackers);
+      room_q <= (TRACKER_COUNT - int'(busy_count_o) - int'(alloc_i)) > int'(CFG.self_snoop_trackers);
     end
   end
 
@@ -274,7 +276,7 @@ module hdc_tracker_slice
 
   always_comb begin
     release_pick = '0;
-    for (int trk = TRACKERS - 1; trk >= 0; trk--) begin
+    for (int trk = TRACKER_COUNT - 1; trk >= 0; trk--) begin
       if (release_pending[trk]) begin
         release_pick = trk_idx_t'(trk);
       end
@@ -300,13 +302,14 @@ module hdc_tracker_slice
 
   // POISONED FILLS
   // The host link logs poisoned H2D data itself, so only HBM fills are logged
-  // here. The event is registered, because whether the line is taken now
-  // depends on its tracker.
+  // here, and not those the device memory interface poisoned and logged.
+  // The event is registered, because whether the line is taken now depends
+  // on its tracker.
   err_event_t hbm_poison;
 
   always_comb begin
     hbm_poison = '0;
-    hbm_poison.valid = hbm_fill && hbm_rsp_i.poison;
+    hbm_poison.valid = hbm_fill && hbm_rsp_i.poison && !hbm_rsp_logged_i;
     hbm_poison.cls = ERR_POISON_IN;
     hbm_poison.src = ESRC_HBM;
     hbm_poison.unit = 4'(BANK);
@@ -328,7 +331,7 @@ module hdc_tracker_slice
     lookup_reserved_o = '0;
     lookup_set_busy_o = 1'b0;
     lookup_set_trk_o = '0;
-    for (int trk = 0; trk < TRACKERS; trk++) begin
+    for (int trk = 0; trk < TRACKER_COUNT; trk++) begin
       if (busy[trk] && view[trk].req.addr == lookup_line_i) begin
         lookup_hit_o = 1'b1;
         lookup_idx_o = trk_idx_t'(trk);
@@ -462,8 +465,8 @@ module hdc_tracker_slice
   assign hbm_fill_lb_o = has_lb[hbm_rsp_idx] ? view[hbm_rsp_idx].lb : lb_free_i;
 
   // CHECKS
-  for (genvar first = 0; first < TRACKERS; first++) begin : gen_one_writer
-    for (genvar second = first + 1; second < TRACKERS; second++) begin : gen_pair
+  for (genvar first = 0; first < TRACKER_COUNT; first++) begin : gen_one_writer
+    for (genvar second = first + 1; second < TRACKER_COUNT; second++) begin : gen_pair
       `HDC_ASSERT_NEVER(
           one_writer_a,
           busy[first] && busy[second] && view[first].req.addr == view[second].req.addr)
@@ -476,22 +479,24 @@ module hdc_tracker_slice
       go_valid && (h2d_rsp_i.tag[REQ_TAG_W-1] != TAG_SRC_TRACKER || h2d_rsp_i.tag[TRK_ID_W-1:TRK_IDX_W] != BANK_ID))
   `HDC_ASSERT_NEVER(
       hbm_rsp_foreign_a,
-      hbm_rsp_valid_i && (int'(hbm_rsp_i.id) >= TRACKERS || !busy[hbm_rsp_idx]))
+      hbm_rsp_valid_i && (int'(hbm_rsp_i.id) >= TRACKER_COUNT || !busy[hbm_rsp_idx]))
   `HDC_ASSERT_STABLE(hbm_rsp_stable_a, hbm_rsp_valid_i, hbm_rsp_ready_o, hbm_rsp_i)
   `HDC_ASSERT_STABLE(d2h_stable_a, d2h_req_valid_o, d2h_req_ready_i, d2h_req_o)
   `HDC_ASSERT_STABLE(bias_stable_a, bias_req_valid_o, bias_req_ready_i, bias_req_o)
   `HDC_ASSERT_STABLE(hbm_stable_a, hbm_rd_valid_o, hbm_rd_ready_i, hbm_rd_o)
   `HDC_ASSERT_STABLE(pull_stable_a, pull_valid_o, pull_ready_i, pull_o)
   `HDC_ASSERT_STABLE(pool_stable_a, pool_rd_valid_o, pool_rd_ready_i, pool_rd_o)
-  `HDC_ASSERT(busy_count_a, int'(busy_count_o) <= TRACKERS)
-  `HDC_ASSERT_NEVER(room_over_a, room_o && (TRACKERS - int'(busy_count_o)) <= int'(CFG.self_snoop_trackers))
+  `HDC_ASSERT(busy_count_a, int'(busy_count_o) <= TRACKER_COUNT)
+  `HDC_ASSERT_NEVER(room_over_a, room_o && (TRACKER_COUNT - int'(busy_count_o)) <= int'(CFG.self_snoop_trackers))
   `HDC_ASSERT_NEVER(unlock_idle_a, unlock_valid_i && !busy[unlock_i])
+  `HDC_ASSERT_INIT(tracker_count_init_a,
+                   TRACKER_COUNT <= TRACKERS && (TRACKER_COUNT & (TRACKER_COUNT - 1)) == 0)
 
 `ifndef SYNTHESIS
   // Write misses that fill from HBM leave a buffer for the read fills
   trk_mask_t write_fill_lb;
 
-  for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_write_fill
+  for (genvar trk = 0; trk < TRACKER_COUNT; trk++) begin : gen_write_fill
     assign write_fill_lb[trk] = busy[trk] && has_lb[trk] && view[trk].is_write &&
         view[trk].req.partial && (view[trk].kind inside {TRK_FILL_HBM, TRK_OWN_DEVICE});
   end

@@ -28,12 +28,17 @@ module hdc_wait_buf
     output wait_idx_t  lookup_tail_o,
     output logic       lookup_pass_o,   // every entry of the line waits for a tracker
 
-    // Parking at stage 5, with the predecessor found by the lookup
+    // Parking at stage 5, with the predecessor found by the lookup. The entry
+    // is written from the park register in the next cycle.
     input  logic       park_i,
     input  wait_park_t park_i_rec,
+    input  logic       park_claim_i,       // stage 5 holds a reservation
     input  logic       park_pred_valid_i,
     input  wait_idx_t  park_pred_i,
     output wait_idx_t  park_idx_o,
+    output logic       insert_valid_o,     // a new entry is written this cycle
+    output line_addr_t insert_line_o,
+    output wait_idx_t  insert_idx_o,
 
     // Parking after the data stages (replay on an uncorrectable data error)
     input  logic       park_data_i,
@@ -82,65 +87,87 @@ module hdc_wait_buf
   typedef wait_idx_t index_t;
   `include "hdc_first_index.svh"
 
-  logic       [WAIT_ENTRIES-1:0] valid_q;
-  logic       [WAIT_ENTRIES-1:0] flight_q;
-  logic       [WAIT_ENTRIES-1:0] pred_valid_q;
-  logic       [WAIT_ENTRIES-1:0] tail_q;
-  logic       [WAIT_ENTRIES-1:0] replayed_q;
-  wait_idx_t  [WAIT_ENTRIES-1:0] pred_q;
-  wait_park_t [WAIT_ENTRIES-1:0] park_q;
-  logic       [WAIT_ENTRIES-1:0] awake;
-  logic       [WAIT_ENTRIES-1:0] awake_q;
-  logic       [WAIT_ENTRIES-1:0] eligible;
-  logic       [     COUNT_W-1:0] reserved_q;
-  logic       [     COUNT_W-1:0] valid_count;
-  wait_idx_t                     new_idx;
-  logic                          new_valid;
-  wait_idx_t                     data_idx;
-  logic                          data_idx_valid;
-  wait_idx_t                     offer_idx_q;
-  logic                          offer_valid_q;
-  logic                          offer_again_q;  // offer repeats the entry then on offer
-  logic                          taken_q;
-  logic                          relinked_q;     // a replaying reader was linked ahead of entries
-  wait_idx_t                     offer_next;
-  logic                          offer_next_valid;
-  wait_idx_t                     park_data_target;
-  logic       [WAIT_ENTRIES-1:0] freeing;
-  logic       [WAIT_ENTRIES-1:0] data_older;
-  logic       [WAIT_ENTRIES-1:0] data_younger;
-  logic       [WAIT_ENTRIES-1:0] data_relink;
-  logic                          data_new;
-  logic                          data_pred_valid;
-  wait_idx_t                     data_pred;
-  logic                          park_new;
-  logic                          park_pred_live;
-  logic                          park_pred_sub;  // the predecessor leaves now
-  wait_idx_t                     park_pred;
-  logic                          park_same_line;
-  logic                          leave_q;
-  wait_idx_t                     leave_idx_q;
-  logic       [WAIT_ENTRIES-1:0] link_valid;
-  wait_idx_t  [WAIT_ENTRIES-1:0] link;
-  logic       [WAIT_ENTRIES-1:0] passed_q;  // released ahead of its predecessors
-  logic       [WAIT_ENTRIES-1:0] tracker_wait;
-  logic       [WAIT_ENTRIES-1:0] pass_ready;  // every entry ahead is parked for a free tracker
-  logic       [WAIT_ENTRIES-1:0] may_pass;
+  logic        [WAIT_ENTRIES-1:0] valid_q;
+  logic        [WAIT_ENTRIES-1:0] flight_q;
+  logic        [WAIT_ENTRIES-1:0] pred_valid_q;
+  logic        [WAIT_ENTRIES-1:0] tail_q;
+  logic        [WAIT_ENTRIES-1:0] replayed_q;
+  wait_idx_t   [WAIT_ENTRIES-1:0] pred_q;
+  wait_park_t  [WAIT_ENTRIES-1:0] park_q;
+  logic        [WAIT_ENTRIES-1:0] awake;
+  logic        [WAIT_ENTRIES-1:0] awake_q;
+  logic        [WAIT_ENTRIES-1:0] eligible;
+  logic        [     COUNT_W-1:0] reserved_q;
+  logic        [     COUNT_W-1:0] valid_count;
+  wait_idx_t                      new_idx;
+  logic                           new_valid;
+  wait_idx_t                      data_idx;
+  logic                           data_idx_valid;
+  wait_idx_t                      offer_idx_q;
+  logic                           offer_valid_q;
+  logic                           offer_again_q;  // offer repeats the entry then on offer
+  logic                           taken_q;
+  logic                           relinked_q;  // a replaying reader was linked ahead of entries
+  wait_idx_t                      offer_next;
+  logic                           offer_next_valid;
+  wait_idx_t                      park_data_target;
+  logic        [WAIT_ENTRIES-1:0] freeing;
+  logic        [WAIT_ENTRIES-1:0] freeing_early;  // leaves and data-stage frees
+  logic        [WAIT_ENTRIES-1:0] link_early;
+  logic        [WAIT_ENTRIES-1:0] data_older;
+  logic        [WAIT_ENTRIES-1:0] data_younger;
+  logic        [WAIT_ENTRIES-1:0] data_relink;
+  logic                           data_new;
+  logic                           data_pred_valid;
+  wait_idx_t                      data_pred;
+  logic                           park_new;
+  logic                           park_pred_live;
+  logic                           park_pred_sub;  // the predecessor leaves now
+  wait_idx_t                      park_pred;
+  logic                           park_same_line;
+  logic                           capture_pred_sub;
+  wait_idx_t                      capture_pred;
+  logic                           capture_pred_valid;
+  logic                           first_pred_live;
+  wait_idx_t                      first_pred;
+  logic                           data_link;
+  entry_mask_t                    free_mask;
+  entry_mask_t                    insert_mask;  // entry held by the park register
+  entry_mask_t                    data_mask;
+
+  // PARK REGISTER
+  logic                           insert_valid_q;
+  logic                           insert_held_q;  // a released operation parks again
+  wait_park_t                     insert_rec_q;
+  wait_idx_t                      insert_idx_q;
+  logic                           insert_pred_valid_q;
+  wait_idx_t                      insert_pred_q;
+  logic                           insert_data_q;  // a reader of the line replayed with it
+  wait_idx_t                      insert_data_idx_q;
+  logic                           leave_q;
+  wait_idx_t                      leave_idx_q;
+  logic        [WAIT_ENTRIES-1:0] link_valid;
+  wait_idx_t   [WAIT_ENTRIES-1:0] link;
+  logic        [WAIT_ENTRIES-1:0] passed_q;  // released ahead of its predecessors
+  logic        [WAIT_ENTRIES-1:0] tracker_wait;
+  logic        [WAIT_ENTRIES-1:0] pass_ready;  // every entry ahead is parked for a free tracker
+  logic        [WAIT_ENTRIES-1:0] may_pass;
 
   // FREE ENTRIES
+  // Both choices read registers only. A replaying reader avoids the stage-5
+  // entry whenever stage 5 holds a reservation, so that it does not wait for
+  // the park decision.
+  assign insert_mask = (insert_valid_q && !insert_held_q) ? entry_mask_t'(1) << insert_idx_q : '0;
+  assign free_mask = ~valid_q & ~insert_mask;
+  assign new_valid = |free_mask;
+  assign new_idx = first_index(free_mask);
+  assign data_mask = free_mask & ~(park_claim_i ? entry_mask_t'(1) << new_idx : '0);
+
   always_comb begin
-    new_valid = 1'b0;
-    new_idx = '0;
     data_idx_valid = 1'b0;
     data_idx = '0;
-    for (int entry = WAIT_ENTRIES - 1; entry >= 0; entry--) begin
-      if (!valid_q[entry]) begin
-        new_valid = 1'b1;
-        new_idx   = wait_idx_t'(entry);
-      end
-    end
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      if (!valid_q[entry] && !(park_i && !park_i_rec.op.wait_held && new_idx == wait_idx_t'(entry))) begin
+      if (data_mask[entry]) begin
         data_idx_valid = 1'b1;
         data_idx = wait_idx_t'(entry);
       end
@@ -148,9 +175,12 @@ module hdc_wait_buf
   end
 
   assign park_idx_o = park_i_rec.op.wait_held ? park_i_rec.op.wait_idx : new_idx;
+  assign insert_valid_o = insert_valid_q && !insert_held_q;
+  assign insert_line_o = insert_rec_q.op.req.addr;
+  assign insert_idx_o = insert_idx_q;
   assign park_data_idx_o = data_idx;
   assign pred_valid_o = pred_valid_q & ~passed_q;
-  assign replayed_o = replayed_q;
+  assign replayed_o = replayed_q & ~insert_mask;
   assign free_now_o = free_i && !passed_q[free_idx_i];
   assign leave_o = leave_q;
   assign leave_idx_o = leave_idx_q;
@@ -164,9 +194,9 @@ module hdc_wait_buf
   // be in flight and then parks again at stage 5.
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      freeing[entry] = (free_now_o && free_idx_i == wait_idx_t'(entry)) ||
-          (free_data_i && free_data_idx_i == wait_idx_t'(entry)) ||
+      freeing_early[entry] = (free_data_i && free_data_idx_i == wait_idx_t'(entry)) ||
           (leave_q && leave_idx_q == wait_idx_t'(entry));
+      freeing[entry] = freeing_early[entry] || (free_now_o && free_idx_i == wait_idx_t'(entry));
     end
 
     // A self-snoop that leaves ahead of its predecessor hands it on to the
@@ -180,16 +210,22 @@ module hdc_wait_buf
         link_valid[entry] = pred_valid_q[entry];
         link[entry] = pred_q[entry];
       end
-      link_valid[entry] = link_valid[entry] && !freeing[link[entry]];
+      link_early[entry] = link_valid[entry] && !freeing_early[link[entry]];
+      link_valid[entry] = link_valid[entry] && valid_q[link[entry]] && !freeing[link[entry]];
     end
+
+    // The line order logic below sees only the frees known early, and leaves
+    // stage-5 frees to the link update above. A new entry linked to an entry
+    // that frees at stage 5 in the same cycle keeps that link for one cycle,
+    // and the link is dropped before the freed entry can be used again.
 
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       logic same_line;
-      same_line = valid_q[entry] && !freeing[entry] &&
+      same_line = valid_q[entry] && !freeing_early[entry] &&
           park_q[entry].op.req.addr == park_data_rec_i.op.req.addr;
       data_older[entry] = same_line && replayed_q[entry];
       data_younger[entry] = same_line && !replayed_q[entry];
-      data_relink[entry] = data_younger[entry] && (!link_valid[entry] || replayed_q[link[entry]]);
+      data_relink[entry] = data_younger[entry] && (!link_early[entry] || replayed_q[link[entry]]);
     end
     data_pred_valid = 1'b0;
     data_pred = '0;
@@ -197,7 +233,7 @@ module hdc_wait_buf
       logic followed;
       followed = 1'b0;
       for (int other = 0; other < WAIT_ENTRIES; other++) begin
-        if (data_older[other] && link_valid[other] && link[other] == wait_idx_t'(entry)) begin
+        if (data_older[other] && link_early[other] && link[other] == wait_idx_t'(entry)) begin
           followed = 1'b1;
         end
       end
@@ -207,12 +243,49 @@ module hdc_wait_buf
       end
     end
     data_new = park_data_i && !park_data_rec_i.op.wait_held;
-    park_new = park_i && !park_i_rec.op.wait_held;
-    park_pred_sub = leave_q && park_pred_i == leave_idx_q;
-    park_pred = park_pred_sub ? pred_q[leave_idx_q] : park_pred_i;
-    park_pred_live = park_pred_valid_i && (!park_pred_sub || pred_valid_q[leave_idx_q]) &&
-        valid_q[park_pred] && !freeing[park_pred];
-    park_same_line = park_new && park_i_rec.op.req.addr == park_data_rec_i.op.req.addr;
+
+    // Stage-5 cycle: a predecessor that leaves now is replaced by its own
+    capture_pred_sub = leave_q && park_pred_i == leave_idx_q;
+    capture_pred = capture_pred_sub ? pred_q[leave_idx_q] : park_pred_i;
+    capture_pred_valid = park_pred_valid_i && (!capture_pred_sub || pred_valid_q[leave_idx_q]);
+
+    // Insert cycle: the same for a leave now, and a predecessor freed in the
+    // stage-5 cycle is not valid any more. A reader of the line that replayed
+    // in the stage-5 cycle is linked in ahead of the entry, as it would have
+    // been had both parked together.
+    park_new = insert_valid_q && !insert_held_q;
+    park_pred_sub = leave_q && insert_pred_q == leave_idx_q;
+    first_pred = park_pred_sub ? pred_q[leave_idx_q] : insert_pred_q;
+    first_pred_live = insert_pred_valid_q && (!park_pred_sub || pred_valid_q[leave_idx_q]) &&
+        valid_q[first_pred] && !freeing_early[first_pred];
+    data_link = insert_data_q && (!first_pred_live || replayed_q[first_pred]);
+    park_pred = data_link ? insert_data_idx_q : first_pred;
+    park_pred_live = data_link || first_pred_live;
+    park_same_line = park_new && insert_rec_q.op.req.addr == park_data_rec_i.op.req.addr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_valid_q <= 1'b0;
+      insert_held_q <= 1'b0;
+      insert_rec_q <= '0;
+      insert_idx_q <= '0;
+      insert_pred_valid_q <= 1'b0;
+      insert_pred_q <= '0;
+      insert_data_q <= 1'b0;
+      insert_data_idx_q <= '0;
+    end else begin
+      insert_valid_q <= park_i;
+      if (park_i) begin
+        insert_held_q <= park_i_rec.op.wait_held;
+        insert_rec_q <= park_i_rec;
+        insert_idx_q <= park_idx_o;
+        insert_pred_valid_q <= capture_pred_valid && !park_i_rec.op.wait_held;
+        insert_pred_q <= capture_pred;
+        insert_data_q <= data_new && park_i_rec.op.req.addr == park_data_rec_i.op.req.addr;
+        insert_data_idx_q <= data_idx;
+      end
+    end
   end
 
   // RESERVATIONS
@@ -227,7 +300,7 @@ module hdc_wait_buf
       reserved_q <= '0;
     end else begin
       reserved_q <= reserved_q + COUNT_W'(reserve_i) - COUNT_W'(unreserve_late_i) -
-          COUNT_W'(unreserve_data_i) - COUNT_W'(park_i && park_i_rec.op.wait_res) -
+          COUNT_W'(unreserve_data_i) - COUNT_W'(insert_valid_q && insert_rec_q.op.wait_res) -
           COUNT_W'(park_data_i && park_data_rec_i.op.wait_res);
     end
   end
@@ -251,13 +324,17 @@ module hdc_wait_buf
         lookup_tail_o  = wait_idx_t'(entry);
       end
     end
+    if (insert_valid_q && insert_rec_q.op.req.addr == lookup_line_i &&
+        insert_rec_q.reason != WAIT_ANY_TRACKER) begin
+      lookup_pass_o = 1'b0;
+    end
   end
 
   // WAKE
   // The victim-buffer entry is selected before the compare, so that each
   // parked line address feeds one comparator.
   vb_view_t [(1<<VB_IDX_W)-1:0] vb_views;
-  logic     [   WAIT_ENTRIES-1:0] victim_held;
+  logic     [ WAIT_ENTRIES-1:0] victim_held;
 
   always_comb begin
     vb_views = '0;
@@ -319,8 +396,8 @@ module hdc_wait_buf
       awake_q <= '0;
     end else begin
       for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-        if (park_i && park_idx_o == wait_idx_t'(entry)) begin
-          awake_q[entry] <= park_i_rec.reason == WAIT_READY;
+        if (insert_valid_q && insert_idx_q == wait_idx_t'(entry)) begin
+          awake_q[entry] <= insert_rec_q.reason == WAIT_READY;
         end else if (park_data_i && park_data_target == wait_idx_t'(entry)) begin
           awake_q[entry] <= park_data_rec_i.reason == WAIT_READY;
         end else begin
@@ -377,12 +454,12 @@ module hdc_wait_buf
   always_comb begin
     ahead_d = ahead_q;
     if (park_new) begin
-      ahead_d[new_idx] = '0;
+      ahead_d[insert_idx_q] = '0;
       if (park_pred_live) begin
-        ahead_d[new_idx] = ahead_q[park_pred] | (entry_mask_t'(1) << park_pred);
+        ahead_d[insert_idx_q] = ahead_q[park_pred] | (entry_mask_t'(1) << park_pred);
       end
       if (data_new && park_same_line) begin
-        ahead_d[new_idx] = ahead_d[new_idx] | data_older | (entry_mask_t'(1) << data_idx);
+        ahead_d[insert_idx_q] = ahead_d[insert_idx_q] | data_older | (entry_mask_t'(1) << data_idx);
       end
     end
     if (data_new) begin
@@ -416,8 +493,8 @@ module hdc_wait_buf
           passed_q[entry] <= 1'b0;
         end
       end
-      if (park_i) begin
-        passed_q[park_idx_o] <= 1'b0;
+      if (insert_valid_q) begin
+        passed_q[insert_idx_q] <= 1'b0;
       end
       if (park_data_i) begin
         passed_q[park_data_target] <= 1'b0;
@@ -455,24 +532,24 @@ module hdc_wait_buf
         pred_q[entry] <= link[entry];
       end
 
-      if (park_i) begin
-        if (park_i_rec.op.wait_held) begin
-          flight_q[park_idx_o] <= 1'b0;
-          park_q[park_idx_o]   <= park_i_rec;
+      if (insert_valid_q) begin
+        if (insert_held_q) begin
+          flight_q[insert_idx_q] <= 1'b0;
+          park_q[insert_idx_q]   <= insert_rec_q;
         end else begin
-          valid_q[new_idx] <= 1'b1;
-          flight_q[new_idx] <= 1'b0;
-          tail_q[new_idx] <= 1'b1;
-          park_q[new_idx] <= park_i_rec;
-          replayed_q[new_idx] <= 1'b0;
-          pred_q[new_idx] <= park_pred;
-          pred_valid_q[new_idx] <= park_pred_live;
-          if (park_pred_valid_i && (!park_pred_sub || pred_valid_q[leave_idx_q])) begin
+          valid_q[insert_idx_q] <= 1'b1;
+          flight_q[insert_idx_q] <= 1'b0;
+          tail_q[insert_idx_q] <= 1'b1;
+          park_q[insert_idx_q] <= insert_rec_q;
+          replayed_q[insert_idx_q] <= 1'b0;
+          pred_q[insert_idx_q] <= park_pred;
+          pred_valid_q[insert_idx_q] <= park_pred_live;
+          if (park_pred_live) begin
             tail_q[park_pred] <= 1'b0;
           end
           if (data_new && park_same_line && (!park_pred_live || replayed_q[park_pred])) begin
-            pred_q[new_idx] <= data_idx;
-            pred_valid_q[new_idx] <= 1'b1;
+            pred_q[insert_idx_q] <= data_idx;
+            pred_valid_q[insert_idx_q] <= 1'b1;
           end
         end
       end
@@ -537,6 +614,26 @@ module hdc_wait_buf
   `HDC_ASSERT_NEVER(
       park_held_idle_a,
       park_i && park_i_rec.op.wait_held && !(valid_q[park_i_rec.op.wait_idx] && flight_q[park_i_rec.op.wait_idx]))
+  `HDC_ASSERT_NEVER(insert_taken_a, insert_valid_q && !insert_held_q && valid_q[insert_idx_q])
+  `HDC_ASSERT_NEVER(
+      insert_held_idle_a,
+      insert_valid_q && insert_held_q && !(valid_q[insert_idx_q] && flight_q[insert_idx_q]))
+  `HDC_ASSERT_NEVER(park_unclaimed_a, park_i && !park_i_rec.op.wait_held && !park_claim_i)
+  `HDC_ASSERT_NEVER(data_on_insert_a, data_new && insert_mask[data_idx])
+  `HDC_ASSERT_NEVER(data_on_park_a, data_new && park_claim_i && data_idx == new_idx)
+  `HDC_COVER(
+      free_meets_replay_c,
+      data_new && free_now_o && valid_q[free_idx_i] && park_q[free_idx_i].op.req.addr == park_data_rec_i.op.req.addr)
+  `HDC_ASSERT_NEVER(
+      free_meets_insert_link_a,
+      park_new && insert_data_q && free_now_o && free_idx_i == first_pred && first_pred_live)
+  `HDC_ASSERT_NEVER(replay_lost_a, insert_data_q && park_new && !valid_q[insert_data_idx_q])
+  `HDC_COVER(insert_behind_replay_c, park_new && data_link)
+  `HDC_COVER(insert_with_replay_c, park_new && data_new && park_same_line)
+  `HDC_COVER(insert_pred_left_c, park_new && park_pred_sub && insert_pred_valid_q)
+  `HDC_COVER(insert_pred_freed_c, park_new && insert_pred_valid_q && !first_pred_live)
+  `HDC_COVER(insert_pred_freeing_c, park_new && first_pred_live && freeing[first_pred])
+  `HDC_COVER(insert_while_full_c, insert_valid_q && !insert_held_q && !new_valid)
 
   // The predecessor of an entry is in its set, which names only live entries
 `ifndef SYNTHESIS
@@ -545,7 +642,8 @@ module hdc_wait_buf
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       ahead_bad[entry] = valid_q[entry] &&
-          ((pred_valid_q[entry] && !ahead_q[entry][pred_q[entry]]) || ahead_q[entry][entry] ||
+          ((pred_valid_q[entry] && valid_q[pred_q[entry]] && !ahead_q[entry][pred_q[entry]]) ||
+           ahead_q[entry][entry] ||
            (|(ahead_q[entry] & ~valid_q)));
     end
   end
