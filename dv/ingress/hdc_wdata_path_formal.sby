@@ -10,8 +10,8 @@ depth 3
 smtbmc yices
 
 [script]
-large: read_slang --empty-blackboxes -D SYNTHESIS -G BUILD=0 --top hdc_wdata_path_formal hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_ingress_pkg.sv hdc_rr_arb.sv hdc_fifo.sv hdc_ram_1r1w.sv hdc_ram_1r1w_cut.sv hdc_secded_enc.sv hdc_line_ecc_enc.sv hdc_xbar.sv hdc_wlb.sv hdc_wdata_path_formal.sv
-small: read_slang --empty-blackboxes -D SYNTHESIS -G BUILD=1 --top hdc_wdata_path_formal hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_ingress_pkg.sv hdc_rr_arb.sv hdc_fifo.sv hdc_ram_1r1w.sv hdc_ram_1r1w_cut.sv hdc_secded_enc.sv hdc_line_ecc_enc.sv hdc_xbar.sv hdc_wlb.sv hdc_wdata_path_formal.sv
+large: read_slang --empty-blackboxes -D SYNTHESIS -G BUILD=0 --top hdc_wdata_path_formal hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_ingress_pkg.sv hdc_rr_arb.sv hdc_fifo.sv hdc_ram_1r1w.sv hdc_ram_1r1w_cut.sv hdc_secded_enc.sv hdc_line_ecc_enc.sv hdc_xbar_queue.sv hdc_xbar.sv hdc_wlb.sv hdc_wdata_path_formal.sv
+small: read_slang --empty-blackboxes -D SYNTHESIS -G BUILD=1 --top hdc_wdata_path_formal hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_ingress_pkg.sv hdc_rr_arb.sv hdc_fifo.sv hdc_ram_1r1w.sv hdc_ram_1r1w_cut.sv hdc_secded_enc.sv hdc_line_ecc_enc.sv hdc_xbar_queue.sv hdc_xbar.sv hdc_wlb.sv hdc_wdata_path_formal.sv
 hierarchy -top hdc_wdata_path_formal
 cutpoint -blackbox
 prep -top hdc_wdata_path_formal
@@ -29,6 +29,7 @@ rtl/lib/hdc_fifo.sv
 rtl/lib/hdc_ram_1r1w.sv
 rtl/lib/hdc_secded_enc.sv
 rtl/lib/hdc_line_ecc_enc.sv
+rtl/ingress/hdc_xbar_queue.sv
 rtl/ingress/hdc_xbar.sv
 rtl/ingress/hdc_wlb.sv
 rtl/lib/hdc_assert.svh

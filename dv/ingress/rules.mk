@@ -10,7 +10,10 @@ INGRESS_VFLAGS := --cc --exe --build --assert -Wno-fatal -j 4 --x-assign unique 
 
 INGRESS_TESTS := ingress_random_large ingress_random_small ingress_reset_large ingress_reset_small \
 	ingress_latency_large ingress_latency_small ingress_ecc_large ingress_ecc_small \
-	ingress_hold_large ingress_hold_small ingress_poison_large ingress_poison_small
+	ingress_hold_large ingress_hold_small ingress_poison_large ingress_poison_small \
+	ingress_bank_block_large ingress_bank_block_small ingress_id_order_large ingress_id_order_small \
+	ingress_raw_block_large ingress_raw_block_small \
+	ingress_ar_rate_large ingress_ar_rate_small ingress_one_bank_large ingress_one_bank_small
 TESTS += $(INGRESS_TESTS)
 
 # One simulator build per build of the design, shared by its tests. Tests run
@@ -52,3 +55,13 @@ $(eval $(call INGRESS_TEST,ingress_hold_large,large,hold,31))
 $(eval $(call INGRESS_TEST,ingress_hold_small,small,hold,32))
 $(eval $(call INGRESS_TEST,ingress_poison_large,large,poison,41))
 $(eval $(call INGRESS_TEST,ingress_poison_small,small,poison,42))
+$(eval $(call INGRESS_TEST,ingress_bank_block_large,large,bank_block,51))
+$(eval $(call INGRESS_TEST,ingress_bank_block_small,small,bank_block,52))
+$(eval $(call INGRESS_TEST,ingress_id_order_large,large,id_order,53))
+$(eval $(call INGRESS_TEST,ingress_id_order_small,small,id_order,54))
+$(eval $(call INGRESS_TEST,ingress_raw_block_large,large,raw_block,55))
+$(eval $(call INGRESS_TEST,ingress_raw_block_small,small,raw_block,56))
+$(eval $(call INGRESS_TEST,ingress_ar_rate_large,large,ar_rate,59))
+$(eval $(call INGRESS_TEST,ingress_ar_rate_small,small,ar_rate,60))
+$(eval $(call INGRESS_TEST,ingress_one_bank_large,large,one_bank,61))
+$(eval $(call INGRESS_TEST,ingress_one_bank_small,small,one_bank,62))

@@ -61,6 +61,7 @@ class Bench {
       bank.on_req = [this](const BankReq& req) {
         if (!req.write) model.bank_read(req.port, req.line, req.alloc);
         if (req.write) partial_of[{req.port, req.wslot}] = req.partial;
+        arrival[{req.port, req.line, req.write}] = chk.cycle;
         last_req = req;
       };
       bank.on_wdata = [this](const BankReq& req, LineMask mask, const Line& data, bool poison) {
@@ -532,6 +533,7 @@ class Bench {
   unsigned rsp_wait[kBanks] = {};
   BankModel::In bank_in[kBanks];
   std::map<std::pair<unsigned, unsigned>, bool> partial_of;
+  std::map<std::tuple<unsigned, uint64_t, bool>, uint64_t> arrival;  // last cycle a bank took the port's line
   BankReq last_req;
   std::vector<ErrEvent> errors_seen;
   std::map<std::pair<unsigned, uint64_t>, unsigned> poison_expected;
@@ -1016,6 +1018,237 @@ int test_poison(Bench& bench, unsigned bursts) {
 
 }  // namespace
 
+// CONGESTED BANK
+// One bank holds its ready low. Reads of one port to the other banks, with
+// IDs of their own, must complete behind reads queued for the held bank.
+constexpr unsigned kHeldBank = 1;
+constexpr uint64_t kHeldCycles = 300;
+
+AxiTxnPtr line_read(unsigned port, unsigned id, uint64_t line_index) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->addr = region_base(port) + line_index * kLineBytes;
+  txn->size = __builtin_ctz(kBusBytes);
+  txn->len = kLineBytes / kBusBytes - 1;
+  txn->id = id;
+  return txn;
+}
+
+AxiTxnPtr line_write(Bench& bench, unsigned port, unsigned id, uint64_t line_index) {
+  auto txn = line_read(port, id, line_index);
+  txn->write = true;
+  for (unsigned n = 0; n <= txn->len; n++) {
+    Beat beat;
+    for (auto& word : beat.data) word = bench.rng.next();
+    beat.strb = kBusBytes == 64 ? ~uint64_t(0) : (uint64_t(1) << kBusBytes) - 1;
+    txn->beats.push_back(beat);
+  }
+  return txn;
+}
+
+// Line index of the region whose line falls in the given bank
+uint64_t line_in_bank(unsigned bank, unsigned nth) { return uint64_t(nth) * kBanks + bank; }
+
+// The banks other than the held one, in turn
+unsigned free_bank(unsigned nth) { return (kHeldBank + 1 + nth % (kBanks - 1)) % kBanks; }
+
+void quiet_banks(Bench& bench) {
+  for (auto& b : bench.banks) {
+    b->knobs.min_delay = b->knobs.max_delay = 7;
+    b->knobs.req_stall = 0;
+  }
+}
+
+void run_cycles(Bench& bench, uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && !bench.chk.stop(); i++) bench.cycle();
+}
+
+int test_bank_block(Bench& bench) {
+  bench.reset(3, 3);
+  quiet_banks(bench);
+  bench.hold_watchdog = true;
+  bench.banks[kHeldBank]->knobs.req_stall = 1.0;
+  run_cycles(bench, 10);
+
+  // More reads for the held bank than its queue head holds, then reads of
+  // other IDs to every other bank, from the same port and from port 1
+  std::vector<AxiTxnPtr> held, others;
+  for (unsigned i = 0; i < 6; i++) {
+    held.push_back(line_read(0, 1 + i % 3, line_in_bank(kHeldBank, i)));
+    bench.masters[0]->push(held.back());
+  }
+  for (unsigned i = 0; i < 24; i++) {
+    unsigned bank = free_bank(i);
+    unsigned port = (i % 4 == 3 && kPorts > 1) ? 1 : 0;
+    others.push_back(line_read(port, 8 + i % 8, line_in_bank(bank, 8 + i)));
+    bench.masters[port]->push(others.back());
+  }
+  run_cycles(bench, kHeldCycles);
+
+  unsigned done = 0;
+  for (auto& txn : others) done += txn->done;
+  for (auto& txn : held) {
+    bench.chk.check(txn->addressed && !txn->done, "read of line 0x%llx for the held bank: addressed %d, done %d",
+                    (unsigned long long)(txn->addr >> 6), txn->addressed, txn->done);
+  }
+  printf("held bank %u: %u of %zu reads to other banks done, %zu reads for the held bank waiting\n", kHeldBank, done,
+         others.size(), held.size());
+  bench.chk.check(done == others.size(), "%u of %zu reads to other banks completed while bank %u held its ready low",
+                  done, others.size(), kHeldBank);
+
+  bench.banks[kHeldBank]->knobs.req_stall = 0;
+  bench.hold_watchdog = false;
+  bench.run_until_idle(5000);
+  for (auto& txn : held) bench.chk.check(txn->done, "read of the held bank not done after release");
+  bench.check_image();
+  return finish(bench, "ingress_bank_block");
+}
+
+// Reads of one ID to three banks, the first to the held bank. The later two
+// reach their banks first, and R still returns the three in AR order.
+int test_id_order(Bench& bench) {
+  bench.reset(3, 3);
+  quiet_banks(bench);
+  bench.hold_watchdog = true;
+  bench.banks[kHeldBank]->knobs.req_stall = 1.0;
+  run_cycles(bench, 10);
+
+  constexpr unsigned kId = 7;
+  std::vector<AxiTxnPtr> order;
+  order.push_back(line_read(0, kId, line_in_bank(kHeldBank, 0)));
+  for (unsigned i = 1; i < 4; i++) order.push_back(line_read(0, kId, line_in_bank(free_bank(i), i)));
+  auto other_id = line_read(0, kId + 1, line_in_bank(free_bank(0), 9));
+  for (auto& txn : order) bench.masters[0]->push(txn);
+  bench.masters[0]->push(other_id);
+  run_cycles(bench, kHeldCycles);
+
+  auto reached = [&](const AxiTxnPtr& txn) { return bench.arrival.count({0, txn->addr >> 6, false}) != 0; };
+  bench.chk.check(!reached(order[0]), "the read for the held bank reached it");
+  for (unsigned i = 1; i < order.size(); i++) {
+    bench.chk.check(reached(order[i]), "read %u of ID %u did not reach its free bank", i, kId);
+    bench.chk.check(!order[i]->done && order[i]->t_first == 0, "read %u of ID %u returned data ahead of read 0", i, kId);
+  }
+  bench.chk.check(other_id->done, "the read of ID %u did not complete while ID %u waited", kId + 1, kId);
+
+  bench.banks[kHeldBank]->knobs.req_stall = 0;
+  bench.hold_watchdog = false;
+  bench.run_until_idle(5000);
+  for (unsigned i = 1; i < order.size(); i++) {
+    bench.chk.check(order[i]->done && order[i - 1]->done && order[i]->t_first > order[i - 1]->t_done,
+                    "R of ID %u: read %u began at %llu, read %u ended at %llu", kId, i,
+                    (unsigned long long)order[i]->t_first, i - 1, (unsigned long long)order[i - 1]->t_done);
+  }
+  printf("ID %u: reads 0 to 3 reached their banks at cycles", kId);
+  for (auto& txn : order) printf(" %llu", (unsigned long long)bench.arrival[{0, txn->addr >> 6, false}]);
+  printf(", first R beats at");
+  for (auto& txn : order) printf(" %llu", (unsigned long long)txn->t_first);
+  printf("\n");
+  bench.check_image();
+  return finish(bench, "ingress_id_order");
+}
+
+// A write to a line of the held bank and a later read of that line from the
+// same port. The read returns the write's data once the bank takes both, and
+// reads issued before it complete meanwhile.
+int test_raw_block(Bench& bench) {
+  bench.reset(3, 3);
+  quiet_banks(bench);
+  bench.hold_watchdog = true;
+  bench.banks[kHeldBank]->knobs.req_stall = 1.0;
+  run_cycles(bench, 10);
+
+  uint64_t line_index = line_in_bank(kHeldBank, 3);
+  auto write = line_write(bench, 0, 2, line_index);
+  std::vector<AxiTxnPtr> before;
+  for (unsigned i = 0; i < 6; i++) {
+    before.push_back(line_read(0, 9 + i % 4, line_in_bank(free_bank(i), 20 + i)));
+    bench.masters[0]->push(before.back());
+  }
+  bench.masters[0]->push(write);
+  run_cycles(bench, 20);
+  bench.chk.check(write->addressed, "the write to the held bank was not accepted");
+  auto read = line_read(0, 4, line_index);
+  bench.masters[0]->push(read);
+  run_cycles(bench, kHeldCycles);
+
+  for (auto& txn : before) bench.chk.check(txn->done, "a read to a free bank ahead of the write did not complete");
+  bench.chk.check(read->addressed && !read->done, "read after the write: addressed %d, done %d", read->addressed,
+                  read->done);
+  bench.chk.check(!write->done, "the write to the held bank completed");
+
+  bench.banks[kHeldBank]->knobs.req_stall = 0;
+  bench.hold_watchdog = false;
+  bench.run_until_idle(5000);
+  bench.chk.check(read->done && write->done, "read %d and write %d done after release", read->done, write->done);
+  auto taken_write = bench.arrival.find({0, line_index + region_base(0) / kLineBytes, true});
+  auto taken_read = bench.arrival.find({0, line_index + region_base(0) / kLineBytes, false});
+  bench.chk.check(taken_write != bench.arrival.end() && taken_read != bench.arrival.end() &&
+                      taken_write->second < taken_read->second,
+                  "the bank did not take the write before the read");
+  bool same = read->beats.size() == write->beats.size();
+  for (size_t n = 0; same && n < read->beats.size(); n++)
+    for (unsigned word = 0; word < kDataWords; word++) same = same && read->beats[n].data[word] == write->beats[n].data[word];
+  bench.chk.check(same, "the read did not return the data of the write ahead of it");
+  bench.check_image();
+  return finish(bench, "ingress_raw_block");
+}
+
+// One-line read bursts back to back on one port take one AR and issue one
+// line operation a cycle, with the burst register and the one behind it
+int test_ar_rate(Bench& bench) {
+  bench.reset(3, 3);
+  quiet_banks(bench);
+  run_cycles(bench, 10);
+  constexpr unsigned kBursts = 48;
+  std::vector<AxiTxnPtr> reads;
+  for (unsigned i = 0; i < kBursts; i++) {
+    reads.push_back(line_read(0, i % kIds, i));
+    bench.masters[0]->push(reads.back());
+  }
+  uint64_t issued = 0, first = 0, last = 0;
+  for (unsigned i = 0; i < 200 && !bench.chk.stop(); i++) {
+    bench.cycle();
+    if (sig_get(bench.top->port_req_valid_o, 0, 1)) {
+      if (!issued) first = bench.chk.cycle;
+      last = bench.chk.cycle;
+      issued++;
+    }
+  }
+  bench.run_until_idle(5000);
+  uint64_t span = reads.back()->t_addr - reads.front()->t_addr + 1;
+  printf("%u one-line bursts: AR handshakes over %llu cycles, %llu line operations issued over %llu cycles\n", kBursts,
+         (unsigned long long)span, (unsigned long long)issued, (unsigned long long)(last - first + 1));
+  bench.chk.check(span == kBursts, "%u AR handshakes took %llu cycles", kBursts, (unsigned long long)span);
+  bench.chk.check(issued == kBursts && last - first + 1 == kBursts, "%llu line operations issued over %llu cycles",
+                  (unsigned long long)issued, (unsigned long long)(last - first + 1));
+  bench.check_image();
+  return finish(bench, "ingress_ar_rate");
+}
+
+// One port streams reads and writes to one bank whose ready is low half of
+// the time, so the bank's list often holds one node as the next arrives
+int test_one_bank(Bench& bench, unsigned bursts) {
+  bench.reset(3, 3);
+  quiet_banks(bench);
+  bench.banks[kHeldBank]->knobs.req_stall = 0.5;
+  bench.banks[kHeldBank]->knobs.min_delay = 3;
+  bench.banks[kHeldBank]->knobs.max_delay = 30;
+  std::vector<AxiTxnPtr> txns;
+  for (unsigned i = 0; i < bursts; i++) {
+    bool write = bench.rng.chance(0.3);
+    uint64_t index = line_in_bank(kHeldBank, unsigned(bench.rng.below(6)));
+    txns.push_back(write ? line_write(bench, 0, unsigned(bench.rng.below(kIds)), index)
+                         : line_read(0, unsigned(bench.rng.below(kIds)), index));
+    bench.masters[0]->push(txns.back());
+  }
+  bench.run_until_idle(200000);
+  unsigned done = 0;
+  for (auto& txn : txns) done += txn->done;
+  printf("one bank: %u of %zu bursts done\n", done, txns.size());
+  bench.chk.check(done == txns.size(), "%u of %zu bursts to one bank completed", done, txns.size());
+  bench.check_image();
+  return finish(bench, "ingress_one_bank");
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string test = "random";
@@ -1041,6 +1274,11 @@ int main(int argc, char** argv) {
   if (test == "ecc") return test_ecc(bench);
   if (test == "hold") return test_hold(bench, bursts);
   if (test == "poison") return test_poison(bench, bursts);
+  if (test == "bank_block") return test_bank_block(bench);
+  if (test == "id_order") return test_id_order(bench);
+  if (test == "raw_block") return test_raw_block(bench);
+  if (test == "ar_rate") return test_ar_rate(bench);
+  if (test == "one_bank") return test_one_bank(bench, bursts);
   printf("FAIL unknown test %s\n", test.c_str());
   return 1;
 }

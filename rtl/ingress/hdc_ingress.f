@@ -8,4 +8,5 @@ rtl/ingress/hdc_wlb.sv
 rtl/ingress/hdc_rob.sv
 rtl/ingress/hdc_ingress_drain.sv
 rtl/ingress/hdc_ingress.sv
+rtl/ingress/hdc_xbar_queue.sv
 rtl/ingress/hdc_xbar.sv

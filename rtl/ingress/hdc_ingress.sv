@@ -57,14 +57,16 @@ module hdc_ingress
     output logic                  rlast_o,
     output logic [    USER_W-1:0] ruser_o,
 
-    // Line operations to the crossbar
+    // Line operations to the crossbar, which takes one every cycle
     output logic      req_valid_o,
-    input  logic      req_ready_i,
     output line_req_t req_o,
 
-    // Read data and write completions from the banks, always accepted
+    // Read data and write completions from the banks, always accepted, and
+    // the crossbar's pick a cycle ahead of them
     input logic      rsp_valid_i,
     input port_rsp_t rsp_i,
+    input logic      rsp_pick_valid_i,
+    input port_rsp_t rsp_pick_i,
 
     // Write data pulls from the banks
     input  logic     pull_valid_i,
@@ -107,6 +109,12 @@ module hdc_ingress
   logic       rd_held;
   line_span_t rd_span;
   logic       rd_span_wide;
+  logic       next_held;
+  line_span_t next_span;
+  logic       next_span_wide;
+  logic       ar_load_burst;
+  logic       ar_load_next;
+  logic       ar_promote;
 
   hdc_ingress_ar u_ar (
       .clk_i           (clk_i),
@@ -128,7 +136,13 @@ module hdc_ingress
       .op_take_i       (rd_take),
       .held_o          (rd_held),
       .held_span_o     (rd_span),
-      .held_span_wide_o(rd_span_wide)
+      .held_span_wide_o(rd_span_wide),
+      .next_held_o     (next_held),
+      .next_span_o     (next_span),
+      .next_span_wide_o(next_span_wide),
+      .load_burst_o    (ar_load_burst),
+      .load_next_o     (ar_load_next),
+      .promote_o       (ar_promote)
   );
 
   // WRITE SPLIT
@@ -276,89 +290,103 @@ module hdc_ingress
   logic       [    ROB_W-1:0] rob_slot;
   logic                       war_hit;
   logic                       read_fill;
+  logic                       read_pick;
   err_event_t                 rob_err;
 
   page_addr_t [ROB_SLOTS-1:0] rob_page;
 
   assign read_fill = rsp_valid_i && (rsp_i.kind == PRSP_READ);
+  assign read_pick = rsp_pick_valid_i && (rsp_pick_i.kind == PRSP_READ);
 
   hdc_rob #(
       .PORT  (PORT),
       .DATA_W(DATA_W),
       .SLOTS (ROB_SLOTS)
   ) u_rob (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .contain_i    (contain_i),
-      .slot_free_o  (rob_free),
-      .slot_o       (rob_slot),
-      .open_i       (rd_take),
-      .open_line_i  (rd_line),
-      .open_id_i    (rd_id),
-      .open_plan_i  (rd_plan),
-      .check_line_i (issue_line),
-      .check_hit_o  (war_hit),
-      .slot_page_o  (rob_page),
-      .fill_i       (read_fill),
-      .fill_slot_i  (rsp_i.slot[ROB_W-1:0]),
-      .fill_poison_i(rsp_i.poison),
-      .fill_data_i  (rsp_i.data),
-      .rvalid_o     (rvalid_o),
-      .rready_i     (rready_i),
-      .rid_o        (rid_o),
-      .rdata_o      (rdata_o),
-      .rresp_o      (rresp_o),
-      .rlast_o      (rlast_o),
-      .ruser_o      (ruser_o),
-      .err_o        (rob_err)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .contain_i     (contain_i),
+      .slot_free_o   (rob_free),
+      .slot_o        (rob_slot),
+      .open_i        (rd_take),
+      .open_line_i   (rd_line),
+      .open_id_i     (rd_id),
+      .open_plan_i   (rd_plan),
+      .check_line_i  (issue_line),
+      .check_hit_o   (war_hit),
+      .slot_page_o   (rob_page),
+      .fill_i        (read_fill),
+      .fill_slot_i   (rsp_i.slot[ROB_W-1:0]),
+      .fill_poison_i (rsp_i.poison),
+      .fill_data_i   (rsp_i.data),
+      .early_i       (read_pick),
+      .early_slot_i  (rsp_pick_i.slot[ROB_W-1:0]),
+      .early_poison_i(rsp_pick_i.poison),
+      .early_data_i  (rsp_pick_i.data),
+      .rvalid_o      (rvalid_o),
+      .rready_i      (rready_i),
+      .rid_o         (rid_o),
+      .rdata_o       (rdata_o),
+      .rresp_o       (rresp_o),
+      .rlast_o       (rlast_o),
+      .ruser_o       (ruser_o),
+      .err_o         (rob_err)
   );
 
   // ORDER OF READS AND WRITES
   // Line operations of one line are performed in AR and AW handshake order,
   // and a write accepted in the same cycle as a read goes first. older_q marks
-  // the write bursts accepted no later than the read burst held in the split.
+  // the write bursts accepted no later than the read burst being split, and
+  // next_older_q those of the read burst waiting behind it.
   logic [BURSTS-1:0] older_q;
+  logic [BURSTS-1:0] next_older_q;
   logic [BURSTS-1:0] taken;
-  logic              ar_accept;
   logic              raw_span_hit;
   logic              war_span_hit;
   logic              rd_ready;
   logic              wr_ready;
 
-  assign ar_accept = arvalid_i && arready_o;
   assign taken = entry_take ? (BURSTS'(1) << entry) : '0;
-  assign older = rd_held ? older_q : (burst_busy | taken);
+  assign older = older_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      older_q <= '0;
-    end else if (ar_accept) begin
-      older_q <= burst_busy | taken;
+      older_q      <= '0;
+      next_older_q <= '0;
     end else begin
-      older_q <= older_q & ~taken;
+      if (ar_load_burst) begin
+        older_q <= burst_busy | taken;
+      end else if (ar_promote) begin
+        older_q <= next_older_q & ~taken;
+      end else begin
+        older_q <= older_q & ~taken;
+      end
+      if (ar_load_next) begin
+        next_older_q <= burst_busy | taken;
+      end else begin
+        next_older_q <= next_older_q & ~taken;
+      end
     end
   end
 
   // A read waits for older writes of its line, including lines of a burst
   // still being split. The lines of a write burst are known from the second
   // cycle after its handshake, and before that the read waits for any write
-  // burst of its page, so such a read loses a cycle or two. Against a burst
-  // accepted in the same cycle only the low page bits are compared, which
-  // can hold a read of another page for one cycle.
-  localparam int unsigned NEAR_PAGE_W = 8;
-
+  // burst of its page, so such a read loses a cycle or two. A read is never
+  // issued in its own handshake cycle, so a write accepted with it is already
+  // in the write split or the write line buffer.
   page_addr_t rd_page;
   page_addr_t issue_page;
   logic       split_line_hit;
   logic       held_line_hit;
+  logic       next_line_hit;
 
   assign rd_page = rd_line[LINE_ADDR_W-1:PAGE_LINES_W];
   assign issue_page = issue_line[LINE_ADDR_W-1:PAGE_LINES_W];
   assign split_line_hit = split_span_wide ? (split_span.page == rd_page) : span_hit(
       split_span, rd_line
   );
-  assign raw_span_hit = (split_valid && older[split_entry] && split_line_hit) ||
-                        (!rd_held && aw_accept && (accept_page[NEAR_PAGE_W-1:0] == rd_page[NEAR_PAGE_W-1:0]));
+  assign raw_span_hit = split_valid && older[split_entry] && split_line_hit;
 
   // A write waits for issued reads of its line and for an older read burst
   // that can still touch the line. Issued reads are always older, because a
@@ -366,7 +394,11 @@ module hdc_ingress
   assign held_line_hit = rd_span_wide ? (rd_span.page == issue_page) : span_hit(
       rd_span, issue_line
   );
-  assign war_span_hit = rd_held && !older_q[issue_entry] && held_line_hit;
+  assign next_line_hit = next_span_wide ? (next_span.page == issue_page) : span_hit(
+      next_span, issue_line
+  );
+  assign war_span_hit = (rd_held && !older_q[issue_entry] && held_line_hit) ||
+                        (next_held && !next_older_q[issue_entry] && next_line_hit);
 
   // FLIP HOLD
   // The page is compared at the line operation about to issue, so a burst accepted before
@@ -381,74 +413,58 @@ module hdc_ingress
   assign wr_ready = issue_valid && !war_hit && !war_span_hit && !wr_hold;
 
   // LINE OPERATION OUTPUT
-  // Reads and writes take turns when both are ready. A spare register keeps
-  // the upstream ready free of the crossbar's ready. The write side looks at
-  // no read check of this cycle, so that its take starts from flops: it goes
-  // when it has the turn, when no read is offered, or when the offered read
-  // failed its checks in the previous cycle. The last case lets a write go
-  // ahead of a read that waits for it. A read that has just become ready can
-  // lose one cycle to it.
+  // Reads and writes take turns when both are ready. The crossbar queues
+  // every operation by bank, so the output register needs no ready. The write
+  // side looks at no read check of this cycle, so that its take starts from
+  // flops: it goes when it has the turn, when no read is offered, or when the
+  // offered read failed its checks in the previous cycle. The last case lets
+  // a write go ahead of a read that waits for it. A read that has just become
+  // ready can lose one cycle to it.
   logic      rd_blocked_q;
-  logic      up_ready;
   logic      prefer_write_q;
   logic      push;
   line_req_t push_req;
   logic      out_valid_q;
   line_req_t out_q;
-  logic      spare_valid_q;
-  line_req_t spare_q;
-  logic      out_load;
 
-  assign up_ready = !spare_valid_q;
-  assign wr_take  = up_ready && wr_ready && (prefer_write_q || !rd_valid || rd_blocked_q);
-  assign rd_take  = up_ready && rd_ready && !wr_take;
-  assign push     = rd_take || wr_take;
+  assign wr_take = wr_ready && (prefer_write_q || !rd_valid || rd_blocked_q);
+  assign rd_take = rd_ready && !wr_take;
+  assign push    = rd_take || wr_take;
 
+  // The slot field of the other kind is zero, as the crossbar's queues
+  // rebuild it
   always_comb begin
     push_req.port    = PORT_W'(PORT);
-    push_req.rob     = rob_slot;
-    push_req.wslot   = issue_slot;
+    push_req.rob     = '0;
+    push_req.wslot   = '0;
     push_req.alloc   = 1'b1;
     push_req.partial = 1'b0;
     if (wr_take) begin
-      push_req.id = issue_id;
-      push_req.op = LOP_WRITE;
+      push_req.id      = issue_id;
+      push_req.op      = LOP_WRITE;
+      push_req.wslot   = issue_slot;
       push_req.partial = issue_partial;
-      push_req.addr = issue_line;
+      push_req.addr    = issue_line;
     end else begin
       push_req.id    = rd_id;
       push_req.op    = LOP_READ;
+      push_req.rob   = rob_slot;
       push_req.alloc = rd_alloc;
       push_req.addr  = rd_line;
     end
   end
 
-  assign out_load = !out_valid_q || req_ready_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q    <= 1'b0;
-      spare_valid_q  <= 1'b0;
       prefer_write_q <= 1'b0;
       rd_blocked_q   <= 1'b0;
       out_q          <= '0;
-      spare_q        <= '0;
     end else begin
-      // The payload registers load without the late push strobe, which only
-      // reaches the valid bits
-      if (out_load) begin
-        if (spare_valid_q) begin
-          out_valid_q   <= 1'b1;
-          out_q         <= spare_q;
-          spare_valid_q <= 1'b0;
-        end else begin
-          out_valid_q <= push;
-          out_q       <= push_req;
-        end
-      end else if (!spare_valid_q) begin
-        spare_valid_q <= push;
-        spare_q       <= push_req;
-      end
+      // The payload register loads without the late push strobe, which only
+      // reaches the valid bit
+      out_valid_q <= push;
+      out_q       <= push_req;
       if (rd_valid && issue_valid && push) begin
         prefer_write_q <= rd_take;
       end
@@ -606,21 +622,22 @@ module hdc_ingress
   // CHECKS
   `HDC_ASSERT(ar_size_a, (arvalid_i && arready_o) |-> (arsize_i <= 3'($clog2(STRB_W))))
   `HDC_ASSERT(aw_size_a, (awvalid_i && awready_o) |-> (awsize_i <= 3'($clog2(STRB_W))))
-  `HDC_ASSERT_STABLE(req_stable_a, req_valid_o, req_ready_i, req_o)
   `HDC_ASSERT_KNOWN(req_valid_known_a, req_valid_o)
   `HDC_ASSERT_KNOWN(r_valid_known_a, rvalid_o)
   `HDC_ASSERT_KNOWN(b_valid_known_a, bvalid_o)
   `HDC_ASSERT_KNOWN(wdata_valid_known_a, wdata_valid_o)
   `HDC_ASSERT(disabled_quiet_a, !enable_i |-> !(awready_o || wready_o || arready_o))
   `HDC_ASSERT(rsp_port_a, rsp_valid_i |-> (rsp_i.port == PORT_W'(PORT)))
+  `HDC_ASSERT(rsp_pick_port_a, rsp_pick_valid_i |-> (rsp_pick_i.port == PORT_W'(PORT)))
+  `HDC_ASSERT(rsp_after_pick_a, rsp_pick_valid_i |=> (rsp_valid_i && (rsp_i == $past(rsp_pick_i))))
   `HDC_ASSERT(one_side_a, !(rd_take && wr_take))
-  `HDC_ASSERT(push_room_a, push |-> !spare_valid_q)
   `HDC_COVER(raw_wait_c, rd_valid && rob_free && (raw_slot_hit || raw_span_hit))
   `HDC_COVER(raw_same_cycle_c,
-             ar_accept && aw_accept && (accept_page == rd_line[LINE_ADDR_W-1:PAGE_LINES_W]))
+             ar_load_burst && aw_accept && (accept_page == araddr_i[ADDR_W-1:PAGE_OFFSET_W]))
+  `HDC_COVER(war_next_wait_c,
+             issue_valid && next_held && !next_older_q[issue_entry] && next_line_hit)
   `HDC_COVER(war_wait_c, issue_valid && war_hit)
   `HDC_COVER(war_span_wait_c, issue_valid && war_span_hit)
-  `HDC_COVER(spare_used_c, spare_valid_q)
   `HDC_ASSERT(hold_read_a,
               (rd_take && hold_valid_i) |-> (rd_line[LINE_ADDR_W-1:PAGE_LINES_W] != hold_page_i))
   `HDC_ASSERT(hold_write_a,

@@ -19,7 +19,7 @@ module hdc_ingress_ar
     input  logic [           1:0] arburst_i,
     input  logic [           3:2] arcache_i,  // allocate bits
 
-    // Next line operation; the first one of a burst comes straight from AR
+    // Next line operation, from the burst register
     output logic       op_valid_o,
     output line_addr_t op_line_o,
     output axi_id_t    op_id_o,
@@ -27,122 +27,155 @@ module hdc_ingress_ar
     output beat_plan_t op_plan_o,
     input  logic       op_take_i,
 
-    // A burst accepted in an earlier cycle and the lines it can touch
+    // The burst being split and the lines it can touch
     output logic       held_o,
     output line_span_t held_span_o,
-    output logic       held_span_wide_o  // lines not yet known, whole page
+    output logic       held_span_wide_o, // lines not yet known, whole page
+
+    // The burst accepted behind it
+    output logic       next_held_o,
+    output line_span_t next_span_o,
+    output logic       next_span_wide_o,
+
+    // Which register a handshake loads, and the move of the waiting burst
+    output logic load_burst_o,
+    output logic load_next_o,
+    output logic promote_o
 );
 
-  burst_t     burst_q;
-  burst_t     burst_d;
-  logic       burst_valid_q;
-  logic       burst_valid_d;
-  logic       advance_q;  // the line of burst_q that was up is issued
-  logic       advance_d;
-  burst_t     start;
-  burst_t     held;
-  line_span_t span_q;
-  burst_t     base_rest;
-  line_addr_t held_line;
-  beat_plan_t held_plan;
-  line_addr_t start_line;
-  beat_plan_t start_plan;
-  logic       accept;
+  // AR fields as the span is worked out from them
+  typedef struct packed {
+    addr_t      addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+  } ar_copy_t;
 
-  assign arready_o = enable_i && !burst_valid_q;
+  // A burst register and what the ordering checks know of it
+  typedef struct packed {
+    burst_t     burst;
+    ar_copy_t   copy;
+    line_span_t span;
+    logic       wide;
+  } held_t;
+
+  logic       accept;
+  burst_t     start;
+  ar_copy_t   start_copy;
+  held_t      start_held;
+  logic       burst_valid_q;
+  held_t      burst_q;
+  logic       next_valid_q;
+  held_t      next_q;
+  line_step_t step;
+  logic       burst_free;
+
+  // The next burst register has room from its flop, so AR ready reaches
+  // no issue logic
+  assign arready_o = enable_i && !next_valid_q;
   assign accept = arvalid_i && arready_o;
 
-  // CURRENT BURST
+  // BURST START
   // ARCACHE[3:2] both clear asks for no allocation
   assign start = burst_start(arid_i, araddr_i, arlen_i, arsize_i, arburst_i, |arcache_i[3:2]);
+  assign start_copy = '{addr: araddr_i, len: arlen_i, size: arsize_i, burst: arburst_i};
 
-  // The burst register moves past an issued line in the cycle after the
-  // issue, so the take strobe only reaches a flag and the valid bit, and the
-  // AR pins reach only the start of a burst. A held burst is stepped twice in
-  // a cycle, from flops.
-  assign base_rest = line_step(burst_q).rest;
-  assign held = advance_q ? base_rest : burst_q;
-  assign held_line = line_step(held).line;
-  assign held_plan = line_step(held).plan;
-  assign start_line = line_step(start).line;
-  assign start_plan = line_step(start).plan;
-
-  assign op_valid_o = burst_valid_q || accept;
-  assign op_line_o = burst_valid_q ? held_line : start_line;
-  assign op_id_o = burst_valid_q ? burst_q.id : start.id;
-  assign op_alloc_o = burst_valid_q ? burst_q.alloc : start.alloc;
-  assign op_plan_o = burst_valid_q ? held_plan : start_plan;
-
-  // BURST REGISTER
   always_comb begin
-    burst_d = burst_q;
+    start_held           = '0;
+    start_held.burst     = start;
+    start_held.copy      = start_copy;
+    start_held.span.page = araddr_i[ADDR_W-1:PAGE_OFFSET_W];
+    start_held.wide      = 1'b1;
+  end
+
+  // CURRENT LINE
+  // The register holds the line that is up. Its successor is stepped from
+  // the same flops while the line is checked, and the take only selects it.
+  assign step = line_step(burst_q.burst);
+
+  assign op_valid_o = burst_valid_q;
+  assign op_line_o  = step.line;
+  assign op_id_o    = burst_q.burst.id;
+  assign op_alloc_o = burst_q.burst.alloc;
+  assign op_plan_o  = step.plan;
+
+  assign burst_free = !burst_valid_q || (op_take_i && step.plan.last);
+
+  // SPANS
+  // Worked out in the cycle after the handshake from the copy of the AR
+  // fields, with the whole page standing in until then
+  function automatic held_t settle(held_t held);
+    held_t settled;
+    settled = held;
+    if (held.wide) begin
+      settled.span = line_span(held.copy.addr, held.copy.len, held.copy.size, held.copy.burst);
+      settled.wide = 1'b0;
+    end
+    return settled;
+  endfunction
+
+  // BURST REGISTERS
+  held_t burst_d;
+  held_t next_d;
+  logic  burst_valid_d;
+  logic  next_valid_d;
+
+  assign promote_o    = burst_free && next_valid_q;
+  assign load_burst_o = accept && burst_free && !next_valid_q;
+  assign load_next_o  = accept && !load_burst_o;
+
+  always_comb begin
+    burst_d = settle(burst_q);
+    next_d = settle(next_q);
     burst_valid_d = burst_valid_q;
-    advance_d = advance_q;
-    if (burst_valid_q) begin
-      burst_d   = held;
-      advance_d = op_take_i;
-      if (op_take_i) begin
-        burst_valid_d = !held_plan.last;
-      end
-    end else if (accept) begin
-      burst_d = start;
-      advance_d = op_take_i;
-      burst_valid_d = !op_take_i || !start_plan.last;
+    next_valid_d = next_valid_q;
+    if (burst_valid_q && op_take_i && !step.plan.last) begin
+      burst_d.burst = step.rest;
+    end
+    if (promote_o) begin
+      burst_d = settle(next_q);
+      next_valid_d = 1'b0;
+    end else if (load_burst_o) begin
+      burst_d = start_held;
+      burst_valid_d = 1'b1;
+    end else if (burst_free) begin
+      burst_valid_d = 1'b0;
+    end
+    if (load_next_o) begin
+      next_d = start_held;
+      next_valid_d = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_valid_q <= 1'b0;
-      burst_q <= '0;
-      advance_q <= 1'b0;
+      next_valid_q  <= 1'b0;
+      burst_q       <= '0;
+      next_q        <= '0;
     end else begin
       burst_valid_q <= burst_valid_d;
-      burst_q <= burst_d;
-      advance_q <= advance_d;
-    end
-  end
-
-  // LINES TOUCHED
-  // Worked out in the cycle after the handshake from a copy of the AR
-  // fields, with the whole page standing in until then
-  logic        span_wide_q;
-  addr_t       span_addr_q;
-  logic  [7:0] span_len_q;
-  logic  [2:0] span_size_q;
-  logic  [1:0] span_burst_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      span_wide_q <= 1'b0;
-      span_q <= '0;
-    end else begin
-      span_wide_q <= accept;
-      if (accept) begin
-        span_q.page <= araddr_i[ADDR_W-1:PAGE_OFFSET_W];
-      end else if (span_wide_q) begin
-        span_q <= line_span(span_addr_q, span_len_q, span_size_q, span_burst_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      span_addr_q  <= araddr_i;
-      span_len_q   <= arlen_i;
-      span_size_q  <= arsize_i;
-      span_burst_q <= arburst_i;
+      next_valid_q  <= next_valid_d;
+      burst_q       <= burst_d;
+      next_q        <= next_d;
     end
   end
 
   assign held_o = burst_valid_q;
-  assign held_span_o = span_q;
-  assign held_span_wide_o = span_wide_q;
+  assign held_span_o = burst_q.span;
+  assign held_span_wide_o = burst_q.wide;
+  assign next_held_o = next_valid_q;
+  assign next_span_o = next_q.span;
+  assign next_span_wide_o = next_q.wide;
 
   // CHECKS
   `HDC_ASSERT(take_valid_a, op_take_i |-> op_valid_o)
-  `HDC_ASSERT(advance_not_last_a, (burst_valid_q && advance_q) |-> !line_step(burst_q).plan.last)
-  `HDC_COVER(ar_multi_line_c, burst_valid_q && op_take_i && !held_plan.last)
-  `HDC_COVER(ar_held_first_c, accept && !op_take_i)
+  `HDC_ASSERT(next_behind_a, next_valid_q |-> burst_valid_q)
+  `HDC_ASSERT(load_onehot_a, $onehot0({load_burst_o, load_next_o}))
+  `HDC_ASSERT(promote_alone_a, promote_o |-> !accept)
+  `HDC_COVER(ar_multi_line_c, burst_valid_q && op_take_i && !step.plan.last)
+  `HDC_COVER(ar_next_waits_c, next_valid_q && !burst_free)
+  `HDC_COVER(ar_promote_c, promote_o)
+  `HDC_COVER(ar_back_to_back_c, load_next_o && op_take_i && step.plan.last)
 
 endmodule

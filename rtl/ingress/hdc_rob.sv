@@ -37,6 +37,12 @@ module hdc_rob
     input logic                    fill_poison_i,
     input line_data_t              fill_data_i,
 
+    // The crossbar's pick of the fill that arrives in the next cycle
+    input logic                    early_i,
+    input logic       [SLOT_W-1:0] early_slot_i,
+    input logic                    early_poison_i,
+    input line_data_t              early_data_i,
+
     // R channel
     output logic                 rvalid_o,
     input  logic                 rready_i,
@@ -76,16 +82,19 @@ module hdc_rob
   // SLOT STATE
   logic       [ SLOTS-1:0] busy_q;  // allocated and not yet sent to R
   logic       [ SLOTS-1:0] filled_q;  // data in the buffer
-  line_addr_t              line_q                                     [SLOTS];
-  beat_plan_t              plan_q                                     [SLOTS];
+  line_addr_t              line_q                                                  [SLOTS];
+  beat_plan_t              plan_q                                                  [SLOTS];
   logic       [ SLOTS-1:0] head;
-  axi_id_t                 entry_id                                   [SLOTS];
+  axi_id_t                 entry_id                                                [SLOTS];
   logic       [ SLOTS-1:0] ready;
   logic       [ SLOTS-1:0] grant;
   logic       [SLOT_W-1:0] pick_slot;
   logic       [SLOT_W-1:0] pick_slot_q;
   logic                    pick;
-  logic                    bypass;
+  logic                    bypass;  // fill of the next cycle straight to R
+  logic                    bypassed;  // the fill frees its slot without the buffer
+  logic                    bypass_q;  // this cycle's fill went to R from the pick
+  logic       [SLOT_W-1:0] bypass_slot_q;
   logic       [ SLOTS-1:0] check_match;
 
   // OPEN STAGE
@@ -130,18 +139,13 @@ module hdc_rob
   assign held_busy  = busy_q | stage_onehot;
   assign taken_busy = held_busy | (SLOTS'(1) << free_slot_q);
 
-  always_comb begin
-    first_free  = '0;
-    second_free = '0;
-    for (int slot = int'(SLOTS) - 1; slot >= 0; slot--) begin
-      if (!held_busy[slot]) begin
-        first_free = SLOT_W'(slot);
-      end
-      if (!taken_busy[slot]) begin
-        second_free = SLOT_W'(slot);
-      end
-    end
-  end
+  // Lowest free slot by a tree, so the choice is log-deep in the slots
+  typedef logic [SLOTS-1:0] index_mask_t;
+  typedef logic [SLOT_W-1:0] index_t;
+  `include "hdc_first_index.svh"
+
+  assign first_free  = first_index(~held_busy);
+  assign second_free = first_index(~taken_busy);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,7 +196,7 @@ module hdc_rob
           busy_q[slot]   <= 1'b1;
           filled_q[slot] <= 1'b0;
         end else begin
-          if ((pick && grant[slot]) || (bypass && (fill_slot_i == SLOT_W'(slot)))) begin
+          if ((pick && grant[slot]) || (bypassed && (fill_slot_i == SLOT_W'(slot)))) begin
             busy_q[slot] <= 1'b0;
           end
           if (fill_i && (fill_slot_i == SLOT_W'(slot))) begin
@@ -204,20 +208,16 @@ module hdc_rob
   end
 
   // ORDER PER ID
-  // A bypassed line leaves its list a cycle late, off a register, because the
-  // fill slot already drives the buffer and the slot state. Until then it
-  // stays head of its ID but is no longer busy, so it is never picked, and
-  // the line behind it waits in the buffer at most one cycle longer.
-  logic              bypass_pop_q;
-  logic [SLOT_W-1:0] bypass_slot_q;
-
+  // A bypassed line leaves its list in the cycle of its registered fill, off
+  // a register. Until then it stays head of its ID without its data, so it
+  // is never picked, and the line behind it waits in the buffer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bypass_pop_q  <= 1'b0;
+      bypass_q      <= 1'b0;
       bypass_slot_q <= '0;
     end else begin
-      bypass_pop_q  <= bypass;
-      bypass_slot_q <= fill_slot_i;
+      bypass_q      <= bypass;
+      bypass_slot_q <= early_slot_i;
     end
   end
 
@@ -233,7 +233,7 @@ module hdc_rob
       .pop_i          (pick),
       .pop_entry_i    (pick_slot),
       .pop_onehot_i   (grant),
-      .alt_pop_i      (bypass_pop_q),
+      .alt_pop_i      (bypass_q),
       .alt_pop_entry_i(bypass_slot_q),
       .head_o         (head),
       .entry_id_o     (entry_id)
@@ -291,17 +291,22 @@ module hdc_rob
   logic                                     read_valid_q;
 
   // PICK
-  // The oldest line of an ID leaves straight from the fill when R is idle and
-  // no buffered line is picked in the same cycle. The pick does not look at
-  // the fill, so the arbiter and the order list start from flops.
+  // The oldest line of an ID leaves straight for R when R is idle and no
+  // buffered line is picked in the same cycle. It goes from the crossbar's
+  // pick a cycle before its registered fill, which then only frees the slot.
+  // A line that misses that chance goes through the buffer, because a second
+  // bypass from the registered fill would hold a stream of one ID at every
+  // other cycle. The pick does not look at the bypass, so the arbiter and
+  // the order list start from flops.
   logic                                     r_idle;
   logic                                     credit;
 
-  assign ready  = filled_q & head & busy_q;
-  assign r_idle = !queue_valid && !read_valid_q && !beat_busy_q && r_load;
-  assign credit = (int'(queue_count) + int'(read_valid_q)) < int'(QUEUE_DEPTH);
-  assign pick   = (|ready) && credit;
-  assign bypass = fill_i && head[fill_slot_i] && r_idle && !pick;
+  assign ready    = filled_q & head & busy_q;
+  assign r_idle   = !queue_valid && !read_valid_q && !beat_busy_q && r_load;
+  assign credit   = (int'(queue_count) + int'(read_valid_q)) < int'(QUEUE_DEPTH);
+  assign pick     = (|ready) && credit;
+  assign bypass   = early_i && head[early_slot_i] && r_idle && !pick;
+  assign bypassed = fill_i && bypass_q;
 
   hdc_ingress_arb #(
       .N(SLOTS)
@@ -388,10 +393,10 @@ module hdc_rob
   assign queue_pop = queue_valid && !beat_busy_q && r_load;
 
   always_comb begin
-    source.id = entry_id[fill_slot_i];
-    source.plan = plan_q[fill_slot_i];
-    source.poison = fill_poison_i;
-    source.data = fill_data_i;
+    source.id = entry_id[early_slot_i];
+    source.plan = plan_q[early_slot_i];
+    source.poison = early_poison_i;
+    source.data = early_data_i;
     if (queue_valid) begin
       source = queue_line;
     end
@@ -425,8 +430,11 @@ module hdc_rob
     end
   end
 
+  // The held line loads in every cycle that no line is part way out, so its
+  // enable is a flop. It is read only after a first beat that did not end
+  // its line.
   always_ff @(posedge clk_i) begin
-    if (emit && !beat_busy_q && !emit_end) begin
+    if (!beat_busy_q) begin
       beat_line_q <= source;
     end
   end
@@ -508,9 +516,12 @@ module hdc_rob
   `HDC_ASSERT(grant_onehot_a, $onehot0(grant))
   `HDC_ASSERT(grant_ready_a, (grant & ~ready) == '0)
   `HDC_ASSERT(bypass_alone_a, !(bypass && pick))
+  `HDC_ASSERT(bypass_fill_a, bypass_q |-> (fill_i && (fill_slot_i == bypass_slot_q)))
+  `HDC_ASSERT(bypass_pending_a, bypass |-> (busy_q[early_slot_i] && !filled_q[early_slot_i]))
   `HDC_ASSERT(credit_a, (int'(queue_count) + int'(read_valid_q)) <= int'(QUEUE_DEPTH))
   `HDC_ASSERT_STABLE(r_stable_a, rvalid_o, rready_i, {rid_o, rdata_o, rresp_o, rlast_o, ruser_o})
   `HDC_COVER(bypass_c, bypass)
+  `HDC_COVER(bypass_after_bypass_c, bypass && bypass_q)
   `HDC_COVER(bypass_multi_beat_c, bypass && (source.plan.beats_m1 != '0))
   `HDC_COVER(buffer_read_c, pick)
   `HDC_ASSERT_INIT(slot_width_a, SLOT_W <= ROB_SLOT_W)

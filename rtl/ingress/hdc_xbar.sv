@@ -12,9 +12,9 @@ module hdc_xbar
     input logic clk_i,
     input logic rst_ni,
 
-    // Line operations, port to bank, one registered hop
+    // Line operations, port to bank, one registered hop; every cycle's
+    // operation is taken into the queue of its port and bank
     input  logic      [PORTS-1:0] port_req_valid_i,
-    output logic      [PORTS-1:0] port_req_ready_o,
     input  line_req_t [PORTS-1:0] port_req_i,
     output logic      [BANKS-1:0] bank_req_valid_o,
     input  logic      [BANKS-1:0] bank_req_ready_i,
@@ -26,6 +26,8 @@ module hdc_xbar
     input  port_rsp_t [BANKS-1:0] bank_rsp_i,
     output logic      [PORTS-1:0] port_rsp_valid_o,
     output port_rsp_t [PORTS-1:0] port_rsp_o,
+    output logic      [PORTS-1:0] port_rsp_pick_valid_o,  // this cycle's pick, registered above
+    output port_rsp_t [PORTS-1:0] port_rsp_pick_o,
 
     // Write data pulls, bank to port
     input  logic     [BANKS-1:0] bank_pull_valid_i,
@@ -46,28 +48,48 @@ module hdc_xbar
   localparam int unsigned BANK_SEL_W = (CFG.bank_bits > 0) ? CFG.bank_bits : 1;
 
   // Request of each port to each bank, and grants back
-  logic [BANKS-1:0][PORTS-1:0] req_want;
-  logic [BANKS-1:0][PORTS-1:0] req_grant;
-  logic [BANKS-1:0]            req_load;
-  logic [PORTS-1:0][BANKS-1:0] rsp_want;
-  logic [PORTS-1:0][BANKS-1:0] rsp_grant;
-  logic [PORTS-1:0][BANKS-1:0] pull_want;
-  logic [PORTS-1:0][BANKS-1:0] pull_grant;
-  logic [PORTS-1:0]            pull_load;
-  logic [BANKS-1:0][PORTS-1:0] wdata_want;
-  logic [BANKS-1:0][PORTS-1:0] wdata_grant;
+  logic      [PORTS-1:0][BANKS-1:0] head_valid;
+  line_req_t [PORTS-1:0][BANKS-1:0] head;
+  logic      [PORTS-1:0][BANKS-1:0] head_take;
+  logic      [BANKS-1:0][PORTS-1:0] req_want;
+  logic      [BANKS-1:0][PORTS-1:0] req_grant;
+  logic      [BANKS-1:0]            req_load;
+  logic      [PORTS-1:0][BANKS-1:0] rsp_here;  // the bank's response is for the port
+  logic      [PORTS-1:0][BANKS-1:0] rsp_want;
+  logic      [PORTS-1:0][BANKS-1:0] rsp_grant;
+  logic      [PORTS-1:0][BANKS-1:0] pull_want;
+  logic      [PORTS-1:0][BANKS-1:0] pull_grant;
+  logic      [PORTS-1:0]            pull_load;
+  logic      [BANKS-1:0][PORTS-1:0] wdata_want;
+  logic      [BANKS-1:0][PORTS-1:0] wdata_grant;
 
   // ROUTING
   always_comb begin
     for (int bank = 0; bank < int'(BANKS); bank++) begin
       for (int port = 0; port < int'(PORTS); port++) begin
-        req_want[bank][port] = port_req_valid_i[port]
-            && (int'(port_req_i[port].addr[BANK_SEL_W-1:0]) == bank);
+        req_want[bank][port] = head_valid[port][bank];
         wdata_want[bank][port] = port_wdata_valid_i[port] && (int'(port_wdata_i[port].bank) == bank);
-        rsp_want[port][bank] = bank_rsp_valid_i[bank] && (int'(bank_rsp_i[bank].port) == port);
+        rsp_here[port][bank] = bank_rsp_valid_i[bank] && (int'(bank_rsp_i[bank].port) == port);
         pull_want[port][bank] = bank_pull_valid_i[bank] && (int'(bank_pull_i[bank].port) == port);
       end
     end
+  end
+
+  // BANK QUEUES OF EACH PORT
+  for (genvar port = 0; port < PORTS; port++) begin : gen_queue
+    hdc_xbar_queue #(
+        .PORT      (port),
+        .BANKS     (BANKS),
+        .BANK_SEL_W(BANK_SEL_W)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .in_valid_i  (port_req_valid_i[port]),
+        .in_i        (port_req_i[port]),
+        .head_valid_o(head_valid[port]),
+        .head_o      (head[port]),
+        .head_take_i (head_take[port])
+    );
   end
 
   // LINE OPERATIONS, PORT TO BANK
@@ -93,7 +115,7 @@ module hdc_xbar
       req_pick = '0;
       for (int port = 0; port < int'(PORTS); port++) begin
         if (req_grant[bank][port]) begin
-          req_pick = port_req_i[port];
+          req_pick = head[port][bank];
         end
       end
     end
@@ -168,12 +190,9 @@ module hdc_xbar
 
   always_comb begin
     for (int port = 0; port < int'(PORTS); port++) begin
-      port_req_ready_o[port]   = 1'b0;
       port_wdata_ready_o[port] = 1'b0;
       for (int bank = 0; bank < int'(BANKS); bank++) begin
-        if (req_grant[bank][port] && req_load[bank]) begin
-          port_req_ready_o[port] = 1'b1;
-        end
+        head_take[port][bank] = req_grant[bank][port] && req_load[bank];
         if (wdata_grant[bank][port]) begin
           port_wdata_ready_o[port] = 1'b1;
         end
@@ -182,14 +201,40 @@ module hdc_xbar
   end
 
   // RESPONSES AND PULLS, BANK TO PORT
-  port_rsp_t [PORTS-1:0] port_rsp_q;
-  logic      [PORTS-1:0] port_rsp_valid_q;
-  wr_pull_t  [PORTS-1:0] port_pull_q;
-  logic      [PORTS-1:0] port_pull_valid_q;
+  port_rsp_t [PORTS-1:0]            port_rsp_q;
+  logic      [PORTS-1:0]            port_rsp_valid_q;
+  wr_pull_t  [PORTS-1:0]            port_pull_q;
+  logic      [PORTS-1:0]            port_pull_valid_q;
+
+  // A response that loses its port's arbitration waits in a register of its
+  // bank and port, so the bank can answer another port in the next cycle.
+  // Without it one saturated port holds every bank's response register.
+  logic      [PORTS-1:0][BANKS-1:0] rsp_held_q;
+  port_rsp_t [PORTS-1:0][BANKS-1:0] rsp_hold_q;
 
   for (genvar port = 0; port < PORTS; port++) begin : gen_port
     port_rsp_t rsp_pick;
     wr_pull_t  pull_pick;
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : gen_hold
+      assign rsp_want[port][bank] = rsp_held_q[port][bank] || rsp_here[port][bank];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rsp_held_q[port][bank] <= 1'b0;
+        end else if (rsp_held_q[port][bank]) begin
+          rsp_held_q[port][bank] <= !rsp_grant[port][bank] || rsp_here[port][bank];
+        end else begin
+          rsp_held_q[port][bank] <= rsp_here[port][bank] && !rsp_grant[port][bank];
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (rsp_here[port][bank] && (!rsp_held_q[port][bank] || rsp_grant[port][bank])) begin
+          rsp_hold_q[port][bank] <= bank_rsp_i[bank];
+        end
+      end
+    end
 
     hdc_rr_arb #(
         .N(BANKS)
@@ -205,7 +250,7 @@ module hdc_xbar
       rsp_pick = '0;
       for (int bank = 0; bank < int'(BANKS); bank++) begin
         if (rsp_grant[port][bank]) begin
-          rsp_pick = bank_rsp_i[bank];
+          rsp_pick = rsp_held_q[port][bank] ? rsp_hold_q[port][bank] : bank_rsp_i[bank];
         end
       end
     end
@@ -224,6 +269,9 @@ module hdc_xbar
         port_rsp_q[port] <= rsp_pick;
       end
     end
+
+    assign port_rsp_pick_valid_o[port] = |rsp_want[port];
+    assign port_rsp_pick_o[port] = rsp_pick;
 
     // Pulls
     assign pull_load[port] = !port_pull_valid_q[port] || port_pull_ready_i[port];
@@ -264,6 +312,7 @@ module hdc_xbar
     // CHECKS
     `HDC_ASSERT(rsp_grant_onehot_a, $onehot0(rsp_grant[port]))
     `HDC_ASSERT(rsp_grant_given_a, (|rsp_want[port]) |-> (|rsp_grant[port]))
+    `HDC_COVER(rsp_held_c, |rsp_held_q[port])
     `HDC_ASSERT(pull_grant_onehot_a, $onehot0(pull_grant[port]))
     `HDC_ASSERT(pull_grant_given_a, (|pull_want[port]) |-> (|pull_grant[port]))
     `HDC_ASSERT_STABLE(port_pull_stable_a, port_pull_valid_o[port], port_pull_ready_i[port],
@@ -280,7 +329,7 @@ module hdc_xbar
       bank_rsp_ready_o[bank]  = 1'b0;
       bank_pull_ready_o[bank] = 1'b0;
       for (int port = 0; port < int'(PORTS); port++) begin
-        if (rsp_grant[port][bank]) begin
+        if (rsp_here[port][bank] && (!rsp_held_q[port][bank] || rsp_grant[port][bank])) begin
           bank_rsp_ready_o[bank] = 1'b1;
         end
         if (pull_grant[port][bank] && pull_load[port]) begin
