@@ -261,7 +261,8 @@ void Env::accept(Access& acc) {
   MemLine value = truth(acc.line);
   bool from_cache = acc.device && cached_[acc.line];
   acc.expect_data = value.data;
-  acc.expect_poison = value.poison || (!from_cache && bad_read_.count(acc.line) != 0);
+  acc.expect_poison = value.poison ||
+                      (!from_cache && (bad_read_.count(acc.line) != 0 || logged_read_.count(acc.line) != 0));
   acc.expect_keep = !acc.device;
 }
 
@@ -380,6 +381,7 @@ void Env::drive() {
     const HbmRead& rsp = hbm_rd_q_[size_t(hbm_rd_presenting_)];
     top_->hbm_rd_rsp_id_i = rsp.id;
     top_->hbm_rd_rsp_poison_i = rsp.value.poison;
+    top_->hbm_rd_rsp_logged_i = rsp.logged;
     set_line(top_->hbm_rd_rsp_data_i, rsp.value.data);
   }
   top_->hbm_wr_rsp_valid_i = 0;
@@ -598,8 +600,9 @@ void Env::sample() {
   // HBM reads
   if (hbm_rd_presenting_ >= 0 && top_->hbm_rd_rsp_ready_o) {
     const HbmRead& rsp = hbm_rd_q_[size_t(hbm_rd_presenting_)];
-    // A poisoned or failed HBM read of a host access is one poisoned-input event of its line
-    if (rsp.value.poison) expected_events_.insert({kClassPoisonIn, kSourceHostmem, rsp.line});
+    // A poisoned or failed HBM read of a host access is one poisoned-input event of its line,
+    // unless the device memory interface logged the error that poisoned it
+    if (rsp.value.poison && !rsp.logged) expected_events_.insert({kClassPoisonIn, kSourceHostmem, rsp.line});
     hbm_rd_open_.erase(rsp.id);
     hbm_rd_q_.erase(hbm_rd_q_.begin() + hbm_rd_presenting_);
     hbm_rd_presenting_ = -1;
@@ -612,8 +615,9 @@ void Env::sample() {
     chk.check(inside(line), "HBM read of line %llx outside the window", (unsigned long long)line);
     hbm_rd_open_.insert(id);
     MemLine value = hbm_line(line);
-    value.poison = value.poison || bad_read_.count(line) != 0;
-    hbm_rd_q_.push_back({id, line, value, cycle_ + rng.range(knobs.hbm_min, knobs.hbm_max)});
+    bool logged = logged_read_.count(line) != 0;
+    value.poison = value.poison || bad_read_.count(line) != 0 || logged;
+    hbm_rd_q_.push_back({id, line, value, cycle_ + rng.range(knobs.hbm_min, knobs.hbm_max), logged});
     if (on_hbm_read) on_hbm_read(id, unsigned(line - window_base_line()));
   }
 

@@ -104,6 +104,7 @@ struct HbmRead {
   uint64_t line = 0;
   MemLine value;
   uint64_t due = 0;
+  bool logged = false;  // poisoned by a return RAM error that the interface logged
 };
 
 struct HbmWriteRsp {
@@ -155,6 +156,7 @@ class Env {
   bool bias_of(uint64_t page) const;
   void cache_modified(uint64_t line, const Line& data, bool poison);
   void hbm_bad_read(uint64_t line) { bad_read_.insert(line); }
+  void hbm_logged_read(uint64_t line) { logged_read_.insert(line); }
   void hbm_bad_write(uint64_t line) { bad_write_.insert(line); }
   void set_flip(bool active, uint64_t page) {
     flip_active_ = active;
@@ -233,6 +235,7 @@ class Env {
   std::map<uint64_t, bool> cached_;  // reference view: line held in M by its bank
   std::map<uint64_t, bool> bias_;
   std::set<uint64_t> bad_read_, bad_write_;
+  std::set<uint64_t> logged_read_;
   std::multiset<Event> expected_events_, seen_events_;
 
   // models

@@ -199,6 +199,28 @@ void test_hbm_errors(Env& env) {
   env.final_check();
 }
 
+// HBM reads poisoned by a return RAM error of the device memory interface come with its logged
+// flag. Their completions are poisoned and the engine logs nothing for them, while reads that
+// HBM itself poisoned are logged as before.
+void test_hbm_logged(Env& env) {
+  World world(env);
+  world.start();
+  for (unsigned index = 0; index < 8; index++) {
+    env.hbm_logged_read(world.host_line(4, index));
+    env.hbm_logged_read(world.device_line(4, index));
+    if (index < 4) env.hbm_bad_read(world.host_line(4, 8 + index));
+  }
+  for (unsigned index = 0; index < 8; index++) {
+    env.read(world.host_line(4, index));
+    env.read(world.device_line(4, index));
+    if (index < 4) env.read(world.host_line(4, 8 + index));
+  }
+  env.drain();
+  size_t read_events = env.events_seen(kPoisonIn, kHostmem);
+  env.chk.check(read_events == 4, "%zu HBM read events logged, expected 4", read_events);
+  env.final_check();
+}
+
 // Flip bits in the line buffer row of an access while the engine holds it there
 void test_lb_flips(Env& env) {
   World world(env);
@@ -418,6 +440,7 @@ int main(int argc, char** argv) {
       {"order", hm_tb::test_order},
       {"pair", hm_tb::test_pair},
       {"hbm-errors", hm_tb::test_hbm_errors},
+      {"hbm-logged", hm_tb::test_hbm_logged},
       {"lb-flips", hm_tb::test_lb_flips},
       {"backpressure", hm_tb::test_backpressure},
       {"limits", hm_tb::test_limits},

@@ -1,4 +1,5 @@
 # Host memory engine unit tests: the engine alone under a C++ testbench with models of its neighbours.
+HM_TB_TIMEOUT ?= 300
 
 HM_TB_DIR := $(BUILD_DIR)/hostmem_tb
 HM_TB_LIB_PKGS := rtl/lib/hdc_secded_pkg.sv $(filter-out rtl/lib/hdc_secded_pkg.sv,$(sort $(wildcard rtl/lib/*_pkg.sv)))
@@ -7,7 +8,7 @@ HM_TB_RTL := rtl/pkg/hdc_cfg_pkg.sv rtl/pkg/hdc_pkg.sv $(HM_TB_LIB_PKGS) $(HM_TB
 HM_TB_CPP := dv/hostmem/hm_tests.cpp dv/hostmem/hm_env.cpp dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
 HM_TB_DEPS := $(HM_TB_RTL) rtl/lib/hdc_assert.svh rtl/hostmem/hostmem.f $(wildcard rtl/hostmem/*.sv) \
 	dv/hostmem/hdc_hostmem_tb.sv $(HM_TB_CPP) $(wildcard dv/hostmem/*.h dv/common/*.h)
-HM_TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/lib \
+HM_TB_VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -Irtl/lib \
 	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/hostmem" --top-module hdc_hostmem_tb -o simv
 
 HM_TB_PARAMS_large := -GBUILD=0
@@ -34,10 +35,10 @@ TESTS += hostmem-$(1)-$(2)$(if $(4),-$(4))
 test-hostmem-$(1)-$(2)$(if $(4),-$(4)):
 	@mkdir -p $(HM_TB_DIR)
 	flock $(HM_TB_DIR)/$(2).lock $(MAKE) --no-print-directory $(HM_TB_DIR)/$(2)/simv
-	timeout 300 $(HM_TB_DIR)/$(2)/simv +test=$(1) +seed=$(3)
+	timeout $(HM_TB_TIMEOUT) $(HM_TB_DIR)/$(2)/simv +test=$(1) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3)
 endef
 
-HM_DIRECTED := bias merge order pair hbm-errors lb-flips backpressure limits flip-contain reset
+HM_DIRECTED := bias merge order pair hbm-errors hbm-logged lb-flips backpressure limits flip-contain reset
 
 $(foreach size,large small,$(foreach name,$(HM_DIRECTED),$(eval $(call hostmem_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call hostmem_test,random,$(size),$(seed),s$(seed)))))

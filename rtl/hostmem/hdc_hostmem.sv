@@ -54,6 +54,7 @@ module hdc_hostmem
     input  logic        hbm_rd_rsp_valid_i,
     output logic        hbm_rd_rsp_ready_o,
     input  hbm_rd_rsp_t hbm_rd_rsp_i,
+    input  logic        hbm_rd_rsp_logged_i,  // poison logged by the device memory interface
     output logic        hbm_wr_valid_o,
     input  logic        hbm_wr_ready_i,
     output hbm_wr_req_t hbm_wr_o,
@@ -136,8 +137,9 @@ module hdc_hostmem
   slot_t    wr_slot;
   logic     lb_host_block;
   logic     poison_room;
-  logic     same_line;
   logic     rd_done_valid;
+  trk_vec_t alloc_busy;  // busy, or taken last cycle
+  trk_vec_t alloc_write;
 
   hdc_hostmem_alloc #(
       .CFG(CFG)
@@ -151,8 +153,8 @@ module hdc_hostmem
       .wr_req_ready_o(wr_req_ready_o),
       .lb_block_i    (lb_host_block),
       .poison_room_i (poison_room),
-      .busy_i        (busy_q),
-      .write_i       (write_q),
+      .busy_i        (alloc_busy),
+      .write_i       (alloc_write),
       .retired_i     (retired),
       .rd_done_i     (rd_done_valid),
       .rd_accept_o   (rd_accept),
@@ -163,76 +165,67 @@ module hdc_hostmem
   );
 
   // LINE ORDER
-  // Each line keeps a chain of its accesses in handshake order, and an access starts only
-  // when the one ahead of it is performed. A new access is linked in the cycle after its
-  // handshake, while it still waits: its line is looked up among the tails then, and the
-  // tail it finds gives up its mark at the end of that cycle. Accesses taken in the same
-  // cycle are left out of the lookup, and a read taken with a write of its line is ordered
-  // behind the write. An access ahead that is performed in the linking cycle is not waited
-  // for, because its wake-up passes before the link is made.
-  trk_vec_t   live_tail;
-  trk_vec_t   rd_tail_hit;
-  trk_vec_t   wr_tail_hit;
+  // A tracker is written in the cycle after its handshake, together with its link, from
+  // registered copies of the request. The port's valids then reach only the allocator and
+  // these registers, not the enables of every tracker's state.
   trk_vec_t   link_rd_new_q;  // accepted last cycle, link still open
   trk_vec_t   link_wr_new_q;
-  logic       link_rd_valid_q;
-  logic       link_wr_valid_q;
-  logic       link_same_q;  // read and write of one line
-  line_addr_t link_rd_addr_q;
-  line_addr_t link_wr_addr_q;
-  logic       rd_devmem;
-  logic       wr_devmem;
+  line_addr_t link_rd_addr;
+  line_addr_t link_wr_addr;
+  hm_tag_t    link_rd_tag_q;
+  hm_tag_t    link_wr_tag_q;
   trk_vec_t   link_rd_hit;
   trk_vec_t   link_wr_hit;
-  trk_vec_t   link_rd_ahead;
-  trk_vec_t   link_wr_ahead;
+  logic       rd_devmem;
+  logic       wr_devmem;
   logic       link_rd_wait;
   logic       link_wr_wait;
   slot_t      link_rd_on;
   slot_t      link_wr_on;
 
-  assign same_line = (rd_req_i.addr == wr_req_i.addr);
+  hdc_hostmem_order #(
+      .CFG(CFG)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .csr_i       (csr_i),
+      .rd_accept_i (rd_accept),
+      .wr_accept_i (wr_accept),
+      .rd_alloc_i  (rd_alloc),
+      .wr_alloc_i  (wr_alloc),
+      .rd_addr_i   (rd_req_i.addr),
+      .wr_addr_i   (wr_req_i.addr),
+      .busy_i      (busy_q),
+      .tail_i      (tail_q),
+      .done_i      (done_q),
+      .addr_i      (addr_view),
+      .performing_i(performing),
+      .rd_new_o    (link_rd_new_q),
+      .wr_new_o    (link_wr_new_q),
+      .rd_addr_o   (link_rd_addr),
+      .wr_addr_o   (link_wr_addr),
+      .rd_hit_o    (link_rd_hit),
+      .wr_hit_o    (link_wr_hit),
+      .rd_devmem_o (rd_devmem),
+      .wr_devmem_o (wr_devmem),
+      .rd_wait_o   (link_rd_wait),
+      .wr_wait_o   (link_wr_wait),
+      .rd_on_o     (link_rd_on),
+      .wr_on_o     (link_wr_on)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_rd_new_q   <= '0;
-      link_wr_new_q   <= '0;
-      link_rd_valid_q <= 1'b0;
-      link_wr_valid_q <= 1'b0;
-      link_same_q     <= 1'b0;
-      link_rd_addr_q  <= '0;
-      link_wr_addr_q  <= '0;
+      link_rd_tag_q <= '0;
+      link_wr_tag_q <= '0;
     end else begin
-      link_rd_new_q   <= rd_alloc;
-      link_wr_new_q   <= wr_alloc;
-      link_rd_valid_q <= rd_accept;
-      link_wr_valid_q <= wr_accept;
-      link_same_q     <= same_line;
-      link_rd_addr_q  <= rd_req_i.addr;
-      link_wr_addr_q  <= wr_req_i.addr;
+      link_rd_tag_q <= rd_req_i.tag;
+      link_wr_tag_q <= wr_req_i.tag;
     end
   end
 
-  always_comb begin
-    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-      live_tail[trk] = busy_q[trk] && tail_q[trk] && !done_q[trk] && !link_rd_new_q[trk] &&
-          !link_wr_new_q[trk];
-      rd_tail_hit[trk] = live_tail[trk] && (addr_q[trk] == link_rd_addr_q);
-      wr_tail_hit[trk] = live_tail[trk] && (addr_q[trk] == link_wr_addr_q);
-    end
-  end
-
-  assign link_rd_hit   = !link_rd_valid_q ? '0 :
-                         (link_wr_valid_q && link_same_q) ? link_wr_new_q : rd_tail_hit;
-  assign link_wr_hit = link_wr_valid_q ? wr_tail_hit : '0;
-  assign rd_devmem = is_devmem(csr_i, link_rd_addr_q);
-  assign wr_devmem = is_devmem(csr_i, link_wr_addr_q);
-  assign link_rd_ahead = link_rd_hit & ~performing;
-  assign link_wr_ahead = link_wr_hit & ~performing;
-  assign link_rd_wait = |link_rd_ahead;
-  assign link_wr_wait = |link_wr_ahead;
-  assign link_rd_on = slot_of(link_rd_hit);
-  assign link_wr_on = slot_of(link_wr_hit);
+  assign alloc_busy  = busy_q | link_rd_new_q | link_wr_new_q;
+  assign alloc_write = (write_q & ~link_rd_new_q) | link_wr_new_q;
 
   assign bias_answer = bias_rsp_valid_i ? (trk_vec_t'(1) << bias_rsp_i.tag[SLOT_W-1:0]) : '0;
 
@@ -391,6 +384,7 @@ module hdc_hostmem
       .hbm_rsp_valid_i  (hbm_rd_rsp_valid_i),
       .hbm_rsp_ready_o  (hbm_rd_rsp_ready_o),
       .hbm_rsp_i        (hbm_rd_rsp_i),
+      .hbm_rsp_logged_i (hbm_rd_rsp_logged_i),
       .ss_data_valid_i  (ss_data_valid_i),
       .ss_data_i        (ss_data_i),
       .stage_pop_o      (stage_pop),
@@ -433,153 +427,78 @@ module hdc_hostmem
 
   // TRACKER UPDATE
   for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_trk
-    logic     rd_new;
-    logic     wr_new;
-    logic     wake;
-    logic     answer_m_data;
-    logic     answer_locked;
-    trk_idx_t answer_lock;
+    logic [BANK_BITS-1:0] bank;  // bank of the line, which answers its self-snoop
 
-    assign rd_new = rd_alloc[trk];
-    assign wr_new = wr_alloc[trk];
-    assign wake = performing[wait_on_q[trk]];
-    assign answer_m_data = ss_rsp_i[addr_q[trk][BANK_BITS-1:0]].m_data;
-    assign answer_locked = ss_rsp_i[addr_q[trk][BANK_BITS-1:0]].locked;
-    assign answer_lock = ss_rsp_i[addr_q[trk][BANK_BITS-1:0]].lock;
+    assign bank = addr_q[trk][BANK_BITS-1:0];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        step_q[trk] <= STEP_FREE;
-        busy_q[trk] <= 1'b0;
-        write_q[trk] <= 1'b0;
-        devmem_q[trk] <= 1'b0;
-        bias_pend_q[trk] <= 1'b0;
-        bias_done_q[trk] <= 1'b0;
-        device_q[trk] <= 1'b0;
-        tail_q[trk] <= 1'b0;
-        wait_q[trk] <= 1'b1;
-        wait_on_q[trk] <= '0;
-        done_q[trk] <= 1'b0;
-        shown_q[trk] <= 1'b0;
-        locked_q[trk] <= 1'b0;
-        lock_q[trk] <= '0;
-        error_q[trk] <= 1'b0;
-        log_q[trk] <= 1'b0;
-        addr_q[trk] <= '0;
-        tag_q[trk] <= '0;
-      end else if (rd_new || wr_new) begin
-        step_q[trk] <= STEP_HOLD;
-        busy_q[trk] <= 1'b1;
-        write_q[trk] <= wr_new;
-        devmem_q[trk] <= 1'b0;
-        bias_pend_q[trk] <= 1'b0;
-        bias_done_q[trk] <= 1'b0;
-        device_q[trk] <= 1'b0;
-        done_q[trk] <= 1'b0;
-        shown_q[trk] <= 1'b0;
-        locked_q[trk] <= 1'b0;
-        error_q[trk] <= 1'b0;
-        log_q[trk] <= 1'b0;
-        addr_q[trk] <= wr_new ? wr_req_i.addr : rd_req_i.addr;
-        tag_q[trk] <= wr_new ? wr_req_i.tag : rd_req_i.tag;
-        tail_q[trk] <= 1'b1;
-      end else if (busy_q[trk]) begin
-        if (link_rd_hit[trk] || link_wr_hit[trk]) tail_q[trk] <= 1'b0;
-        if (link_rd_new_q[trk]) begin
-          devmem_q[trk] <= rd_devmem;
-          bias_pend_q[trk] <= rd_devmem;
-          wait_q[trk] <= link_rd_wait;
-          wait_on_q[trk] <= link_rd_on;
-        end else if (link_wr_new_q[trk]) begin
-          devmem_q[trk] <= wr_devmem;
-          bias_pend_q[trk] <= wr_devmem;
-          wait_q[trk] <= link_wr_wait;
-          wait_on_q[trk] <= link_wr_on;
-        end else if (wake) begin
-          wait_q[trk] <= 1'b0;
-        end
-        if (bias_sent[trk]) bias_pend_q[trk] <= 1'b0;
-        if (bias_answer[trk]) begin
-          bias_done_q[trk] <= 1'b1;
-          device_q[trk] <= (bias_rsp_i.bias == BIAS_DEVICE);
-        end
-        if (performing[trk]) done_q[trk] <= 1'b1;
-        if (presented[trk]) shown_q[trk] <= 1'b1;
-        if (logged[trk]) log_q[trk] <= 1'b0;
-
-        unique case (step_q[trk])
-          STEP_HOLD: begin
-            if (start[trk]) begin
-              if (!devmem_q[trk]) step_q[trk] <= STEP_CPL;
-              else if (device_q[trk]) step_q[trk] <= STEP_SS_SEND;
-              else if (write_q[trk]) step_q[trk] <= STEP_WR_SEND;
-              else step_q[trk] <= STEP_RD_SEND;
-            end
-          end
-          STEP_SS_SEND: begin
-            if (ss_sent[trk]) step_q[trk] <= STEP_SS_WAIT;
-          end
-          STEP_SS_WAIT: begin
-            if (ss_answer[trk]) begin
-              locked_q[trk] <= write_q[trk] && answer_locked;
-              lock_q[trk]   <= answer_lock;
-              if (answer_m_data) step_q[trk] <= STEP_FILL;
-              else if (write_q[trk]) step_q[trk] <= STEP_WR_SEND;
-              else step_q[trk] <= STEP_RD_SEND;
-            end
-          end
-          STEP_RD_SEND: begin
-            if (rd_sent[trk]) step_q[trk] <= STEP_FILL;
-          end
-          STEP_FILL: begin
-            if (filled[trk]) begin
-              log_q[trk]  <= fill_hbm_poison;
-              step_q[trk] <= write_q[trk] ? STEP_WR_SEND : STEP_CPL;
-            end
-          end
-          STEP_WR_SEND: begin
-            if (wr_sent[trk]) step_q[trk] <= STEP_WR_WAIT;
-          end
-          STEP_WR_WAIT: begin
-            if (wr_answer[trk]) begin
-              error_q[trk] <= wr_answer_error;
-              log_q[trk]   <= wr_answer_error;
-              step_q[trk]  <= locked_q[trk] ? STEP_UNLOCK : STEP_CPL;
-            end
-          end
-          STEP_UNLOCK: begin
-            if (unlock_sent[trk]) begin
-              locked_q[trk] <= 1'b0;
-              step_q[trk]   <= STEP_CPL;
-            end
-          end
-          STEP_CPL: begin
-            if (rd_cpl_sent[trk] || wr_cpl_sent[trk]) step_q[trk] <= STEP_CPL_OUT;
-          end
-          STEP_CPL_OUT: begin
-            if (rd_retry[trk]) step_q[trk] <= STEP_CPL;
-            if (retired[trk]) begin
-              step_q[trk] <= STEP_FREE;
-              busy_q[trk] <= 1'b0;
-              tail_q[trk] <= 1'b0;
-              wait_q[trk] <= 1'b1;
-            end
-          end
-          default: ;
-        endcase
-      end else begin
-        // A free tracker waits, so the one taken next holds until its link is made
-        wait_q[trk] <= 1'b1;
-      end
-    end
+    hdc_hostmem_trk #(
+        .SLOT_W(SLOT_W)
+    ) u_trk (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .rd_new_i         (link_rd_new_q[trk]),
+        .wr_new_i         (link_wr_new_q[trk]),
+        .rd_devmem_i      (rd_devmem),
+        .wr_devmem_i      (wr_devmem),
+        .rd_wait_i        (link_rd_wait),
+        .wr_wait_i        (link_wr_wait),
+        .rd_on_i          (link_rd_on),
+        .wr_on_i          (link_wr_on),
+        .rd_addr_i        (link_rd_addr),
+        .wr_addr_i        (link_wr_addr),
+        .rd_tag_i         (link_rd_tag_q),
+        .wr_tag_i         (link_wr_tag_q),
+        .linked_behind_i  (link_rd_hit[trk] || link_wr_hit[trk]),
+        .wake_i           (performing[wait_on_q[trk]]),
+        .start_i          (start[trk]),
+        .performing_i     (performing[trk]),
+        .bias_sent_i      (bias_sent[trk]),
+        .bias_answer_i    (bias_answer[trk]),
+        .bias_device_i    (bias_rsp_i.bias == BIAS_DEVICE),
+        .ss_sent_i        (ss_sent[trk]),
+        .ss_answer_i      (ss_answer[trk]),
+        .answer_m_data_i  (ss_rsp_i[bank].m_data),
+        .answer_locked_i  (ss_rsp_i[bank].locked),
+        .answer_lock_i    (ss_rsp_i[bank].lock),
+        .rd_sent_i        (rd_sent[trk]),
+        .filled_i         (filled[trk]),
+        .fill_hbm_poison_i(fill_hbm_poison),
+        .wr_sent_i        (wr_sent[trk]),
+        .wr_answer_i      (wr_answer[trk]),
+        .wr_answer_error_i(wr_answer_error),
+        .unlock_sent_i    (unlock_sent[trk]),
+        .cpl_sent_i       (rd_cpl_sent[trk] || wr_cpl_sent[trk]),
+        .presented_i      (presented[trk]),
+        .logged_i         (logged[trk]),
+        .retry_i          (rd_retry[trk]),
+        .retired_i        (retired[trk]),
+        .step_o           (step_q[trk]),
+        .busy_o           (busy_q[trk]),
+        .write_o          (write_q[trk]),
+        .devmem_o         (devmem_q[trk]),
+        .bias_pend_o      (bias_pend_q[trk]),
+        .bias_done_o      (bias_done_q[trk]),
+        .device_o         (device_q[trk]),
+        .tail_o           (tail_q[trk]),
+        .wait_o           (wait_q[trk]),
+        .wait_on_o        (wait_on_q[trk]),
+        .done_o           (done_q[trk]),
+        .shown_o          (shown_q[trk]),
+        .locked_o         (locked_q[trk]),
+        .lock_o           (lock_q[trk]),
+        .error_o          (error_q[trk]),
+        .log_o            (log_q[trk]),
+        .addr_o           (addr_q[trk]),
+        .tag_o            (tag_q[trk])
+    );
   end
 
   // FLIP VIEW
   trk_vec_t rd_busy;
   trk_vec_t wr_busy;
 
-  assign rd_busy   = busy_q & ~write_q & ~shown_q;
-  assign wr_busy   = busy_q & write_q & ~shown_q;
+  assign rd_busy   = (busy_q & ~write_q & ~shown_q) | link_rd_new_q;
+  assign wr_busy   = (busy_q & write_q & ~shown_q) | link_wr_new_q;
   assign rd_busy_o = MAX_HM_TRACKERS'(rd_busy);
   assign wr_busy_o = MAX_HM_TRACKERS'(wr_busy);
 
@@ -603,8 +522,8 @@ module hdc_hostmem
   end
 
   // Tracker allocation, checked further in the allocator
-  `HDC_ASSERT_NEVER(alloc_busy_a, |((rd_alloc | wr_alloc) & busy_q))
-  `HDC_ASSERT_NEVER(link_ahead_twice_a, !$onehot0(link_rd_hit) || !$onehot0(link_wr_hit))
+  `HDC_ASSERT_NEVER(alloc_busy_a, |((rd_alloc | wr_alloc) & alloc_busy))
+  `HDC_ASSERT_NEVER(link_of_busy_a, |((link_rd_new_q | link_wr_new_q) & busy_q))
 
   // One answer, one completion and one retirement per access
   `HDC_ASSERT_NEVER(bias_answer_unasked_a,
@@ -643,7 +562,6 @@ module hdc_hostmem
   `HDC_ASSERT_KNOWN(valid_known_a, {rd_cpl_valid_o, wr_cpl_valid_o, hbm_rd_valid_o, hbm_wr_valid_o})
 
   `HDC_COVER(all_busy_c, busy_q == '1)
-  `HDC_COVER(same_cycle_line_c, rd_accept && wr_accept && same_line)
   `HDC_COVER(read_error_logged_c, |(logged & ~write_q))
 `endif
 

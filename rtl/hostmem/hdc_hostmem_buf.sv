@@ -34,6 +34,7 @@ module hdc_hostmem_buf
     input  logic                    hbm_rsp_valid_i,
     output logic                    hbm_rsp_ready_o,
     input  hbm_rd_rsp_t             hbm_rsp_i,
+    input  logic                    hbm_rsp_logged_i,
     input  logic        [BANKS-1:0] ss_data_valid_i,
     input  ss_data_t    [BANKS-1:0] ss_data_i,
     output logic        [BANKS-1:0] stage_pop_o,
@@ -115,7 +116,7 @@ module hdc_hostmem_buf
   logic                   f1_valid_q;
   logic                   f1_pend_q;  // merge whose host bytes are not yet read
   logic                   f1_merge_q;  // host bytes of the merge arrive
-  logic                   f1_hbm_q;  // read from HBM
+  logic                   f1_hbm_q;  // read from HBM, its poison not yet logged
   ss_data_t               f1_q;
   logic                   f1_write;
   logic                   host_turn_q;  // a host write was held for the fill last time
@@ -175,7 +176,7 @@ module hdc_hostmem_buf
       f1_valid_q <= 1'b1;
       f1_pend_q  <= winner_merge;
       f1_merge_q <= 1'b0;
-      f1_hbm_q   <= source_grant[SOURCE_HBM];
+      f1_hbm_q   <= source_grant[SOURCE_HBM] && !hbm_rsp_logged_i;
     end else begin
       if (f1_write) f1_valid_q <= 1'b0;
       if (merge_read) f1_pend_q <= 1'b0;

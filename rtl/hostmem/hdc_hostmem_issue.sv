@@ -116,7 +116,7 @@ module hdc_hostmem_issue
   trk_vec_t  bias_grant;
   slot_t     bias_trk;
 
-  hdc_rr_arb #(
+  hdc_rr_arb_tree #(
       .N(TRACKERS)
   ) u_bias_arb (
       .clk_i    (clk_i),
@@ -172,7 +172,7 @@ module hdc_hostmem_issue
     end
   end
 
-  hdc_rr_arb #(
+  hdc_rr_arb_tree #(
       .N(TRACKERS)
   ) u_ss_arb (
       .clk_i    (clk_i),
@@ -237,7 +237,7 @@ module hdc_hostmem_issue
 
   assign rd_want = rd_ask_i;
 
-  hdc_rr_arb #(
+  hdc_rr_arb_tree #(
       .N(TRACKERS)
   ) u_rd_arb (
       .clk_i    (clk_i),
@@ -279,7 +279,7 @@ module hdc_hostmem_issue
   logic         wr_rsp_valid_q;
   hbm_wr_rsp_t  wr_rsp_q;
 
-  hdc_rr_arb #(
+  hdc_rr_arb_tree #(
       .N(TRACKERS)
   ) u_wr_arb (
       .clk_i    (clk_i),
@@ -329,7 +329,7 @@ module hdc_hostmem_issue
   slot_t    cpl_trk;
   logic     cpl_load;
 
-  hdc_rr_arb #(
+  hdc_rr_arb_tree #(
       .N(TRACKERS)
   ) u_rd_cpl_arb (
       .clk_i    (clk_i),
@@ -374,7 +374,7 @@ module hdc_hostmem_issue
 
   assign unlock_want = unlock_ask_i;
 
-  hdc_rr_arb #(
+  hdc_rr_arb_tree #(
       .N(TRACKERS)
   ) u_unlock_arb (
       .clk_i    (clk_i),
@@ -415,7 +415,7 @@ module hdc_hostmem_issue
 
   assign wr_cpl_want = wr_cpl_ask_i;
 
-  hdc_rr_arb #(
+  hdc_rr_arb_tree #(
       .N(TRACKERS)
   ) u_wr_cpl_arb (
       .clk_i    (clk_i),
@@ -487,7 +487,7 @@ module hdc_hostmem_issue
       .count_o    (poison_count)
   );
 
-  hdc_rr_arb #(
+  hdc_rr_arb_tree #(
       .N(TRACKERS)
   ) u_log_arb (
       .clk_i    (clk_i),
