@@ -85,6 +85,7 @@ module tb_bias;
       .hbm_rd_o          (rd),
       .hbm_rd_rsp_valid_i(rd_rsp_valid),
       .hbm_rd_rsp_i      (rd_rsp),
+      .hbm_rd_rsp_logged_i(1'b0),
       .hbm_wr_valid_o    (wr_valid),
       .hbm_wr_ready_i    (wr_ready),
       .hbm_wr_o          (wr),
@@ -890,7 +891,7 @@ module tb_bias;
 
   initial begin : sequence_main
     int reads_before;
-    int errors_before[4];
+    int unsigned errors_before[4];
     longint unsigned word;
     int index;
     int first_flip;

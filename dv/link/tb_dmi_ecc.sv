@@ -39,6 +39,7 @@ module tb_dmi_ecc;
   logic        [   READERS-1:0] rsp_valid;
   logic        [   READERS-1:0] rsp_ready = '1;
   hbm_rd_rsp_t [   READERS-1:0] rsp;
+  logic        [   READERS-1:0] rsp_logged;
   logic        [   WRITERS-1:0] wr_valid = '0;
   logic        [   WRITERS-1:0] wr_ready;
   hbm_wr_req_t [   WRITERS-1:0] wr_req = '0;
@@ -87,6 +88,7 @@ module tb_dmi_ecc;
       .bank_rsp_valid_o   (rsp_valid[BANKS-1:0]),
       .bank_rsp_ready_i   (rsp_ready[BANKS-1:0]),
       .bank_rsp_o         (rsp[BANKS-1:0]),
+      .bank_rsp_logged_o  (rsp_logged[BANKS-1:0]),
       .vb_wr_valid_i      (wr_valid[0]),
       .vb_wr_ready_o      (wr_ready[0]),
       .vb_wr_i            (wr_req[0]),
@@ -97,6 +99,7 @@ module tb_dmi_ecc;
       .bias_rd_i          (rd_req[READER_BIAS]),
       .bias_rd_rsp_valid_o(rsp_valid[READER_BIAS]),
       .bias_rd_rsp_o      (rsp[READER_BIAS]),
+      .bias_rd_rsp_logged_o(rsp_logged[READER_BIAS]),
       .bias_wr_valid_i    (wr_valid[1]),
       .bias_wr_ready_o    (wr_ready[1]),
       .bias_wr_i          (wr_req[1]),
@@ -108,6 +111,7 @@ module tb_dmi_ecc;
       .hm_rd_rsp_valid_o  (rsp_valid[READER_HM]),
       .hm_rd_rsp_ready_i  (rsp_ready[READER_HM]),
       .hm_rd_rsp_o        (rsp[READER_HM]),
+      .hm_rd_rsp_logged_o (rsp_logged[READER_HM]),
       .hm_wr_valid_i      (wr_valid[2]),
       .hm_wr_ready_o      (wr_ready[2]),
       .hm_wr_i            (wr_req[2]),
@@ -277,6 +281,7 @@ module tb_dmi_ecc;
   typedef struct {
     int reader;
     hbm_rd_rsp_t rsp;
+    logic logged;
   } taken_t;
 
   taken_t taken[$];
@@ -311,6 +316,7 @@ module tb_dmi_ecc;
           taken_t item;
           item.reader = reader;
           item.rsp = rsp[reader];
+          item.logged = rsp_logged[reader];
           taken.push_back(item);
         end
         if (rd_valid[reader] && rd_ready[reader]) reads_accepted[reader]++;
@@ -504,6 +510,7 @@ module tb_dmi_ecc;
     foreach (taken[index]) begin
       answer_t answer;
       logic poison;
+      logic logged;
       bit last;
       int line;
       line = -1;
@@ -518,9 +525,17 @@ module tb_dmi_ecc;
       answer = answers[full_id(reader, ids[line])];
       stored_poison = (answer.user != '0) || answer.resp[1];
       poison = stored_poison;
+      logged = 0;
       for (int granule = 0; granule < int'(GRANULES); granule++) begin
-        if (last && uncorrectable(syndromes[granule])) poison = 1;
+        if (last && uncorrectable(syndromes[granule])) begin
+          poison = 1;
+          logged = 1;
+        end
       end
+      // The interface's own event stands for the line, so the reader must not log it again
+      check(taken[index].logged == logged, $sformatf(
+            "line %0d after %s: logged flag %0b, expected %0b", line, last ? kind.name() :
+            "no flip", taken[index].logged, logged));
       check(taken[index].rsp.poison == poison, $sformatf(
             "line %0d after %s: poison %0b, expected %0b", line, last ? kind.name() : "no flip",
             taken[index].rsp.poison, poison));

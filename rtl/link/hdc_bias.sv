@@ -28,6 +28,7 @@ module hdc_bias
     output hbm_rd_req_t hbm_rd_o,
     input  logic        hbm_rd_rsp_valid_i,
     input  hbm_rd_rsp_t hbm_rd_rsp_i,
+    input  logic        hbm_rd_rsp_logged_i,  // poison logged by the device memory interface
     output logic        hbm_wr_valid_o,
     input  logic        hbm_wr_ready_i,
     output hbm_wr_req_t hbm_wr_o,
@@ -436,10 +437,13 @@ module hdc_bias
   assign unused_inputs = ^{hbm_wr_rsp_i.id, csr_i.scrub_interval, csr_i.scrub_en};
 
   // FATAL TABLE ACCESSES
+  // A read poisoned by the interface's own RAM error sets the status but is logged there.
   logic fatal_read;
+  logic fatal_read_logged;
   logic fatal_write;
 
-  assign fatal_read  = hbm_rd_rsp_valid_i && hbm_rd_rsp_i.poison;
+  assign fatal_read = hbm_rd_rsp_valid_i && hbm_rd_rsp_i.poison;
+  assign fatal_read_logged = fatal_read && hbm_rd_rsp_logged_i;
   assign fatal_write = hbm_wr_rsp_valid_i && hbm_wr_rsp_i.error;
 
   // CACHE VALID BITS
@@ -545,7 +549,7 @@ module hdc_bias
         err_q.syndrome <= '0;
         err_q.addr <= csr_i.bias_table_base;
       end
-      if ((fatal_read || fatal_write) && !fatal_q) begin
+      if (((fatal_read && !fatal_read_logged) || fatal_write) && !fatal_q) begin
         fatal_report_q <= 1'b1;
       end else if (!entry_error) begin
         fatal_report_q <= 1'b0;

@@ -34,88 +34,86 @@ module hdc_bias_answer
     output table_word_t             fetch_word_o
 );
 
-  bias_rsp_t hit_rsp;
-  bias_rsp_t answer_rsp;
-  bank_id_t  hit_bank;
-  bank_id_t  answer_bank;
-  logic      hit_to_bank;
-  logic      answer_to_bank;
+  // ANSWER REGISTERS
+  // A hit and a waiter's answer are registered as they are, and their client is decoded from
+  // the registers. Stage 2's hit decision then drives two valid flops rather than the enables
+  // of every client's response register.
+  bias_rsp_t      hit_rsp;
+  bias_rsp_t      answer_rsp;
+  logic           hit_valid_q;
+  lookup_client_e hit_client_q;
+  bias_rsp_t      hit_rsp_q;
+  table_word_t    hit_word_q;
+  logic           answer_valid_q;
+  lookup_client_e answer_client_q;
+  bias_rsp_t      answer_rsp_q;
+  table_word_t    answer_word_q;
 
   assign hit_rsp.tag = hit_tag_i;
   assign hit_rsp.bias = hit_outside_i ? BIAS_HOST : bias_e'(hit_word_i[hit_bit_i]);
   assign answer_rsp.tag = answer_tag_i;
   assign answer_rsp.bias = bias_e'(answer_word_i[answer_bit_i]);
-  assign hit_bank = hit_tag_i[TRK_IDX_W+:BANK_W];
-  assign answer_bank = answer_tag_i[TRK_IDX_W+:BANK_W];
-  assign hit_to_bank = hit_i && (hit_client_i == LOOKUP_BANK);
-  assign answer_to_bank = answer_i && (answer_client_i == LOOKUP_BANK);
-
-  // BANKS
-  logic      rsp_valid_q[BANKS];
-  bias_rsp_t rsp_q      [BANKS];
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_rsp
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rsp_valid_q[bank] <= 1'b0;
-        rsp_q[bank] <= '0;
-      end else begin
-        rsp_valid_q[bank] <= 1'b0;
-        if (hit_to_bank && (hit_bank == bank_id_t'(bank))) begin
-          rsp_valid_q[bank] <= 1'b1;
-          rsp_q[bank] <= hit_rsp;
-        end else if (answer_to_bank && (answer_bank == bank_id_t'(bank))) begin
-          rsp_valid_q[bank] <= 1'b1;
-          rsp_q[bank] <= answer_rsp;
-        end
-      end
-    end
-
-    assign bank_rsp_valid_o[bank] = rsp_valid_q[bank];
-    assign bank_rsp_o[bank] = rsp_q[bank];
-  end
-
-  // HOST MEMORY ENGINE AND FLIP SEQUENCER
-  logic        hm_rsp_valid_q;
-  bias_rsp_t   hm_rsp_q;
-  logic        fetch_done_q;
-  table_word_t fetch_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hm_rsp_valid_q <= 1'b0;
-      hm_rsp_q <= '0;
-      fetch_done_q <= 1'b0;
-      fetch_word_q <= '0;
+      hit_valid_q <= 1'b0;
+      hit_client_q <= LOOKUP_BANK;
+      answer_valid_q <= 1'b0;
+      answer_client_q <= LOOKUP_BANK;
     end else begin
-      hm_rsp_valid_q <= 1'b0;
-      fetch_done_q   <= 1'b0;
-      if (hit_i && (hit_client_i == LOOKUP_HOST)) begin
-        hm_rsp_valid_q <= 1'b1;
-        hm_rsp_q <= hit_rsp;
-      end else if (answer_i && (answer_client_i == LOOKUP_HOST)) begin
-        hm_rsp_valid_q <= 1'b1;
-        hm_rsp_q <= answer_rsp;
-      end
-      if (hit_i && (hit_client_i == LOOKUP_FLIP)) begin
-        fetch_done_q <= 1'b1;
-        fetch_word_q <= hit_word_i;
-      end else if (answer_i && (answer_client_i == LOOKUP_FLIP)) begin
-        fetch_done_q <= 1'b1;
-        fetch_word_q <= answer_word_i;
-      end
+      hit_valid_q <= hit_i;
+      hit_client_q <= hit_client_i;
+      answer_valid_q <= answer_i;
+      answer_client_q <= answer_client_i;
     end
   end
 
-  assign hm_rsp_valid_o = hm_rsp_valid_q;
-  assign hm_rsp_o = hm_rsp_q;
-  assign fetch_done_o = fetch_done_q;
-  assign fetch_word_o = fetch_word_q;
+  always_ff @(posedge clk_i) begin
+    hit_rsp_q <= hit_rsp;
+    answer_rsp_q <= answer_rsp;
+    if (hit_client_i == LOOKUP_FLIP) hit_word_q <= hit_word_i;
+    if (answer_client_i == LOOKUP_FLIP) answer_word_q <= answer_word_i;
+  end
+
+  // BANKS
+  bank_id_t hit_bank;
+  bank_id_t answer_bank;
+
+  assign hit_bank = hit_rsp_q.tag[TRK_IDX_W+:BANK_W];
+  assign answer_bank = answer_rsp_q.tag[TRK_IDX_W+:BANK_W];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_rsp
+    logic hit_here;
+    logic answer_here;
+
+    assign hit_here = hit_valid_q && (hit_client_q == LOOKUP_BANK) &&
+        (hit_bank == bank_id_t'(bank));
+    assign answer_here = answer_valid_q && (answer_client_q == LOOKUP_BANK) &&
+        (answer_bank == bank_id_t'(bank));
+    assign bank_rsp_valid_o[bank] = hit_here || answer_here;
+    assign bank_rsp_o[bank] = hit_here ? hit_rsp_q : answer_rsp_q;
+  end
+
+  // HOST MEMORY ENGINE AND FLIP SEQUENCER
+  logic hit_host;
+  logic hit_flip;
+  logic answer_host;
+  logic answer_flip;
+
+  assign hit_host = hit_valid_q && (hit_client_q == LOOKUP_HOST);
+  assign hit_flip = hit_valid_q && (hit_client_q == LOOKUP_FLIP);
+  assign answer_host = answer_valid_q && (answer_client_q == LOOKUP_HOST);
+  assign answer_flip = answer_valid_q && (answer_client_q == LOOKUP_FLIP);
+
+  assign hm_rsp_valid_o = hit_host || answer_host;
+  assign hm_rsp_o = hit_host ? hit_rsp_q : answer_rsp_q;
+  assign fetch_done_o = hit_flip || answer_flip;
+  assign fetch_word_o = hit_flip ? hit_word_q : answer_word_q;
 
   // CHECKS
   `HDC_ASSERT_NEVER(
       two_answers_a,
-      hit_i && answer_i && (hit_client_i == answer_client_i) && ((hit_client_i != LOOKUP_BANK) || (hit_bank == answer_bank)))
+      hit_i && answer_i && (hit_client_i == answer_client_i) && ((hit_client_i != LOOKUP_BANK) || (hit_tag_i[TRK_IDX_W+:BANK_W] == answer_tag_i[TRK_IDX_W+:BANK_W])))
   `HDC_ASSERT_KNOWN(rsp_valid_known_a, {bank_rsp_valid_o, hm_rsp_valid_o, fetch_done_o})
 
 endmodule

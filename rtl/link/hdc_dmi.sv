@@ -19,6 +19,7 @@ module hdc_dmi
     output logic        [BANKS-1:0] bank_rsp_valid_o,
     input  logic        [BANKS-1:0] bank_rsp_ready_i,
     output hbm_rd_rsp_t [BANKS-1:0] bank_rsp_o,
+    output logic        [BANKS-1:0] bank_rsp_logged_o, // poison already logged here
 
     // Victim write-back, write only
     input  logic        vb_wr_valid_i,
@@ -33,6 +34,7 @@ module hdc_dmi
     input  hbm_rd_req_t bias_rd_i,
     output logic        bias_rd_rsp_valid_o,
     output hbm_rd_rsp_t bias_rd_rsp_o,
+    output logic        bias_rd_rsp_logged_o,
     input  logic        bias_wr_valid_i,
     output logic        bias_wr_ready_o,
     input  hbm_wr_req_t bias_wr_i,
@@ -46,6 +48,7 @@ module hdc_dmi
     output logic        hm_rd_rsp_valid_o,
     input  logic        hm_rd_rsp_ready_i,
     output hbm_rd_rsp_t hm_rd_rsp_o,
+    output logic        hm_rd_rsp_logged_o,
     input  logic        hm_wr_valid_i,
     output logic        hm_wr_ready_o,
     input  hbm_wr_req_t hm_wr_i,
@@ -497,6 +500,7 @@ module hdc_dmi
   logic        [READERS-1:0] out_valid;
   logic        [READERS-1:0] out_ready;
   hbm_rd_rsp_t [READERS-1:0] out_rsp;
+  logic        [READERS-1:0] out_logged;
 
   assign hbm_rready_o = active_q;
 
@@ -518,6 +522,7 @@ module hdc_dmi
       .out_valid_o (out_valid),
       .out_ready_i (out_ready),
       .out_rsp_o   (out_rsp),
+      .out_logged_o(out_logged),
       .err_o       (err_read_o)
   );
 
@@ -526,14 +531,17 @@ module hdc_dmi
     assign out_ready[bank] = bank_rsp_ready_i[bank];
     assign bank_rsp_valid_o[bank] = out_valid[bank];
     assign bank_rsp_o[bank] = out_rsp[bank];
+    assign bank_rsp_logged_o[bank] = out_logged[bank];
   end
 
   assign out_ready[READER_BIAS] = 1'b1;
   assign bias_rd_rsp_valid_o = out_valid[READER_BIAS];
   assign bias_rd_rsp_o = out_rsp[READER_BIAS];
+  assign bias_rd_rsp_logged_o = out_logged[READER_BIAS];
   assign out_ready[READER_HM] = hm_rd_rsp_ready_i;
   assign hm_rd_rsp_valid_o = out_valid[READER_HM];
   assign hm_rd_rsp_o = out_rsp[READER_HM];
+  assign hm_rd_rsp_logged_o = out_logged[READER_HM];
 
   // WRITE RESPONSES
   logic        b_valid_q;

@@ -30,6 +30,7 @@ module hdc_dmi_return
     output logic        [READERS-1:0] out_valid_o,
     input  logic        [READERS-1:0] out_ready_i,
     output hbm_rd_rsp_t [READERS-1:0] out_rsp_o,
+    output logic        [READERS-1:0] out_logged_o, // poisoned by a RAM error logged here
 
     output err_event_t err_o
 );
@@ -52,6 +53,12 @@ module hdc_dmi_return
   // pick, the RAM read and the decode, since the pick counts the line taken in its cycle
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  // Output queue entry
+  typedef struct packed {
+    logic        logged;
+    hbm_rd_rsp_t rsp;
+  } out_entry_t;
 
   // Return RAM row, poison coded with granule 0
   typedef struct packed {
@@ -268,16 +275,16 @@ module hdc_dmi_return
 
   // RETURN RAM DECODE
   // The corrected line is registered before it reaches the output queues.
-  line_data_t                                         read_data;
-  logic                                               read_poison_bit;
-  logic        [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] read_syndrome;
-  logic        [GRANULES-1:0]                         read_corrected;
-  logic        [GRANULES-1:0]                         read_uncorrectable;
-  hbm_rd_rsp_t                                        decode_rsp_q;
-  logic                                               decode_error_q;
-  logic        [GRANULES-1:0]                         decode_in_error_q;
-  logic        [GRANULES-1:0]                         decode_bad_q;
-  logic        [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] decode_syndrome_q;
+  line_data_t                                        read_data;
+  logic                                              read_poison_bit;
+  logic       [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] read_syndrome;
+  logic       [GRANULES-1:0]                         read_corrected;
+  logic       [GRANULES-1:0]                         read_uncorrectable;
+  out_entry_t                                        decode_rsp_q;
+  logic                                              decode_error_q;
+  logic       [GRANULES-1:0]                         decode_in_error_q;
+  logic       [GRANULES-1:0]                         decode_bad_q;
+  logic       [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] decode_syndrome_q;
 
   hdc_line_pecc_dec u_return_decode (
       .data_i         (ram_rdata.data),
@@ -304,9 +311,10 @@ module hdc_dmi_return
 
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
-      decode_rsp_q.id <= ram_rdata.id;
-      decode_rsp_q.poison <= read_poison_bit || (|read_uncorrectable);
-      decode_rsp_q.data <= read_data;
+      decode_rsp_q.logged <= |read_uncorrectable;
+      decode_rsp_q.rsp.id <= ram_rdata.id;
+      decode_rsp_q.rsp.poison <= read_poison_bit || (|read_uncorrectable);
+      decode_rsp_q.rsp.data <= read_data;
       decode_in_error_q <= read_corrected | read_uncorrectable;
       decode_bad_q <= read_uncorrectable;
       decode_syndrome_q <= read_syndrome;
@@ -363,12 +371,15 @@ module hdc_dmi_return
   assign err_o = err_read_q;
 
   // PER-READER STATE AND OUTPUT QUEUES
+  // A line poisoned by an uncorrectable return RAM error is logged here alone, and its flag
+  // keeps the reader from logging it again as poisoned input.
   for (genvar reader = 0; reader < READERS; reader++) begin : gen_return
     localparam logic [SLOT_W-1:0] SLOT_MASK = SLOT_W'(reader_slots(reader) - 1);
-    logic              write_here;
-    logic              read_here;
-    logic              issued_here;
-    logic [SLOT_W-1:0] tail_next;
+    out_entry_t              out_head;
+    logic                    write_here;
+    logic                    read_here;
+    logic                    issued_here;
+    logic       [SLOT_W-1:0] tail_next;
 
     assign write_here = r_write_q[reader];
     assign read_here = read_any && pick[reader];
@@ -406,7 +417,7 @@ module hdc_dmi_return
     assign room_o[reader] = (credits_q[reader] != '0);
 
     hdc_fifo #(
-        .T    (hbm_rd_rsp_t),
+        .T    (out_entry_t),
         .DEPTH(OUT_DEPTH)
     ) u_out_queue (
         .clk_i      (clk_i),
@@ -416,9 +427,12 @@ module hdc_dmi_return
         .in_data_i  (decode_rsp_q),
         .out_valid_o(out_valid_o[reader]),
         .out_ready_i(out_ready_i[reader]),
-        .out_data_o (out_rsp_o[reader]),
+        .out_data_o (out_head),
         .count_o    (out_count[reader])
     );
+
+    assign out_rsp_o[reader] = out_head.rsp;
+    assign out_logged_o[reader] = out_head.logged;
 
     assign out_take[reader] = out_valid_o[reader] && out_ready_i[reader];
   end
@@ -451,6 +465,8 @@ module hdc_dmi_return
     `HDC_ASSERT_NEVER(out_overflow_a,
                       decode_valid_q && decode_reader_q[reader] && !out_room[reader])
     `HDC_ASSERT_NEVER(return_without_row_a, issue_i[reader] && credits_q[reader] == '0)
+    `HDC_ASSERT_NEVER(logged_without_poison_a,
+                      out_valid_o[reader] && out_logged_o[reader] && !out_rsp_o[reader].poison)
     if (reader < BANKS) begin : gen_bank_cover
       `HDC_COVER(bank_past_eight_reads_c, outstanding_q > (CREDIT_W + 1)'(RETURN_SLOTS))
     end

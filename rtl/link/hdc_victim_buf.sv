@@ -310,6 +310,8 @@ module hdc_victim_buf
   // EVICT line reports
   logic                                evict_err_valid;
   vb_idx_t                             evict_err_idx;
+  logic                                evict_err_write_back;
+  line_addr_t                          evict_err_addr;
   entry_t                              evict_err_entry;
   err_class_e                          evict_err_cls;
   logic       [GRANULE_CHECK_BITS-1:0] evict_err_syndrome;
@@ -344,6 +346,8 @@ module hdc_victim_buf
       .decode_syndrome_o     (read_first_syndrome),
       .evict_err_valid_o     (evict_err_valid),
       .evict_err_idx_o       (evict_err_idx),
+      .evict_err_write_back_o(evict_err_write_back),
+      .evict_err_addr_o      (evict_err_addr),
       .evict_err_cls_o       (evict_err_cls),
       .evict_err_syndrome_o  (evict_err_syndrome),
       .d2h_data_valid_o      (d2h_data_valid_o),
@@ -528,7 +532,7 @@ module hdc_victim_buf
     err_event[ERR_EVICT].cls = evict_err_cls;
     err_event[ERR_EVICT].src = ESRC_VICTIM;
     err_event[ERR_EVICT].syndrome = evict_err_syndrome;
-    err_event[ERR_EVICT].addr = addr_q[evict_err_entry];
+    err_event[ERR_EVICT].addr = evict_err_addr;
   end
 
   hdc_err_queue #(
@@ -598,7 +602,11 @@ module hdc_victim_buf
 
   // Handshakes
   `HDC_ASSERT_STABLE(req_stable_a, d2h_req_valid_o, d2h_req_ready_i, d2h_req_o)
-  `HDC_ASSERT_NEVER(evict_error_of_idle_entry_a, evict_err_valid && !state_q[evict_err_entry].valid)
+  `HDC_ASSERT_NEVER(evict_error_of_idle_entry_a,
+                    evict_err_valid && !evict_err_write_back && !state_q[evict_err_entry].valid)
+  `HDC_ASSERT_NEVER(
+      evict_error_address_a,
+      evict_err_valid && !evict_err_write_back && (evict_err_addr != addr_q[evict_err_entry]))
   `HDC_ASSERT_STABLE(hbm_stable_a, hbm_wr_valid_o, hbm_wr_ready_i, hbm_wr_o)
   `HDC_ASSERT_KNOWN(valid_known_a, {d2h_req_valid_o, d2h_data_valid_o, hbm_wr_valid_o,
                                     retire_valid_o})

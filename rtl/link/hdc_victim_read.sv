@@ -44,10 +44,12 @@ module hdc_victim_read
     output logic [GRANULE_CHECK_BITS-1:0] decode_syndrome_o,       // first granule in error
 
     // Decoded EVICT line, for error reports
-    output logic                                evict_err_valid_o,
-    output vb_idx_t                             evict_err_idx_o,
-    output err_class_e                          evict_err_cls_o,
-    output logic       [GRANULE_CHECK_BITS-1:0] evict_err_syndrome_o,
+    output logic evict_err_valid_o,
+    output vb_idx_t evict_err_idx_o,
+    output logic evict_err_write_back_o,
+    output line_addr_t evict_err_addr_o,
+    output err_class_e evict_err_cls_o,
+    output logic [GRANULE_CHECK_BITS-1:0] evict_err_syndrome_o,
 
     // Host data, the line one cycle after its handshake, and device memory writes
     output logic        d2h_data_valid_o,
@@ -76,6 +78,7 @@ module hdc_victim_read
 
   // Write-back line error, waiting for the EVICT report register
   typedef struct packed {
+    line_addr_t                    addr;
     vb_idx_t                       idx;
     logic                          uncorrectable;
     logic [GRANULE_CHECK_BITS-1:0] syndrome;
@@ -302,12 +305,14 @@ module hdc_victim_read
   );
 
   // EVICT OUTPUT REGISTER
-  logic                               evict_valid_q;
-  d2h_data_t                          evict_q;
-  logic                               evict_report_valid_q;
-  vb_idx_t                            evict_report_idx_q;
-  logic                               evict_report_uncorrectable_q;
-  logic      [GRANULE_CHECK_BITS-1:0] evict_report_syndrome_q;
+  logic                                evict_valid_q;
+  d2h_data_t                           evict_q;
+  logic                                evict_report_valid_q;
+  vb_idx_t                             evict_report_idx_q;
+  logic                                evict_report_write_back_q;
+  line_addr_t                          evict_report_addr_q;
+  logic                                evict_report_uncorrectable_q;
+  logic       [GRANULE_CHECK_BITS-1:0] evict_report_syndrome_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,10 +334,14 @@ module hdc_victim_read
     end
     if (hbm_report_post) begin
       evict_report_idx_q <= hbm_report_head.idx;
+      evict_report_write_back_q <= 1'b1;
+      evict_report_addr_q <= hbm_report_head.addr;
       evict_report_uncorrectable_q <= hbm_report_head.uncorrectable;
       evict_report_syndrome_q <= hbm_report_head.syndrome;
     end else if (host_pop) begin
       evict_report_idx_q <= evict_head.idx;
+      evict_report_write_back_q <= 1'b0;
+      evict_report_addr_q <= addr_i[dirty_addr_t'(evict_head.idx)];
       evict_report_uncorrectable_q <= |evict_uncorrectable;
       evict_report_syndrome_q <= first_syndrome(
           evict_syndrome, evict_corrected | evict_uncorrectable
@@ -345,6 +354,8 @@ module hdc_victim_read
 
   assign evict_err_valid_o = evict_report_valid_q;
   assign evict_err_idx_o = evict_report_idx_q;
+  assign evict_err_write_back_o = evict_report_write_back_q;
+  assign evict_err_addr_o = evict_report_addr_q;
   assign evict_err_cls_o = evict_report_uncorrectable_q ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
   assign evict_err_syndrome_o = evict_report_syndrome_q;
 
@@ -430,16 +441,15 @@ module hdc_victim_read
   assign hbm_wr_o.data = hbm_data;
 
   // WRITE-BACK REPORTS
-  // A report is normally posted in the cycle after its line leaves, long before the write
-  // response frees the entry. Only while the error queue stays short of room for about as long
-  // as the HBM write takes can the entry be freed and given a new line first, and the event then
-  // carries the new address.
+  // The report keeps the line's address. While the error queue stays short of room, the write
+  // response can free the entry and a new victim can take it before the report is posted.
   hbm_report_t hbm_report_in;
   logic        hbm_report_push;
   logic        hbm_report_ready;
   out_count_t  hbm_report_count;
 
   assign hbm_report_push = hbm_fire && hbm_error;
+  assign hbm_report_in.addr = hbm_head.addr;
   assign hbm_report_in.idx = hbm_head.idx;
   assign hbm_report_in.uncorrectable = |hbm_uncorrectable;
   assign hbm_report_in.syndrome = first_syndrome(hbm_syndrome, hbm_corrected | hbm_uncorrectable);
