@@ -8,10 +8,11 @@ MAINT_SEED ?= 1
 # Each test runs the testbench in one build: NAME, build (0 large, 1 small), seed
 define maint_test
 TESTS += $(1)
+MAINT_RUNS += $(1):tb_maint:-GBUILD=$(2):$(3)
 .PHONY: test-$(1)
 test-$(1):
 	mkdir -p $(MAINT_BUILD)/$(1)
-	$(SIM_RUN) $(MAINT_SOURCES) --top tb_maint -GBUILD=$(2) --seed $(3) \
+	$(SIM_RUN) $(MAINT_SOURCES) --top tb_maint -GBUILD=$(2) --seed $(3) $(call SIM_RANDOM_START,hdc_maint,$(3)) \
 		--cache $(MAINT_BUILD)/$(1) > $(MAINT_BUILD)/$(1)/run.log 2>&1; \
 		status=$$$$?; tail -n 5 $(MAINT_BUILD)/$(1)/run.log; \
 		grep -q "^tb_maint: PASS" $(MAINT_BUILD)/$(1)/run.log && test $$$$status -eq 0

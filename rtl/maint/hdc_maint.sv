@@ -366,6 +366,7 @@ module hdc_maint
   logic passes_finished;
   logic settled_q;
   logic finish;
+  logic done_q;
 
   assign passes_finished = busy_q && !setup_q && !(|command_left) && !(|command_outstanding) &&
       !start_i;
@@ -375,8 +376,10 @@ module hdc_maint
     if (!rst_ni) begin
       busy_q <= 1'b0;
       settled_q <= 1'b0;
+      done_q <= 1'b0;
     end else begin
       settled_q <= passes_finished && !finish;
+      done_q <= finish;
       if (start) begin
         busy_q <= 1'b1;
       end else if (finish) begin
@@ -385,8 +388,10 @@ module hdc_maint
     end
   end
 
-  assign busy_o = busy_q;
-  assign done_o = finish;
+  // The done pulse is registered off the finish decision, and busy holds through it so that
+  // the status never shows the command neither busy nor done.
+  assign busy_o = busy_q || done_q;
+  assign done_o = done_q;
 
   // FLIP PASSES
   logic flip_finish;
