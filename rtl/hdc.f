@@ -16,6 +16,7 @@ rtl/lib/hdc_ram_1r1w_array.sv
 rtl/lib/hdc_fifo.sv
 rtl/lib/hdc_skid.sv
 rtl/lib/hdc_rr_arb.sv
+rtl/lib/hdc_rr_arb_tree.sv
 rtl/lib/hdc_rst_sync.sv
 rtl/regs/hdc_regs.sv
 -f rtl/ingress/hdc_ingress.f

@@ -80,6 +80,14 @@ bool HostLink::device_owns(uint64_t line) const {
   return r && r->state >= 2;
 }
 
+std::vector<uint64_t> HostLink::owned_lines() const {
+  std::vector<uint64_t> lines;
+  for (auto& [line, r] : records_)
+    if (r.state >= 2) lines.push_back(line);
+  std::sort(lines.begin(), lines.end());
+  return lines;
+}
+
 bool HostLink::quiet() const {
   for (auto& r : requests_)
     if (r.live) return false;

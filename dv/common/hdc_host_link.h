@@ -171,6 +171,7 @@ class HostLink {
   LinkKnobs knobs;
   const HostLine* record(uint64_t line) const;
   bool device_owns(uint64_t line) const;
+  std::vector<uint64_t> owned_lines() const;  // granted E or M and not given back
   bool quiet() const;  // nothing outstanding in either direction
   void describe() const;  // debug lines of credits and outstanding messages
   unsigned snoop_credits() const { return h2d_credits_[0]; }

@@ -25,8 +25,10 @@ Env::Env(const Options& options)
       model(chk, build, host, hbm) {
   chk.verbose = options.verbose;
   hdc_ram_set_seed(options.seed);
+  // Flops start from values drawn from the test's seed
   context->randReset(2);
   context->randSeed(int(options.seed & 0x7fffffff));
+  if (options.argc) context->commandArgs(options.argc, options.argv);
   top.reset(new Vhdc_top(context.get()));
   port_in_.resize(kPorts);
   for (unsigned p = 0; p < kPorts; p++) {
@@ -560,8 +562,75 @@ AxiTxnPtr Env::random_burst(unsigned port, bool is_write, const std::vector<uint
 }
 
 // DRAIN
+// A test ends by emptying the cache and comparing the image of every touched
+// line in host memory and HBM with the reference model.
 
-bool Env::drain() {
+bool Env::drain() { return opt.eviction_drain ? drain_by_eviction() : drain_by_flush(); }
+
+bool Env::drain_by_flush() {
+  if (!quiesce()) return false;
+  const std::set<uint64_t> lines = model.touched();
+
+  // A command that the test left running finishes first, and its DONE is cleared
+  const uint64_t limit = 400000;
+  auto maint_idle = [&] {
+    if (chk.cycle % 16) return false;
+    return (apb_read(reg::kMaintStatus) & reg::kMaintBusy) == 0;
+  };
+  if (!wait_for(maint_idle, limit, "a running maintenance command")) return false;
+  apb_write(reg::kMaintStatus, reg::kMaintDone);
+  chk.check((apb_read(reg::kMaintStatus) & reg::kMaintDone) == 0, "MAINT_STATUS.DONE does not clear");
+
+  // RANGES OF TOUCHED LINES
+  // Touched lines closer than kRangeGap are joined into one range, because a
+  // command costs about as much as that many lines passed. Where the ranges
+  // pass more lines than the whole cache has ways, one whole-cache flush is
+  // cheaper. Only touched lines can be cached, so either empties the cache.
+  constexpr uint64_t kRangeGap = 64;
+  struct Range {
+    uint64_t first, end;
+  };
+  std::vector<Range> ranges;
+  for (uint64_t line : lines) {
+    if (!ranges.empty() && line - ranges.back().end < kRangeGap)
+      ranges.back().end = line + 1;
+    else
+      ranges.push_back({line, line + 1});
+  }
+  uint64_t passes = 0;
+  for (const Range& r : ranges) passes += r.end - r.first + kRangeGap;
+  const bool whole = passes >= uint64_t(build.sets()) * build.ways;
+
+  auto run = [&](uint32_t cmd, const char* what) {
+    apb_write(reg::kMaintCmd, cmd);
+    if (!wait_for(maint_idle, limit, what)) return false;
+    uint32_t status = apb_read(reg::kMaintStatus);
+    chk.check(status & reg::kMaintDone, "MAINT_STATUS 0x%08x after %s: BUSY fell without DONE", status, what);
+    apb_write(reg::kMaintStatus, reg::kMaintDone);
+    return !chk.stop();
+  };
+  uint64_t started = chk.cycle;
+  if (whole) {
+    chk.info("drain: whole-cache flush, %zu touched lines", lines.size());
+    if (!run(reg::kMaintWhole, "a whole-cache flush")) return false;
+  } else {
+    chk.info("drain: %zu range flushes over %llu lines, %zu touched lines", ranges.size(),
+             (unsigned long long)(passes - kRangeGap * ranges.size()), lines.size());
+    for (const Range& r : ranges) {
+      uint64_t base = r.first << kLineShift, size = (r.end - r.first) << kLineShift;
+      apb_write(reg::kMaintBaseLo, uint32_t(base));
+      apb_write(reg::kMaintBaseHi, uint32_t(base >> 32));
+      apb_write(reg::kMaintSizeLo, uint32_t(size));
+      apb_write(reg::kMaintSizeHi, uint32_t(size >> 32));
+      if (!run(0, "a range flush")) return false;
+    }
+  }
+  chk.info("drain: flush took %llu cycles", (unsigned long long)(chk.cycle - started));
+  if (!quiesce()) return false;
+  return compare_images(lines, true);
+}
+
+bool Env::drain_by_eviction() {
   if (!quiesce()) return false;
 
   // Every set that holds a touched line gets twice its ways of fresh host
@@ -647,6 +716,10 @@ bool Env::drain() {
   read_done_hook_ = nullptr;
   if (!quiesce(limit)) return false;
 
+  return compare_images(lines, false);
+}
+
+bool Env::compare_images(const std::set<uint64_t>& lines, bool cache_empty) {
   // WRITE-BACKS AND IMAGES
   cycles(200);
   if (!quiesce()) return false;
@@ -657,12 +730,15 @@ bool Env::drain() {
   host.knobs.snoop_rate = snoop_rate;
   host.check_invariants([this](uint64_t line) { return model.home(line) == kDeviceBias; });
 
+  // After the flush drain the device holds no line the host granted it.
+  // The eviction drain leaves its own reads cached, so it checks touched lines only.
   unsigned owned = 0;
-  for (uint64_t line : lines)
+  std::vector<uint64_t> held = cache_empty ? host.owned_lines() : std::vector<uint64_t>(lines.begin(), lines.end());
+  for (uint64_t line : held)
     if (host.device_owns(line) && ++owned <= 4) chk.error("line 0x%llx is still owned by the device after the drain", (unsigned long long)line);
+  if (owned > 4) chk.error("%u lines in all are still owned by the device after the drain", owned);
   unsigned wrong = model.check_images();
-  chk.info("drain: %zu sets evicted by conflicting reads, %llu line images compared", sets.size(),
-           (unsigned long long)model.images_checked);
+  chk.info("drain: %llu line images compared", (unsigned long long)model.images_checked);
   return wrong == 0 && owned == 0;
 }
 
@@ -692,6 +768,8 @@ int main(int argc, char** argv) {
       options.seed = strtoull(argv[++i], nullptr, 0);
     else if (!strcmp(argv[i], "--verbose"))
       options.verbose = true;
+    else if (!strcmp(argv[i], "--eviction-drain"))
+      options.eviction_drain = true;
     else if (!strcmp(argv[i], "--list")) {
       for (auto& t : hdc::test_table()) printf("%s\n", t.name);
       return 0;
@@ -705,8 +783,9 @@ int main(int argc, char** argv) {
     fprintf(stderr, "no test named '%s' (use --list)\n", options.test.c_str());
     return 2;
   }
+  options.argc = argc;
+  options.argv = argv;
   hdc::Env env(options);
-  env.context->commandArgs(argc, argv);
   bool pass = entry->fn(env) && env.chk.errors == 0;
   if (!env.finish()) pass = false;
   return pass ? 0 : 1;

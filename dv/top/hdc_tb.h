@@ -42,9 +42,18 @@ constexpr uint32_t kDevmemSizeHi = HDC_REG_DEVMEM_SIZE_HI;
 constexpr uint32_t kBiasTableBaseLo = HDC_REG_BIAS_TABLE_BASE_LO;
 constexpr uint32_t kBiasTableBaseHi = HDC_REG_BIAS_TABLE_BASE_HI;
 constexpr uint32_t kScrubInterval = HDC_REG_SCRUB_INTERVAL;
+constexpr uint32_t kMaintCmd = HDC_REG_MAINT_CMD;
+constexpr uint32_t kMaintStatus = HDC_REG_MAINT_STATUS;
+constexpr uint32_t kMaintBaseLo = HDC_REG_MAINT_BASE_LO;
+constexpr uint32_t kMaintBaseHi = HDC_REG_MAINT_BASE_HI;
+constexpr uint32_t kMaintSizeLo = HDC_REG_MAINT_SIZE_LO;
+constexpr uint32_t kMaintSizeHi = HDC_REG_MAINT_SIZE_HI;
 constexpr uint32_t kStatusInitDone = HDC_STATUS_INIT_DONE;
 constexpr uint32_t kStatusFatal = HDC_STATUS_FATAL;
 constexpr uint32_t kStatusContainment = HDC_STATUS_CONTAINMENT;
+constexpr uint32_t kMaintWhole = HDC_MAINT_CMD_WHOLE;
+constexpr uint32_t kMaintBusy = HDC_MAINT_STATUS_BUSY;
+constexpr uint32_t kMaintDone = HDC_MAINT_STATUS_DONE;
 constexpr uint32_t kBuildValue = kLarge ? 0x04004810u : 0x01002208u;
 }  // namespace reg
 
@@ -60,6 +69,9 @@ struct Options {
   uint64_t seed = 1;
   uint64_t max_cycles = 2'000'000;
   bool verbose = false;
+  bool eviction_drain = false;  // end by conflicting reads instead of a whole-cache flush
+  int argc = 0;  // the command line, whose +verilator+ arguments take the place of the seed's defaults
+  char** argv = nullptr;
 };
 
 // The testbench: the design, every port model and the reference model
@@ -91,7 +103,9 @@ class Env {
   uint32_t apb_read(uint32_t addr, bool* error = nullptr);
   void apb_write(uint32_t addr, uint32_t data);
   bool quiesce(uint64_t limit = 200000);  // every port and model idle
-  bool drain();  // evict every touched set through conflicting reads, then compare the images
+  bool drain();  // empty the cache by the test's drain, then compare the images
+  bool drain_by_flush();  // range or whole-cache flushes through the maintenance registers
+  bool drain_by_eviction();  // every touched set evicted through conflicting reads
   bool finish();  // prints the result line, true on pass
   uint64_t cycle() const { return chk.cycle; }
 
@@ -121,6 +135,7 @@ class Env {
   void drive();
   uint64_t progress() const;
   bool may_issue(unsigned port, const AxiTxn& t);
+  bool compare_images(const std::set<uint64_t>& lines, bool cache_empty);
 
   uint64_t last_progress_ = 0, last_progress_cycle_ = 0;
   bool in_reset_ = true;

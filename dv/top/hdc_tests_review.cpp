@@ -297,13 +297,24 @@ bool slow_write(Env& env, FreeOrder& order, const SlowWrite& c, unsigned round) 
   writer.knobs.w_idle = 1.0;
   writer.push(w);
 
-  // A write miss of host memory may not ask for ownership before its bytes are in
+  // A write miss may not ask for ownership before its bytes are in. A read miss of a
+  // host-bias device line asks for ownership too, so a request while another port's read
+  // of the line is outstanding can be that read's.
   uint64_t owns_early = 0;
   bool holding = true;
+  auto other_read_open = [&](uint64_t line) {
+    for (unsigned p = 1; p < kPorts; p++)
+      for (const AxiTxnPtr& t : env.ports[p]->outstanding())
+        if (!t->write) {
+          std::vector<uint64_t> lines = env.lines_of(*t);
+          if (std::find(lines.begin(), lines.end(), line) != lines.end()) return true;
+        }
+    return false;
+  };
   auto seen = env.host.on_request;
   env.host.on_request = [&, seen](unsigned op, unsigned tag, uint64_t line) {
     if (seen) seen(op, tag, line);
-    if (holding && line == held_line && (op == kRdOwn || op == kRdOwnNoData)) owns_early++;
+    if (holding && line == held_line && (op == kRdOwn || op == kRdOwnNoData) && !other_read_open(line)) owns_early++;
   };
 
   std::vector<AxiTxnPtr> others, own;

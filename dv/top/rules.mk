@@ -4,11 +4,17 @@ TOP_BUILD := $(BUILD_DIR)/top
 TOP_SOURCES := $(sort $(wildcard dv/common/*.cpp dv/model/*.cpp dv/top/*.cpp))
 TOP_HEADERS := $(sort $(wildcard dv/common/*.h dv/model/*.h dv/top/*.h sw/*.h))
 TOP_RTL := $(sort $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh))
+# Protocol assertions bound into the banks, trackers and snoop engine. The top level runs them in the small
+# build only, because in the large build's eight banks they double the simulator's time per cycle.
+TOP_SVA := dv/formal/sva.f $(shell cat dv/formal/sva_bank.f dv/formal/sva_snoop.f)
+TOP_SVA_FLAGS_large :=
+TOP_SVA_FLAGS_small := -f dv/formal/sva.f
 TOP_CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top -I$(CURDIR)/sw
-TOP_VFLAGS := --cc --exe --build --assert -Wno-fatal --top-module $(TOP) -o simv -CFLAGS "$(TOP_CXXFLAGS)"
-# Seconds per test run. The large random tests drain about 800 sets one miss per set at a time, near 27,000 cycles,
-# which takes over 300 s when make test runs one test per core, and the snoop, host memory, maintenance and error
-# log units slow the simulation further. Hangs are caught sooner by the testbench watchdog.
+TOP_VFLAGS := --cc --exe --build -j 4 --assert -Wno-fatal --x-assign unique --x-initial unique --top-module $(TOP) -o simv \
+  -CFLAGS "$(TOP_CXXFLAGS)"
+# Seconds per test run. The eviction drain of a large random test reads about 800 sets one miss per set at a time,
+# near 27,000 cycles, which takes over 300 s when make test runs one test per core. Hangs are caught sooner by the
+# testbench watchdog.
 TOP_TIMEOUT := 1800
 
 # Tests of both builds, then tests of the large build only, each with its seed
@@ -62,7 +68,19 @@ TOP_TESTS += $(TOP_TESTS_REVIEW)
 # Flip drain beside slow operations on other pages, both builds
 TOP_TESTS_FLIP_DRAIN := flip_drain_other_page:1
 TOP_TESTS += $(TOP_TESTS_FLIP_DRAIN)
+# Port admission to a congested bank and random traffic with one hot bank, both builds
+TOP_TESTS_ADMISSION := admission_device_misses_other_port:1 admission_device_misses_same_port:1 \
+  admission_host_misses_other_port:1 admission_host_misses_same_port:1 random_hot_bank:51
+TOP_TESTS += $(TOP_TESTS_ADMISSION)
+# Error path: victim write-back errors while the log is busy, the device memory interface's return RAM, both builds
+TOP_TESTS_ERRPATH := errpath_victim_address_log_busy:1 errpath_dmi_return_ram_logged_once:1
+TOP_TESTS += $(TOP_TESTS_ERRPATH)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
+
+# Tests that end with the eviction drain instead of the whole-cache flush, in both builds, so that the write-back
+# of every victim kind by eviction stays checked
+TOP_EVICTION_DRAIN := device_miss_device_bias:1 device_miss_host_bias:1 random_light:11 random_harsh:1 \
+  random_light_mixed:31 random_stall_flips:31
 
 # The plain Verilator build of the same testbench serves coverage runs.
 # The build is serialized by a lock, because make test runs one make per test in parallel.
@@ -79,8 +97,8 @@ top-verilator-$(1):
 endef
 $(foreach build,large small,$(eval $(call top_build_rule,$(build))))
 
-$(TOP_BUILD)/%/simv: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) dv/top/rules.mk
-	$(SIM_VERILATE) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/$* -f rtl/hdc_$*.f $(abspath $(TOP_SOURCES)) > $(TOP_BUILD)/$*.build.txt 2>&1 \
+$(TOP_BUILD)/%/simv: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_SVA) dv/top/rules.mk
+	$(SIM_VERILATE) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/$* -f rtl/hdc_$*.f $(TOP_SVA_FLAGS_$*) $(abspath $(TOP_SOURCES)) > $(TOP_BUILD)/$*.build.txt 2>&1 \
 	  || (tail -n 40 $(TOP_BUILD)/$*.build.txt; exit 1)
 
 # Test name from test, seed and build; seed 1 is left out of the name
@@ -90,7 +108,8 @@ define top_test_rule
 TESTS += $(call top_test_name,$(1),$(2),$(3))
 .PHONY: test-$(call top_test_name,$(1),$(2),$(3))
 test-$(call top_test_name,$(1),$(2),$(3)): top-simv-$(3)
-	cd $(TOP_BUILD)/$(3) && timeout $(TOP_TIMEOUT) ./simv $(1) --seed $(2)
+	cd $(TOP_BUILD)/$(3) && timeout $(TOP_TIMEOUT) ./simv $(1) --seed $(2) $(if $(filter $(1):$(2),$(TOP_EVICTION_DRAIN)),--eviction-drain) \
+	  +verilator+rand+reset+2 +verilator+seed+$(2)
 endef
 
 $(foreach build,large small,$(foreach entry,$(TOP_TESTS),\
@@ -111,7 +130,15 @@ TESTS += top_selftest
 test-top_selftest: $(TOP_BUILD)/selftest
 	timeout 120 $(TOP_BUILD)/selftest
 
-# The longest tests start first, so that the parallel run does not end on one of them
-TESTS_FIRST += $(foreach entry,$(TOP_TESTS_LARGE),\
+# The longest tests start first, so that the parallel run does not end on one of them. The runner orders the tests
+# by their times in the last full run, and this order stands for a test that has no time yet.
+TOP_EVICTION_DRAIN_NAMES := $(foreach entry,$(TOP_EVICTION_DRAIN),\
+  $(call top_test_name,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),large))
+TESTS_FIRST += $(TOP_EVICTION_DRAIN_NAMES) $(foreach entry,$(TOP_TESTS_LARGE),\
   $(call top_test_name,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),large)) \
   $(filter top_random_%_large,$(TESTS)) $(filter top_%_large,$(TESTS)) $(filter top_random_%_small,$(TESTS))
+
+# Every top-level test of both builds, for a run of the top level alone
+.PHONY: print-top-tests
+print-top-tests:
+	@echo $(filter top_%,$(TESTS))

@@ -9,10 +9,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lib/hdc_ram_pkg.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/*" -match "*rst_n*"
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/hdc_rst_sync.sv"
 
-// Error events wait for the error log, and the host memory port inputs for the host memory engine.
-// Both units are not yet present and are listed in the README's known issues.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hdc_top.sv"
-
 // The simulation models fill a row from whole 32-bit words of the hook's seeded pattern.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/hdc_ram_*.sv" -match "*pattern*"
 

@@ -248,10 +248,11 @@ module hdc_top
 
   // ACCELERATOR PORTS
   logic       [PORTS-1:0] port_req_valid;
-  logic       [PORTS-1:0] port_req_ready;
   line_req_t  [PORTS-1:0] port_req;
   logic       [PORTS-1:0] port_rsp_valid;
   port_rsp_t  [PORTS-1:0] port_rsp;
+  logic       [PORTS-1:0] port_rsp_pick_valid;
+  port_rsp_t  [PORTS-1:0] port_rsp_pick;
   logic       [PORTS-1:0] port_pull_valid;
   logic       [PORTS-1:0] port_pull_ready;
   wr_pull_t   [PORTS-1:0] port_pull;
@@ -313,10 +314,11 @@ module hdc_top
         .rlast_o      (acc_rlast_o[port]),
         .ruser_o      (acc_ruser_o[port]),
         .req_valid_o  (port_req_valid[port]),
-        .req_ready_i  (port_req_ready[port]),
         .req_o        (port_req[port]),
         .rsp_valid_i  (port_rsp_valid[port]),
         .rsp_i        (port_rsp[port]),
+        .rsp_pick_valid_i(port_rsp_pick_valid[port]),
+        .rsp_pick_i      (port_rsp_pick[port]),
         .pull_valid_i (port_pull_valid[port]),
         .pull_ready_o (port_pull_ready[port]),
         .pull_i       (port_pull[port]),
@@ -350,7 +352,6 @@ module hdc_top
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .port_req_valid_i  (port_req_valid),
-      .port_req_ready_o  (port_req_ready),
       .port_req_i        (port_req),
       .bank_req_valid_o  (bank_req_valid),
       .bank_req_ready_i  (bank_req_ready),
@@ -360,6 +361,8 @@ module hdc_top
       .bank_rsp_i        (bank_rsp),
       .port_rsp_valid_o  (port_rsp_valid),
       .port_rsp_o        (port_rsp),
+      .port_rsp_pick_valid_o(port_rsp_pick_valid),
+      .port_rsp_pick_o      (port_rsp_pick),
       .bank_pull_valid_i (bank_pull_valid),
       .bank_pull_ready_o (bank_pull_ready),
       .bank_pull_i       (bank_pull),
@@ -392,6 +395,7 @@ module hdc_top
   logic        [     BANKS-1:0] hbm_rsp_valid;
   logic        [     BANKS-1:0] hbm_rsp_ready;
   hbm_rd_rsp_t [     BANKS-1:0] hbm_rsp;
+  logic        [     BANKS-1:0] hbm_rsp_logged;
   logic        [     BANKS-1:0] bias_req_valid;
   logic        [     BANKS-1:0] bias_req_ready;
   bias_req_t   [     BANKS-1:0] bias_req;
@@ -470,6 +474,7 @@ module hdc_top
         .hbm_rsp_valid_i  (hbm_rsp_valid[bank]),
         .hbm_rsp_ready_o  (hbm_rsp_ready[bank]),
         .hbm_rsp_i        (hbm_rsp[bank]),
+        .hbm_rsp_logged_i (hbm_rsp_logged[bank]),
         .bias_req_valid_o (bias_req_valid[bank]),
         .bias_req_ready_i (bias_req_ready[bank]),
         .bias_req_o       (bias_req[bank]),
@@ -660,6 +665,7 @@ module hdc_top
   hbm_rd_req_t bias_hbm_rd;
   logic        bias_hbm_rd_rsp_valid;
   hbm_rd_rsp_t bias_hbm_rd_rsp;
+  logic        bias_hbm_rd_rsp_logged;
   logic        bias_hbm_wr_valid;
   logic        bias_hbm_wr_ready;
   hbm_wr_req_t bias_hbm_wr;
@@ -695,6 +701,7 @@ module hdc_top
       .hbm_rd_o          (bias_hbm_rd),
       .hbm_rd_rsp_valid_i(bias_hbm_rd_rsp_valid),
       .hbm_rd_rsp_i      (bias_hbm_rd_rsp),
+      .hbm_rd_rsp_logged_i(bias_hbm_rd_rsp_logged),
       .hbm_wr_valid_o    (bias_hbm_wr_valid),
       .hbm_wr_ready_i    (bias_hbm_wr_ready),
       .hbm_wr_o          (bias_hbm_wr),
@@ -732,6 +739,7 @@ module hdc_top
   logic        hm_hbm_rd_rsp_valid;
   logic        hm_hbm_rd_rsp_ready;
   hbm_rd_rsp_t hm_hbm_rd_rsp;
+  logic        hm_hbm_rd_rsp_logged;
   logic        hm_hbm_wr_valid;
   logic        hm_hbm_wr_ready;
   hbm_wr_req_t hm_hbm_wr;
@@ -752,6 +760,7 @@ module hdc_top
       .bank_rsp_valid_o   (hbm_rsp_valid),
       .bank_rsp_ready_i   (hbm_rsp_ready),
       .bank_rsp_o         (hbm_rsp),
+      .bank_rsp_logged_o  (hbm_rsp_logged),
       .vb_wr_valid_i      (vb_hbm_wr_valid),
       .vb_wr_ready_o      (vb_hbm_wr_ready),
       .vb_wr_i            (vb_hbm_wr),
@@ -762,6 +771,7 @@ module hdc_top
       .bias_rd_i          (bias_hbm_rd),
       .bias_rd_rsp_valid_o(bias_hbm_rd_rsp_valid),
       .bias_rd_rsp_o      (bias_hbm_rd_rsp),
+      .bias_rd_rsp_logged_o(bias_hbm_rd_rsp_logged),
       .bias_wr_valid_i    (bias_hbm_wr_valid),
       .bias_wr_ready_o    (bias_hbm_wr_ready),
       .bias_wr_i          (bias_hbm_wr),
@@ -773,6 +783,7 @@ module hdc_top
       .hm_rd_rsp_valid_o  (hm_hbm_rd_rsp_valid),
       .hm_rd_rsp_ready_i  (hm_hbm_rd_rsp_ready),
       .hm_rd_rsp_o        (hm_hbm_rd_rsp),
+      .hm_rd_rsp_logged_o (hm_hbm_rd_rsp_logged),
       .hm_wr_valid_i      (hm_hbm_wr_valid),
       .hm_wr_ready_o      (hm_hbm_wr_ready),
       .hm_wr_i            (hm_hbm_wr),
@@ -875,6 +886,7 @@ module hdc_top
       .hbm_rd_rsp_valid_i(hm_hbm_rd_rsp_valid),
       .hbm_rd_rsp_ready_o(hm_hbm_rd_rsp_ready),
       .hbm_rd_rsp_i      (hm_hbm_rd_rsp),
+      .hbm_rd_rsp_logged_i(hm_hbm_rd_rsp_logged),
       .hbm_wr_valid_o    (hm_hbm_wr_valid),
       .hbm_wr_ready_i    (hm_hbm_wr_ready),
       .hbm_wr_o          (hm_hbm_wr),
@@ -969,5 +981,152 @@ module hdc_top
       .irq_correctable_o  (irq_correctable_o),
       .irq_uncorrectable_o(irq_uncorrectable_o)
   );
+
+
+  // PORT CHECKS
+`ifndef SYNTHESIS
+  localparam int unsigned CREDIT_COUNT_W = 10;  // signed, past the 255 a host may give
+
+  typedef logic signed [CREDIT_COUNT_W-1:0] credit_count_t;
+
+  // Quiet in reset
+  logic [PORTS-1:0] port_quiet;
+
+  for (genvar port = 0; port < PORTS; port++) begin : gen_port_quiet
+    assign port_quiet[port] = !acc_awready_o[port] && !acc_wready_o[port] &&
+        !acc_arready_o[port] && !acc_bvalid_o[port] && !acc_rvalid_o[port];
+  end
+
+  logic outputs_quiet;
+  logic ready_or_credit;
+
+  assign outputs_quiet = (&port_quiet) && !host_d2h_req_valid_o && !host_d2h_rsp_valid_o &&
+      !host_d2h_data_valid_o && !host_h2d_snp_credit_o && !host_h2d_rsp_credit_o &&
+      !host_h2d_data_credit_o && !hm_rd_req_ready_o && !hm_wr_req_ready_o &&
+      !hm_rd_cpl_valid_o && !hm_wr_cpl_valid_o && !hbm_awvalid_o && !hbm_wvalid_o &&
+      !hbm_bready_o && !hbm_arvalid_o && !hbm_rready_o && !apb_pready_o &&
+      !irq_correctable_o && !irq_uncorrectable_o && !irq_fatal_o && !irq_done_o &&
+      !containment_o;
+
+  // Checked from the second edge of a reset, since a simulation that starts in reset sees
+  // the flops' start values at the first.
+  `HDC_ASSERT(reset_quiet_a, (!rst_n && $past(!rst_n)) |-> outputs_quiet, clk_i, 1'b1)
+
+  // Readies and credits wait for STATUS.INIT_DONE, which reads the banks' flags as they are
+  assign ready_or_credit = (|acc_awready_o) || (|acc_wready_o) || (|acc_arready_o) ||
+      hm_rd_req_ready_o || hm_wr_req_ready_o || host_h2d_snp_credit_o ||
+      host_h2d_rsp_credit_o || host_h2d_data_credit_o;
+
+  `HDC_ASSERT_NEVER(ready_before_init_a, !init_done && ready_or_credit, clk_i, rst_n)
+
+  // Accelerator ports
+  for (genvar port = 0; port < PORTS; port++) begin : gen_port_checks
+    `HDC_ASSERT_STABLE(acc_b_stable_a, acc_bvalid_o[port], acc_bready_i[port],
+                       {acc_bid_o[port], acc_bresp_o[port]}, clk_i, rst_n)
+    `HDC_ASSERT_STABLE(
+        acc_r_stable_a, acc_rvalid_o[port], acc_rready_i[port],
+        {acc_rid_o[port], acc_rdata_o[port], acc_rresp_o[port], acc_rlast_o[port], acc_ruser_o[port]},
+        clk_i, rst_n)
+  end
+
+  `HDC_ASSERT_KNOWN(acc_handshake_known_a,
+                    {acc_awready_o, acc_wready_o, acc_arready_o, acc_bvalid_o, acc_rvalid_o},
+                    clk_i, rst_n)
+
+  // D2H messages only on a credit in hand. Credit pulses count from the cycle after the block's
+  // first H2D credit, as pulses before it are not counted.
+  logic          h2d_credit_seen_q;
+  credit_count_t d2h_req_credits_q;
+  credit_count_t d2h_rsp_credits_q;
+  credit_count_t d2h_data_credits_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      h2d_credit_seen_q  <= 1'b0;
+      d2h_req_credits_q  <= '0;
+      d2h_rsp_credits_q  <= '0;
+      d2h_data_credits_q <= '0;
+    end else begin
+      if (host_h2d_snp_credit_o || host_h2d_rsp_credit_o || host_h2d_data_credit_o) begin
+        h2d_credit_seen_q <= 1'b1;
+      end
+      d2h_req_credits_q <= d2h_req_credits_q +
+          credit_count_t'(host_d2h_req_credit_i && h2d_credit_seen_q) -
+          credit_count_t'(host_d2h_req_valid_o);
+      d2h_rsp_credits_q <= d2h_rsp_credits_q +
+          credit_count_t'(host_d2h_rsp_credit_i && h2d_credit_seen_q) -
+          credit_count_t'(host_d2h_rsp_valid_o);
+      d2h_data_credits_q <= d2h_data_credits_q +
+          credit_count_t'(host_d2h_data_credit_i && h2d_credit_seen_q) -
+          credit_count_t'(host_d2h_data_valid_o);
+    end
+  end
+
+  `HDC_ASSERT_NEVER(d2h_req_without_credit_a, host_d2h_req_valid_o && (d2h_req_credits_q <= 0),
+                    clk_i, rst_n)
+  `HDC_ASSERT_NEVER(d2h_rsp_without_credit_a, host_d2h_rsp_valid_o && (d2h_rsp_credits_q <= 0),
+                    clk_i, rst_n)
+  `HDC_ASSERT_NEVER(d2h_data_without_credit_a,
+                    host_d2h_data_valid_o && (d2h_data_credits_q <= 0), clk_i, rst_n)
+  `HDC_ASSERT_KNOWN(d2h_valid_known_a,
+                    {host_d2h_req_valid_o, host_d2h_rsp_valid_o, host_d2h_data_valid_o}, clk_i,
+                    rst_n)
+
+  // H2D credits the host holds never pass the channel's initial count
+  credit_count_t h2d_snp_held_q;
+  credit_count_t h2d_rsp_held_q;
+  credit_count_t h2d_data_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      h2d_snp_held_q  <= '0;
+      h2d_rsp_held_q  <= '0;
+      h2d_data_held_q <= '0;
+    end else begin
+      h2d_snp_held_q <= h2d_snp_held_q + credit_count_t'(host_h2d_snp_credit_o) -
+          credit_count_t'(host_h2d_snp_valid_i);
+      h2d_rsp_held_q <= h2d_rsp_held_q + credit_count_t'(host_h2d_rsp_credit_o) -
+          credit_count_t'(host_h2d_rsp_valid_i);
+      h2d_data_held_q <= h2d_data_held_q + credit_count_t'(host_h2d_data_credit_o) -
+          credit_count_t'(host_h2d_data_valid_i);
+    end
+  end
+
+  `HDC_ASSERT(h2d_snp_credit_limit_a, h2d_snp_held_q <= credit_count_t'(CFG.snoop_credits),
+              clk_i, rst_n)
+  `HDC_ASSERT(h2d_rsp_credit_limit_a, h2d_rsp_held_q <= credit_count_t'(CFG.h2d_rsp_credits),
+              clk_i, rst_n)
+  `HDC_ASSERT(h2d_data_credit_limit_a,
+              h2d_data_held_q <= credit_count_t'(CFG.rx_pool_entries), clk_i, rst_n)
+  `HDC_ASSERT_NEVER(h2d_snp_without_credit_a, host_h2d_snp_valid_i && (h2d_snp_held_q <= 0),
+                    clk_i, rst_n)
+  `HDC_ASSERT_NEVER(h2d_rsp_without_credit_a, host_h2d_rsp_valid_i && (h2d_rsp_held_q <= 0),
+                    clk_i, rst_n)
+  `HDC_ASSERT_NEVER(h2d_data_without_credit_a,
+                    host_h2d_data_valid_i && (h2d_data_held_q <= 0), clk_i, rst_n)
+
+  // Host memory port completions
+  `HDC_ASSERT_STABLE(
+      hm_rd_cpl_stable_a, hm_rd_cpl_valid_o, hm_rd_cpl_ready_i,
+      {hm_rd_cpl_tag_o, hm_rd_cpl_keep_o, hm_rd_cpl_poison_o, hm_rd_cpl_data_o}, clk_i, rst_n)
+  `HDC_ASSERT_STABLE(hm_wr_cpl_stable_a, hm_wr_cpl_valid_o, hm_wr_cpl_ready_i,
+                     {hm_wr_cpl_tag_o, hm_wr_cpl_error_o}, clk_i, rst_n)
+  `HDC_ASSERT_KNOWN(hm_handshake_known_a,
+                    {hm_rd_req_ready_o, hm_wr_req_ready_o, hm_rd_cpl_valid_o, hm_wr_cpl_valid_o},
+                    clk_i, rst_n)
+
+  // Device memory requests
+  `HDC_ASSERT_STABLE(
+      hbm_aw_stable_a, hbm_awvalid_o, hbm_awready_i,
+      {hbm_awid_o, hbm_awaddr_o, hbm_awlen_o, hbm_awsize_o, hbm_awburst_o}, clk_i, rst_n)
+  `HDC_ASSERT_STABLE(hbm_w_stable_a, hbm_wvalid_o, hbm_wready_i,
+                     {hbm_wdata_o, hbm_wstrb_o, hbm_wlast_o, hbm_wuser_o}, clk_i, rst_n)
+  `HDC_ASSERT_STABLE(
+      hbm_ar_stable_a, hbm_arvalid_o, hbm_arready_i,
+      {hbm_arid_o, hbm_araddr_o, hbm_arlen_o, hbm_arsize_o, hbm_arburst_o}, clk_i, rst_n)
+  `HDC_ASSERT_KNOWN(hbm_handshake_known_a,
+                    {hbm_awvalid_o, hbm_wvalid_o, hbm_bready_o, hbm_arvalid_o, hbm_rready_o},
+                    clk_i, rst_n)
+`endif
 
 endmodule
