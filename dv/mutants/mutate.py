@@ -13,6 +13,8 @@ import sys
 
 TABLE = os.path.join("dv", "mutants", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
+PROOFS = os.path.join("dv", "mutants", "equiv", "proofs.tsv")
+WAIVER_LIMIT = 2
 
 # Fault operators, tried in this order on a drawn line; the first that applies is used.
 OPERATORS = [
@@ -38,6 +40,24 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input
                   r"typedef|function|endfunction|package|endpackage|\)|\(|end\b|begin\b)")
 SYNTHESIS_DEFINES = ("SYNTHESIS", "HDC_RAM_ARRAYS")
 ASSERTION = re.compile(r"HDC_ASSERT|HDC_COVER|assert|\$error|\$fatal|\$display")
+FOR_HEADER = re.compile(r"\bfor\s*\(")
+
+
+def blank_for_headers(code):
+    """The code with every for header blanked, so no operator lands in a loop's bounds.
+
+    A loop bound moved by one either runs an index past its array, which does not build,
+    or is a fault of the loop rather than of the logic it repeats.
+    """
+    masked = list(code)
+    for match in FOR_HEADER.finditer(code):
+        depth = 0
+        for index in range(match.end() - 1, len(code)):
+            depth += {"(": 1, ")": -1}.get(code[index], 0)
+            if depth == 0:
+                break
+        masked[match.start():index + 1] = " " * (index + 1 - match.start())
+    return "".join(masked)
 
 
 def read_table():
@@ -87,7 +107,7 @@ def candidate_lines(files):
                     continue
                 if not stripped or SKIP.match(stripped) or ASSERTION.search(stripped):
                     continue
-                code = stripped.split("//", 1)[0]
+                code = blank_for_headers(stripped.split("//", 1)[0])
                 if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                     kind = "control" if CONTROL_WORDS.search(code) else "data"
                     lines.append((path, number, text.rstrip("\n"), kind))
@@ -108,8 +128,9 @@ def shuffled(items, seed):
 
 def mutate_text(text):
     code, sep, comment = text.partition("//")
+    searched = blank_for_headers(code)
     for kind, pattern, replacement in OPERATORS:
-        match = re.search(pattern, code)
+        match = re.search(pattern, searched)
         if match:
             new_code = code[:match.start()] + replacement + code[match.end():]
             return kind, new_code + sep + comment
@@ -240,6 +261,61 @@ def apply_to_copy(row, root):
     return None
 
 
+def read_proofs():
+    """Row id to the script that proves its mutant equivalent."""
+    proofs = {}
+    with open(PROOFS) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                row_id, script = line.split()
+                proofs[row_id] = script
+    return proofs
+
+
+def unit(args):
+    """Write the row's file with its fault applied and its module renamed, for a miter."""
+    rows = [row for row in read_table() if row["id"] == args.id]
+    if not rows:
+        print(f"no row {args.id}")
+        return 1
+    row = rows[0]
+    with open(row["file"]) as handle:
+        lines = handle.readlines()
+    index = locate(row, lines)
+    if index is None:
+        print(f"mutant {row['id']}: line gone")
+        return 1
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    renamed = 0
+    for number, text in enumerate(lines):
+        if re.match(rf"^module {module}\b", text):
+            lines[number] = text.replace(module, module + args.suffix, 1)
+            renamed += 1
+    if renamed != 1:
+        print(f"mutant {row['id']}: module {module} not found once in {row['file']}")
+        return 1
+    os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
+    with open(args.out, "w") as handle:
+        handle.writelines(lines)
+    return 0
+
+
+def prove(script, timeout):
+    """Run one proof script from the top of the tree; only exit status 0 is a proof."""
+    log_path = os.path.abspath(os.path.join("build", "mutants", "proof-" + script.replace("/", "_") + ".txt"))
+    os.makedirs(os.path.dirname(log_path), exist_ok=True)
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(["sh", script], stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return f"proof {script} timed out, undecided"
+    if result.returncode != 0:
+        return f"proof {script} failed or undecided, see {log_path}"
+    return f"proved equivalent by {script}"
+
+
 def run_one(row, timeout):
     root = mutant_root(row)
     problem = apply_to_copy(row, root)
@@ -267,17 +343,34 @@ def run(args):
     if not rows:
         print("no mutants to run")
         return 1
+    proofs = read_proofs()
+    waived = [row["id"] for row in read_table() if row["note"].startswith("waived")]
+    failed = 0
+    if len(waived) > WAIVER_LIMIT:
+        print(f"rows {' '.join(waived)} are waived, more than the limit of {WAIVER_LIMIT}")
+        failed += 1
+    proved = {}
     survivors = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(lambda r: run_one(r, args.timeout), rows):
-            waived = row["note"].startswith(("waived", "equivalent"))
+            passed = outcome.startswith("killed")
+            # A survivor counts as equivalent only when its proof script passes in this run.
+            if outcome == "survived" and row["id"] in proofs:
+                script = proofs[row["id"]]
+                if script not in proved:
+                    proved[script] = prove(script, args.proof_timeout)
+                outcome = "survived, " + proved[script]
+                passed = proved[script].startswith("proved")
+            elif outcome == "survived":
+                passed = row["note"].startswith("waived")
             print(f"mutant {row['id']:>3} {row['unit']:10} {row['file']}:{row['line']} "
                   f"{row['test']}: {outcome}{' (' + row['note'] + ')' if row['note'] else ''}",
                   flush=True)
-            if not outcome.startswith("killed") and not waived:
+            if not passed:
                 survivors += 1
+    failed += survivors
     print(f"{len(rows) - survivors} passed, {survivors} failed")
-    return 1 if survivors else 0
+    return 1 if failed else 0
 
 
 def main():
@@ -297,12 +390,17 @@ def main():
     addtest_parser = sub.add_parser("addtest")
     addtest_parser.add_argument("--id", required=True)
     addtest_parser.add_argument("--test", required=True)
+    unit_parser = sub.add_parser("unit")
+    unit_parser.add_argument("--id", required=True)
+    unit_parser.add_argument("--out", required=True)
+    unit_parser.add_argument("--suffix", default="_mutant")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--proof-timeout", type=int, default=1800)
     args = parser.parse_args()
-    commands = {"draw": draw, "prune": prune, "addtest": addtest, "note": note, "run": run}
+    commands = {"draw": draw, "prune": prune, "addtest": addtest, "note": note, "unit": unit, "run": run}
     return commands[args.command](args)
 
 
