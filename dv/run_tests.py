@@ -8,6 +8,9 @@ import subprocess
 import sys
 import time
 
+LOG_DIR = os.path.join("build", "logs")
+LOCAL_TIMES = os.path.join(LOG_DIR, "times.txt")
+
 
 def read_known(path):
     known = {}
@@ -22,10 +25,42 @@ def read_known(path):
     return known
 
 
+def read_times(path):
+    """Seconds per test name, from lines of a name and a number."""
+    times = {}
+    if not path or not os.path.exists(path):
+        return times
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("#", 1)[0].split()
+            if not text:
+                continue
+            if len(text) != 2:
+                raise SystemExit(f"{path}:{number}: expected a test name and its seconds")
+            try:
+                times[text[0]] = float(text[1])
+            except ValueError:
+                raise SystemExit(f"{path}:{number}: '{text[1]}' is not a number of seconds")
+    return times
+
+
+def write_times(path, times):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w") as handle:
+        for name in sorted(times):
+            handle.write(f"{name} {times[name]:.1f}\n")
+
+
+def longest_first(tests, times):
+    # A test with no recorded time may be long, so it keeps its make order ahead of the timed ones
+    untimed = [name for name in tests if name not in times]
+    timed = sorted((name for name in tests if name in times), key=lambda name: -times[name])
+    return untimed + timed
+
+
 def run_one(name):
-    log_dir = os.path.join("build", "logs")
-    os.makedirs(log_dir, exist_ok=True)
-    log_path = os.path.join(log_dir, name + ".txt")
+    os.makedirs(LOG_DIR, exist_ok=True)
+    log_path = os.path.join(LOG_DIR, name + ".txt")
     start = time.time()
     with open(log_path, "w") as log:
         result = subprocess.run(["make", "--no-print-directory", "test-" + name],
@@ -38,19 +73,29 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--known", default="")
     parser.add_argument("--subset", action="store_true", help="a chosen list, so known failures outside it are not stale")
+    parser.add_argument("--times", default=os.path.join("dv", "test_times.txt"),
+                        help="seconds of each test in a full run, to start the longest first")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
     if not args.tests:
         print("no tests are listed")
         return 1
+    run_start = time.time()
     # A test named twice runs once, at its first place
     args.tests = list(dict.fromkeys(args.tests))
     known = read_known(args.known)
     unknown_names = [] if args.subset else [name for name in known if name not in args.tests]
+
+    # Times of this machine's earlier runs take the place of the listed ones
+    times = read_times(args.times)
+    local_times = read_times(LOCAL_TIMES)
+    times.update(local_times)
+    order = longest_first(args.tests, times)
+
     passed, failed, known_failed = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, code, seconds, log_path in pool.map(run_one, args.tests):
+        for name, code, seconds, log_path in pool.map(run_one, order):
             if code == 0:
                 state = "PASS"
                 passed.append(name)
@@ -60,11 +105,13 @@ def main():
             else:
                 state = "FAIL"
                 failed.append(name)
+            local_times[name] = seconds
             print(f"{state:6} {name:40} {seconds:7.1f} s  {log_path}", flush=True)
+    write_times(LOCAL_TIMES, local_times)
 
     for name in failed:
         print(f"--- {name}: last lines of its log")
-        with open(os.path.join("build", "logs", name + ".txt")) as log:
+        with open(os.path.join(LOG_DIR, name + ".txt")) as log:
             print("".join(log.readlines()[-25:]))
     for name in known_failed:
         print(f"known failure {name}: {known[name]}")
@@ -72,6 +119,8 @@ def main():
         print(f"listed as a known failure but not a test: {name}")
     print(f"{len(known_failed)} known failures, listed in the known-issues list")
     print(f"{len(passed)} passed, {len(failed)} failed")
+    wall = time.time() - run_start
+    print(f"wall time {wall:.0f} s ({wall / 60:.1f} min) for {len(order)} tests on {args.jobs} jobs")
     return 1 if failed or unknown_names else 0
 
 
