@@ -591,3 +591,169 @@ No row keeps a planned part. Row 4 rests on the argument given in its row,
 since its case is never reached in simulation. Row 3 is shown by the
 bank-pipeline model, and rows 15 to 21 pass the host-port model, under
 ``make model``.
+
+Review of the wait-buffer insert and port admission
+---------------------------------------------------
+
+The delayed park insert and the bounded port admission with retries were
+reviewed in the same way, from the microarchitecture notes and the
+interface specification. Rows 1, 3, 4 and 5 changed the admission rules,
+which the microarchitecture notes now state. Row 2 did not hold, for the
+reason given in its row. The admission is planned and is not in the RTL,
+because it needs the port side and because the fix of row 1 is not
+complete. The bank tests named in rows 1, 3, 4 and 5 are planned with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The port orders a read behind the issue of an older write of its
+       line and relies on the path to the bank keeping that order. A write
+       miss W1 is retried at stage 5 in cycle *c*, a park entry frees in *c*,
+       and the read R2 of the same port and line reaches stage 5 in *c* + 1,
+       parks and fills from memory. W1 is performed later, and R2 has not
+       seen it. Two reads of one port are reordered the same way.
+     - High
+     - Each port stamps its line operations with a one-bit epoch per bank,
+       and a retry answer gives the port the bank's current bit. The bit
+       flips on the first retry of a port, on a retry of its recorded
+       operation, and when that operation passes after others were retried
+       behind it. Operations with the old epoch were issued before the port
+       saw the retry and are retried too, hits included. The port issues
+       retried operations again in the order of their answers, ahead of the
+       operations it has not issued. A record of the first retried
+       operation alone fails the test in the next column, because an
+       operation retried behind the recorded one can be passed once the
+       recorded one comes back.
+     - Bank tests ``bank-retry-order-large`` and ``bank-retry-order-small``,
+       write-read, read-read and write-write pairs of one port one to three
+       cycles apart with the park entries full and trackers freeing, checked
+       for the final order of every pair. Assertions ``pass_stale_a`` and
+       ``pass_out_of_turn_a``. Planned, and open: on bank code with the
+       epochs the test still found a read performed ahead of the older write
+       of its port, as the microarchitecture notes describe.
+   * - 2
+     - A read parks at stage 5 on tracker T in cycle *c*, and T frees in *c*
+       or *c* + 1, while the read is in the park register. The release finds
+       no entry waiting on T, and the read waits forever.
+     - None
+     - Not a fault. Wake conditions are levels, not events: every cycle each
+       parked entry samples whether its tracker is busy, its grant is up or
+       its victim entry still shows the line. An entry written in the insert
+       cycle samples its condition in the next cycle and wakes then. A
+       tracker that was freed and taken again for another line only costs a
+       stale wait until it frees once more.
+     - Bank test ``bank-install-race-large`` and ``bank-install-race-small``
+       (a request one cycle after its line's install, by sweeping the
+       delay), and ``bank-park-order-large`` and ``bank-park-order-small``
+       (trains parked on a fill tracker that frees while they park).
+   * - 3
+     - The head of the retry queue leaves when any operation of its port
+       passes stage 5, such as a younger hit that was already in flight.
+       The freed park entry goes to another port's stream of misses, and the
+       retried miss of the head port is retried again for as long as the
+       other port keeps sending misses.
+     - Medium
+     - The head leaves only when its recorded operation passes stage 5, and
+       every other operation of that port is retried until then (row 1). A
+       free park entry is kept for the head while the queue is not empty.
+     - Bank tests ``bank-retry-fair-large`` and ``bank-retry-fair-small``,
+       one miss of a port among its hits while another port streams misses,
+       completed within 3,000 cycles. Assertion ``pass_out_of_turn_a``.
+   * - 4
+     - Only operations waiting for a free tracker or a grant were bounded.
+       Writes to five missing lines, each one cycle behind its read, park
+       behind the fill trackers for a host round trip, and with the bounded
+       entries full they take the rest of the port entries, so a hit of a
+       third port waits for the first fill.
+     - Medium
+     - Every port operation that parks at stage 5 counts against the bound
+       of 8, whatever it waits for.
+     - Bank tests ``bank-retry-hits-large`` and ``bank-retry-hits-small``,
+       every GO held with the trackers and park entries full and writes
+       parked behind the fills, where every hit of another port completes.
+       Assertion ``port_parks_bound_a``.
+   * - 5
+     - Freed trackers were kept from new misses only. A stream of write
+       hits to M lines takes each freed tracker as a lock one stage ahead of
+       the released miss, which parks again for as long as the writes come.
+     - Medium
+     - While a port operation is parked for a free tracker, no new port
+       operation takes one. It parks or is retried instead.
+     - Bank tests ``bank-retry-fair-large`` and ``bank-retry-fair-small``,
+       where a stream of full-line write hits runs beside the misses.
+       Assertion ``tracker_taken_past_waiter_a``.
+
+The review also asked when a write gives back the response slot it now
+reserves. It gives it back at stage 5 unless it is retried, as a read that
+does not use the data stages does, so write misses hold no slot across the
+host round trip.
+
+Review of the per-bank port queues
+----------------------------------
+
+The per-bank queues of each port in the crossbar, the registered AR fields
+and the early R path were reviewed as a change of the architecture, from
+the requirements, the interface specification and the microarchitecture
+notes. The fixes are stated in the notes (Port ingress, Bank queues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A port's list for a bank holds one node, which moves to the FIFO in
+       the cycle the port's next operation for that bank joins the list. If
+       the join writes the link of the leaving node and the refill takes
+       the new head from the old link, the new node is lost and its ID
+       hangs.
+     - Medium
+     - The queue already handled it, and the notes did not say so. When the
+       only node leaves as another joins, the joining node becomes head and
+       tail and no link is written.
+     - ``ingress_one_bank_large`` and ``_small`` (one port streams reads and
+       writes to one bank whose ready is low half the time, every burst
+       completes), and assertions that a node never joins twice and that
+       every node that leaves was queued.
+   * - 2
+     - With one burst register, ARREADY either waits for the register to
+       empty, so back-to-back one-line bursts are taken at one every two
+       cycles, or depends on the issue of the same cycle, which brings back
+       a path from the ordering checks to the AXI pins.
+     - Low
+     - A second burst register behind the first. ARREADY is its empty flag,
+       and a burst moves up in the cycle the first issues its last line.
+       Each register keeps its own older write bursts and span for the
+       ordering checks.
+     - ``ingress_ar_rate_large`` and ``_small`` (48 one-line bursts take 48
+       AR handshakes and 48 line operations in 48 cycles).
+   * - 3
+     - The node fields (line, ID and two flags over 96 nodes) are 4,320 bits
+       large and 4,512 small, past the 4,096 bits above which an array goes
+       through the RAM wrappers.
+     - Low
+     - The bank bits come from the queue and the port from the instance,
+       and one flag serves as allocate for a read and partial for a write.
+       The fields sit in one array per slot kind, 2,816 and 1,408 bits large
+       and 2,944 and 1,472 small, and so do the links. We kept flops rather
+       than a RAM because the refill selects a node in the cycle it is
+       chosen.
+     - The declarations of the crossbar queue, which lint reads for both
+       builds. No flop count of the crossbar alone was taken.
+
+No row keeps a planned part. The review also asked to see the early R path
+in the synthesis report before the change lands. It was timed only with the
+ingress and the crossbar synthesized alone, whose port budgets stand in for
+the bank's response register and the R register, and not yet in a run of
+``make synth``.

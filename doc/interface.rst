@@ -1303,10 +1303,11 @@ The error log counts and records events in the registers of
   host memory read carries poison and is presented after its event is
   logged.
 
-An uncorrectable error in the device memory interface's return RAM reaches
-the bank, the host memory engine or the bias unit as a poisoned HBM read.
-It is therefore logged twice, as uncorrectable by the interface and as the
-poisoned input (or, for a bias table read, the fatal error) of its reader.
+An uncorrectable error in the device memory interface's return RAM is
+logged once, as uncorrectable under the interface's source (DMI), and the
+bank, host memory engine or bias unit that receives the poisoned line logs
+no event for it. A bias table read poisoned this way still sets FATAL and
+asserts containment.
 
 An uncorrectable bias cache entry is dropped and read again. It is logged as
 uncorrectable, although no data is lost, because the entry's check bits

@@ -77,10 +77,10 @@ Read path
 ---------
 
 The ingress splits a burst into line operations and gives each read a
-reorder-buffer slot. A line operation crosses the crossbar in its own
-registered cycle into a two-entry input queue of its bank, which is bypassed
-when empty. The bank arbiter picks it a cycle ahead, and the tag pipeline
-runs five stages:
+reorder-buffer slot. A line operation waits in the crossbar's queue of its
+port and bank, then crosses the crossbar in its own registered cycle into a
+two-entry input queue of its bank, which is bypassed when empty. The bank
+arbiter picks it a cycle ahead, and the tag pipeline runs five stages:
 
 1. Stage 1 register. The pick of the cycle before is held here, and the tag
    RAM address and enable are registered beside it, so the RAM pins see only
@@ -97,7 +97,10 @@ runs five stages:
    and the tag row write.
 
 The data array follows with two stages, the SRAM read with the syndrome,
-then correction. Correction always takes its stage, so corrected and clean
+then correction. The line buffer that a data write takes its line from is
+read at stage 4, from the state the buffer will have in stage 5 (writes of
+that cycle included), so stage 5 only encodes the line on its way to the
+RAM. Correction always takes its stage, so corrected and clean
 data have the same latency. Stage 4 registers the array's enable for every
 operation that may use the array, and its way for all but a tracker pass,
 whose way comes from the tracker. Stage 5 then decides only whether the
@@ -152,27 +155,41 @@ is lost.
 Port ingress
 ------------
 
-The first line of a read burst is issued in the cycle of its AR handshake,
-straight from the AR fields, and the read data of an idle port bypasses the
-reorder buffer into the R register. Everything else that the ingress keeps
-is updated a cycle or more behind the handshakes, so the logic that sees the
-AXI pins stays short:
+The AR handshake only loads a read burst register, and the first line of
+the burst is issued from that register in the next cycle. The pins reach the
+burst start (the WRAP region mask and the revisit flag) and a copy of the
+fields for the burst's span, so every ordering check starts from flops. The
+cycle that the register costs is recovered on the way back: the read data of
+an idle port goes into the R register straight from the crossbar's return
+pick, in the cycle the bank presents it, and does not wait for the
+crossbar's response register. Everything else that the ingress keeps is
+updated a cycle or more behind the handshakes:
 
+- There are two read burst registers. The first holds the line that is up,
+  and the second holds a burst accepted behind it, which moves up when the
+  first issues its last line. ARREADY is the second register's empty flag,
+  so one-line bursts are taken and issued one a cycle.
+- The successor of the line that is up is worked out from the register
+  while the line is checked, and the issue strobe only selects it, so a held
+  burst is no longer stepped twice in a cycle.
+- Reads are never issued in their AR handshake cycle, so a write accepted in
+  the same cycle is already in the write split or the write line buffer when
+  the read is first checked. The same-cycle compare of the low page bits is
+  dropped, and a write accepted with the read is still ordered first. Each
+  burst register keeps its own set of older write bursts, and a write waits
+  for either read burst that is older and can touch its line.
 - A read's slot state (busy, line, plan and ID) is written a cycle after
   issue. In that cycle the write-after-read check compares the staged line
-  as well, and the reorder slot of the next read is chosen a cycle ahead.
-  The busy bitmap on the port output shows the read from the second cycle
-  after its issue on.
-- The read burst register moves past an issued line in the next cycle, so
-  the AR pins reach only the start of a burst. The lines of every burst
-  (its span for the ordering checks) are known from the second cycle after
-  its handshake. Until then a check against that burst compares only the
-  page, and in the handshake cycle only the low eight bits of the page.
+  as well, and the reorder slot of the next read is chosen a cycle ahead by
+  a tree over the busy flops. The busy bitmap on the port output shows the
+  read from the second cycle after its issue on.
+- The lines of every read burst (its span for the ordering checks) are known
+  from the second cycle after its handshake. Until then a check against that
+  burst compares only the page.
 - The reorder buffer picks a buffered line that heads its ID with a
-  round-robin arbiter that does not look at the fill of the same cycle. A
-  bypassed line leaves the ID order a cycle late. The output queue behind
-  the buffer holds three lines, so one line per cycle leaves without R ready
-  in the pick.
+  round-robin arbiter that does not look at the fill of the same cycle. The
+  output queue behind the buffer holds three lines, so one line per cycle
+  leaves without R ready in the pick.
 - The write line buffer keeps the heads of its gather and issue orders in
   registers. The buffer row of the line being gathered is written with
   every W beat, and the line can be issued from the cycle after its last
@@ -182,6 +199,109 @@ AXI pins stays short:
   not wait for the ordering checks of a read in the same cycle, only for its
   turn, and it goes ahead when the read failed its checks in the previous
   cycle. A read that has just become ready can lose one cycle to it.
+
+The early R path works as follows. The crossbar gives each port its return
+pick of the cycle beside the registered copy. When R is idle, no buffered
+line is picked and the picked line heads its ID, its first beat is loaded
+into the R register from the pick. The registered copy arrives a cycle
+later with the same slot. It writes the buffer row, which is then dead, and
+it frees the slot and pops the ID order. A line that misses the early path
+goes through the buffer. We do not let the registered copy bypass as well,
+because a stream of one ID would then alternate between the two paths and
+leave at one line every other cycle.
+
+Bank queues
+-----------
+
+A port issues at most one line operation a cycle, and the crossbar always
+takes it. Behind the port register the crossbar keeps, for each port, one
+queue per bank, so a bank that holds its ready low stops only that port's
+operations to that bank. Reads and writes of the port share the queues.
+
+- A queue is a linked list with a two-entry FIFO at its head, and the bank
+  arbiter of the crossbar sees only the FIFO heads.
+- The nodes of a port's lists are its slots: reorder slot r is node r and
+  write slot w is node 64 + w. A line operation holds its slot from issue
+  until its data or completion is back, so a port has at most 96 operations
+  queued and the lists never run out of nodes. Issue waits for a slot, never
+  for a bank.
+- A node keeps the ID, the line without its bank bits and one flag
+  (allocate for a read, partial for a write) of its operation, written when
+  it joins a list, in one array for read slots and one for write slots
+  (2,816 and 1,408 bits large, 2,944 and 1,472 small). The port, the bank
+  bits, the operation and the slot are rebuilt from the queue and the node
+  index. The links are kept the same way, one array per slot kind.
+- An operation whose queue is empty competes for its bank in the cycle it
+  arrives, as the single path did. If it loses, it enters the FIFO. It joins
+  the tail of the list when the list is not empty or the FIFO is full.
+- One list head per port and cycle moves into its FIFO, chosen round robin
+  among the banks whose FIFO has room by its registered count. A FIFO that
+  sends and refills in one cycle keeps its bank fed every cycle. When the
+  only node of a list moves to the FIFO in the cycle a new node joins, the
+  new node becomes the head and tail, and no link is written.
+- The bank arbiter picks among the ports' FIFO heads round robin and
+  registers the winner, as before. The port register needs no ready, so the
+  ingress drops its spare register.
+- A response that loses its port's return arbitration waits in a register
+  of its bank and port, and the bank can answer another port in the next
+  cycle. Without it a saturated port holds the response register of every
+  bank it reads from, and the other ports' lines behind those registers
+  fill their reorder buffers (streaming reads of four ports fell to 0.6
+  beats a cycle per port in ``ingress_latency_large``).
+
+A bank that could refuse a port request and ask for it again (a retry
+answer) would need more from the port than these queues give. The port
+cannot see which of its operations are still between the queue and the
+bank's stage 5 when a retry answer arrives, so an operation that was never
+sent can pass an older one that is about to be refused, and two writes of
+one line would then be performed out of order. Such an admission change
+needs the port to learn when each operation has passed stage 5, or to drain
+its operations in flight to that bank before it sends new ones after a
+retry. Nothing of it is built.
+
+Order is kept as follows.
+
+- Operations of one port to one line go to one bank, and the queue of a
+  port and bank is first-in first-out from issue to the bank's input queue.
+  The ordering checks at issue are unchanged, so a read is issued only after
+  the older writes of its line are performed, and a write only after the
+  issued reads of its line have their data. The specification's order at
+  one port holds.
+- Operations to different lines reach their banks in any order, also lines
+  of one burst and lines of one ID, because the specification orders only
+  operations of one line.
+- R data of one ID stays in AR order. The reorder buffer appends a read to
+  its ID's order at issue, in split order, and sends an ID's lines only from
+  the head. B stays in AW order per ID through the burst table's own order,
+  which already took completions in any order.
+
+The change brings these hazards, each with its cover:
+
+- A congested bank can hold every slot of a port. The port then takes no
+  new burst, as its outstanding limits of 64 reads and 32 writes require,
+  and its traffic to other banks waits until the bank drains. Lines of one
+  ID behind a line for the congested bank wait in the reorder buffer and
+  hold their slots the same way.
+- A read whose line has an older write still in flight waits at the head of
+  the read split until the write is performed, as before, because the bank
+  takes no read and write of one line from one port at once. A write held
+  by a congested bank therefore still holds the port's later reads to other
+  banks. Only reads of that exact pattern are affected.
+- A line issued before a flip's hold can wait in a bank queue long after
+  the hold rises. Its busy bit is set from issue, so Drain waits for it and
+  the queues need no hold check of their own.
+- A write waiting in a queue holds only its write slot and its data in the
+  write line buffer, never a bank resource, so a bank that waits for another
+  port's progress cannot deadlock on it.
+- A slot is reused only after its operation has left the queue and
+  completed. Assertions check that a node never joins a queue twice and
+  that every node that leaves was queued.
+- The early R path is a new path between units, from the bank's response
+  register through the return arbitration and the port's head lookup to the
+  R register. It starts at flops and carries no buffer write, which stays on
+  the registered copy.
+- The refill is one round-robin pick over the banks, whose one-hot grant
+  selects the head node, and one select of that node's fields, from flops.
 
 Pipeline rules
 --------------
@@ -196,6 +316,8 @@ Pipeline rules
   tracker or victim allocation, lock release, parking) replays every younger
   operation to the same set in stages 2 to 4. A bypass into stages 3 and 4
   can replace the replay where timing allows.
+  Parking uses the bypass, and the new wait-buffer entry is written a cycle
+  after stage 5 (Wait-buffer insert, below).
 - A tracker stops matching lookups in the cycle its last pass writes the tag
   row.
 - After stage 1 the pipeline never stalls. An operation that cannot finish
@@ -250,6 +372,180 @@ Pipeline rules
   through after 16 cycles.
 - Each bank reserves a response slot for every operation that will return
   data to a port, so read data always has somewhere to go.
+
+Wait-buffer insert
+------------------
+
+Stage 5 decides whether an operation parks, but it no longer writes the
+wait buffer. The park record, the predecessor found by the lookup and the
+entry chosen for it are registered in the park register, and the entry is
+written from that register in the next cycle (the insert cycle). The tail,
+predecessor, line-order set and record of an entry are therefore written
+from flops only, and the park decision of stage 5 drives nothing but the
+park register, the stage 3 and 4 bypass and the reservation count.
+
+The entry is chosen at stage 5 from registered state, as the lowest entry
+that is neither valid nor held by the park register. A reader that replays
+from the correct stage in the same cycle takes another free entry, and it
+leaves the stage-5 choice alone whenever stage 5 holds a reservation,
+whether or not it parks. Both reservations are counted, so two free
+entries exist whenever both are needed. The reservation of a parked
+operation is given back in the insert cycle, when its entry becomes valid,
+so the count of used entries never misses the operation in the register.
+
+Line order is kept with these rules:
+
+- In the stage-5 cycle the younger operations of the line in stages 3 and
+  4 take the new entry as their predecessor through the existing bypass.
+- In the insert cycle the lookup at stage 3 does not yet see the new entry
+  in the arrays. The park register is bypassed into that lookup, so an
+  operation of the same line takes the new entry as its predecessor, ahead
+  of the tail the arrays show. The self-snoop pass test of that lookup also
+  counts the register's record.
+- A predecessor that leaves in the stage-5 cycle as a passed self-snoop is
+  replaced in the park register by its own predecessor, as stages 3 and 4
+  do. A predecessor that is freed in the stage-5 cycle is not valid in the
+  insert cycle, and the insert drops it. The only entry that can become
+  valid in the insert cycle is that of a replaying reader, which the insert
+  sees as invalid, so a freed and reused predecessor is never linked.
+- A free, a leave or a replaying reader of the line in the insert cycle is
+  handled by the insert exactly as a park in the same cycle was before.
+- A replaying reader of the same line in the stage-5 cycle is written at
+  once. The park register records that it must be linked behind it and that
+  the reader and the reader's older readers are ahead of it.
+- A released operation that parks again keeps its entry, which stays in
+  flight and is not offered until the insert cycle writes its new record.
+
+The stage-3 outputs that name entries (replayed flags and predecessor
+flags) mask the entry held by the park register, whose flops still hold the
+previous occupant until the insert.
+
+A stage-5 free is itself a late signal, so the insert and the line-order
+logic of a replaying reader look only at frees known a cycle early (a
+leaving self-snoop and a free from the data stages). An entry linked to a
+predecessor that frees at stage 5 in the same cycle keeps that link for one
+cycle, and the link update drops every link to an entry that is no longer
+valid before the entry can be chosen again. The linked entry is not offered
+in that cycle, which costs at most one cycle.
+
+The change creates three cases that the bank tests drive directly:
+
+- An operation parks while a younger operation to its line enters stage 3
+  in the next cycle (the insert-cycle bypass).
+- A predecessor is released or freed in the same cycle as the insert, and
+  in the stage-5 cycle before it.
+- The wait buffer is full with one entry in the park register, and a
+  replaying reader and a port request need entries in the same cycle.
+
+Port admission
+--------------
+
+The admission rules of this section are planned and are not in the RTL yet.
+They need the port side to take retry answers, and the order rule below is
+not complete (see the last paragraph of the section). Until then a port
+request enters the bank only with a free wait-buffer entry, and parked port
+operations may hold all 13 entries that port traffic may use.
+
+Without a bound, port operations parked for a tracker lifetime (waiting for a
+free tracker, a victim-buffer grant or the fill of their line) took all 13
+entries that port traffic may use. A bound alone does not help, because the
+bank input is one queue in arrival order: the request at its head that
+cannot enter holds every port behind it, hits included. In the backlog test
+the hits of one port were admitted only as fast as the misses of the other
+port were filled (158 hits and 160 fills per 1,000 cycles).
+
+We therefore bound the parked port operations and send the one over the
+bound back to its port:
+
+- At most 8 entries per bank (``PORT_PARKS``) may hold port operations that
+  parked at stage 5, whatever they wait for. The park register counts, and
+  an entry stays counted until it frees, also while it is released and
+  parks again. A reader that replays from the correct stage parks in the
+  entry it reserved and is not counted. The other 5 port entries are left
+  to operations in flight, so hits are always admitted.
+- A new port operation that would park at stage 5 while every park entry is
+  used, or kept for another port, is answered with a retry. It changes
+  nothing in the bank, gives back its wait-buffer reservation and answers
+  through the response slot it reserved. Port writes now reserve a response
+  slot at the arbiter, as reads do, and give it back at stage 5 unless they
+  are retried.
+- A released operation never gets a retry, because it parks again in its
+  own entry.
+- While a port operation is parked for a free tracker, a new port operation
+  that would take a tracker (a miss, an upgrade or a write lock) parks, or is
+  retried, instead. Freed trackers therefore go to the parked operations,
+  which the wait buffer offers in round-robin order.
+
+A retry must not let a younger operation of the same port pass the retried
+one, because the port orders its operations to a line by their issue.
+Operations that the port issued before it saw the retry are already on
+their way, so every port keeps a one-bit epoch per bank, which it stamps on
+each line operation (``line_req_t.epoch``). The bank keeps the epoch it
+expects from each port, and every retry answer carries the bit the port must
+use from then on (``port_rsp_t.epoch``, with ``port_rsp_t.retry``). An
+operation with the other epoch was issued before its port saw the latest
+retry, and it is retried too, hits included. The expected bit flips when
+the bank retries an operation with the expected epoch of a port that has no
+record (below), or the recorded operation itself, and when the recorded
+operation passes after others of its port were retried behind it. Other
+retries leave the bit alone, so they never make the recorded operation,
+which the port issues again first, stale. The retried operations of a port
+therefore come back in their original order, and no later operation of the
+port passes them.
+
+For fairness the bank also keeps, for each port, a record of the first
+operation it sent back (read or write, and its reorder or write slot). The
+ports with a record wait in a retry queue, each at most once. While the
+queue is not empty, a free park entry is kept for the recorded operation of
+the port at its head, other operations of recorded ports are retried until
+their turn, and operations of other ports that would park are retried and
+join the queue. The head leaves the queue when its recorded operation
+passes stage 5 without a retry.
+
+The port side must take the epoch of every retry answer, issue retried
+operations again in the order their answers arrive, ahead of every
+operation of that port to the bank that was never issued, and never wait
+for anything the bank holds. The reorder or write slot stays busy, so the
+ingress hazard checks see the operation as outstanding throughout. A retry
+answer carries no data.
+
+Nothing starves or deadlocks, for these reasons:
+
+- A parked port operation waits for a tracker, a grant, a victim entry or
+  an older operation of its line. Trackers free through installs, write
+  passes and flip steps, which need no port admission and go ahead of port
+  requests in the arbiter, and grants come back as the victim buffer
+  drains. Every parked operation is therefore released in bounded time, and
+  freed trackers reach the operations parked for them in round-robin order.
+- Parked port operations hold at most 8 of the 13 port entries, so the bank
+  keeps taking port requests and a hit never waits for a fill.
+- A retried operation holds nothing in the bank. Each freed park entry goes
+  to the head of the retry queue, which leaves with its recorded operation,
+  so every port with a retried operation is served within one round of at
+  most as many ports. Other operations of that port are retried until then
+  and come back behind it in their order, because each retry the port has
+  not yet seen makes them stale.
+- Self-snoops and maintenance keep their own 3 entries, and a self-snoop
+  still passes parked operations of its line that wait for a free tracker.
+
+The bank is to assert that the park entries never exceed the bound, that a
+retry is sent only for a new port operation that is blocked, stale or out
+of turn, that a retried operation changes no bank state, that no stale
+operation passes stage 5 and no operation of a recorded port passes out of
+turn, that the retry queue holds each port at most once, and that a new
+port operation never takes a tracker while one is parked for it.
+
+The epoch rule still lets one case through. A port learns a new epoch from
+the first answer that carries it, while an older operation of the port may
+still be between the port and stage 5. That operation arrives stale and is
+retried, but a new operation that the port issued with the new epoch in the
+meantime is not stale and passes it. In the bank test of one port's order
+(write, read and write pairs of one port to one line with the park entries
+full), a read was performed ahead of the older write of its port this way.
+Closing the case needs the port to know which of its operations have passed
+stage 5, for example an acknowledgement of every port operation at stage 5,
+or a port that issues nothing new to the bank until each operation it issued
+before a retry answer has been answered or acknowledged.
 
 Snoops and the victim buffer
 ----------------------------
@@ -373,7 +669,9 @@ asks on every access. The cache is write-through and its entries carry
 SECDED.
 
 Lookups enter a two-stage pipeline (cache read, then correct and compare)
-from three clients. The flip sequencer's word fetch goes first, and the
+from three clients. The answer bit and its client are registered as they
+leave the compare stage, and each client's valid is decoded from those
+registers, so the hit decision drives only two valid flops. The flip sequencer's word fetch goes first, and the
 banks and the host memory engine share a round-robin arbiter, with the host
 memory engine as its last requester. All of them share the waiters and the
 miss registers, so a word that one client is reading answers every client
@@ -391,7 +689,8 @@ split and at the head of its write line buffer. A burst accepted before Hold
 stops at its first unissued line of the page, and that line is held like a
 new request. Everything behind it on that channel waits, and the other
 channel keeps going unless it meets the held line in the port's ordering
-checks.
+checks. A line issued before Hold may still wait in the crossbar's queue of
+its bank, and Drain waits for it like any other issued line.
 
 Each port reports one busy bit per reorder slot and per write slot. A bit
 is set when the line operation is issued towards the crossbar and cleared
@@ -512,9 +811,17 @@ registers, made a cycle ahead for every outcome of the two handshakes, so the
 request ports see only flops. A retired tracker can be picked from the second
 cycle after its completion handshake.
 
+A tracker is written in the cycle after its handshake, from registered
+copies of the request, so the request valids reach only the allocator and
+those registers. In that cycle the allocator and ``rd_busy_o`` and
+``wr_busy_o`` count the tracker from its link register.
+
 Each tracker steps through the following states. Every outgoing channel has
 its own round-robin pick among the trackers that ask for it and its own
-output register, so one access per cycle can move on each channel. The picked
+output register, so one access per cycle can move on each channel. The pick
+is two-level (``hdc_rr_arb_tree``), a round-robin over groups of eight
+trackers and one within each group, so a tracker is served within one turn
+of its group. The picked
 completion and the picked HBM write wait in a register of their own for the
 line buffer's read port, and HBM write responses are registered before they
 reach the trackers.
@@ -708,7 +1015,14 @@ Flow control
   line is corrected and registered before it enters that queue, so four
   queue entries keep one line a cycle per reader. The HBM address of every
   open read is kept by AXI ID in a second RAM, which is read only to give
-  a return-row error its address.
+  a return-row error its address. A line that an uncorrectable row error
+  poisoned leaves its queue with a logged flag (``*_rsp_logged_o``), and
+  the host memory engine and the bias unit then log no poisoned input or
+  fatal event of their own. The banks do not take the flag yet, so a bank
+  fill still logs such a line a second time as poisoned input.
+- The victim buffer's write-back report keeps the line's address, because
+  the write response can retire the entry, and a new victim can take it,
+  while the report waits for room in the error queue.
 - W beats wait in the device memory interface's W queue (two entries, then
   an output register and a spare) with the data's check bits and one SECDED
   code over strobes and poison, and are corrected from the output register
@@ -829,7 +1143,10 @@ Forwarded line after its answer              2 cycles
   snoops. In the small build the fifth place is notice index 16.
 - ``err_data_o`` carries the data-array errors and the poisoned HBM fills
   (ERR_POISON_IN, ESRC_HBM) through a 16-entry queue, which a data error
-  bypasses when it is empty. An HBM read answered SLVERR or DECERR reaches
+  bypasses when it is empty. Events of one cycle beyond the first are held
+  in a register for a cycle and queued from there, so the queue write sees
+  no source logic, and a lone event still reaches the output register in
+  one cycle. An HBM read answered SLVERR or DECERR reaches
   the bank only as poison, so it is logged as poisoned input. Poisoned H2D
   data is logged by the host link interface, not by the bank.
 
@@ -882,7 +1199,10 @@ first), ``MOP_SCRUB`` checks the tag row and the data of one way, and
 ``MOP_OWN`` takes a tracker that sends a flip's RdOwnNoData. ``maint_done_o``
 pulses once per pass when it is finished: the line or way is removed and any
 victim entry allocated, the scrub is done, or the RdOwnNoData has its GO-E.
-Victim retirement is watched by the engine on ``vb_view_i``.
+Victim retirement is watched by the engine on ``vb_view_i``. The engine's
+command done pulse to the registers is registered off its finish decision,
+and ``busy_o`` stays high through it, so MAINT_STATUS never shows a command
+neither busy nor done.
 
 Inside the bank the three kinds are pipeline operations like any other:
 
@@ -924,9 +1244,10 @@ Budgets
 ============================  ================================================  ========
 Target                        Path                                              Cycles
 ============================  ================================================  ========
-Idle read hit, first R beat   AR at 0, ingress split 1, crossbar 2, arbiter 3,  12 of 12
-                              tag stages 4 to 8, data stages 9 and 10, return
-                              crossbar 11, R register 12
+Idle read hit, first R beat   AR at 0, AR register 1, ingress split 2,          12 of 12
+                              crossbar 3, arbiter 4, tag stages 5 to 9, data
+                              stages 10 and 11, return pick into the R
+                              register 12
 Snoop response, idle          Snoop in 0, snoop table 1, issue register 2,      11 of 16
                               arbiter 3, tag stages 4 to 8, snoop table 9,
                               response register 10, D2H register 11

@@ -90,10 +90,10 @@ rule moves every stage at once, and the inputs (port requests, a host snoop,
 fill data from the host or HBM, the retirement of the dirty victim and one
 uncorrectable data error) arrive between clock edges in any order.
 
-The bank has 2 sets of one way and 4 trackers. Lines 0 and 1 share set 0 and
-line 2 is alone in set 1, so misses evict. The port issues 3 line operations,
-each a read or a full-line write of any line, and the host sends one SnpInv to
-line 0 at any time.
+The bank has one set of one way in use and 3 trackers. Lines 0 and 1 share
+the set, so misses evict. The port issues 3 line operations, each a read or a
+full-line write of either line, and the host sends one SnpInv to line 0 at any
+time.
 
 The model contains the following:
 
@@ -107,6 +107,14 @@ The model contains the following:
   tracker, the victim or an older entry of its line, and it gives the entry
   back at stage 5 otherwise. The oldest parked entry of a line is released
   when the line has no tracker or victim, and a released entry keeps its slot.
+- The park register. Stage 5 decides to park, and the entry is written into
+  the buffer in the next cycle (the insert cycle). Until the insert the
+  arbiter cannot offer it and its reservation is still counted. The stage-3
+  lookup and the stage-5 bypass see the register as the newest entry of its
+  line. A released operation that parks again stays in flight until the
+  insert writes its new record.
+- The stage-1 hold. In the cycle that stage 5 writes the tag row, stage 1
+  keeps its operation and the arbiter picks nothing.
 - Trackers as fill trackers for misses and locks for write hits, the install
   pass and the write pass, each of which writes the tag row and stops the
   tracker matching at stage 5. The tracker frees when its pass leaves the data
@@ -149,7 +157,9 @@ The model contains the following:
      - every port operation completes, every tracker frees and the wait buffer
        drains
 
-Six cover points show that operations park, the buffer fills, a read replays
+Nine cover points show that operations park, the buffer fills, the buffer
+fills with an entry in the park register, an operation of the parked line
+follows one stage behind, a released operation parks again, a read replays
 after a data error, the snoop meets a lock, a dirty victim is in flight and
 same-set operations share stages 2 to 5.
 
@@ -167,20 +177,21 @@ Results
    * - host_port
      - 29,285
      - 73,241
-     - 0 to 2 s
+     - 1 s
      - no error, 13 of 13 covers
    * - bank_pipe
-     - 1,981,833
-     - 3,259,337
-     - 74 to 89 s
-     - no error, 6 of 6 covers
+     - 704,760
+     - 1,184,264
+     - 33 s
+     - no error, 9 of 9 covers
 
-The figures were measured by ``make model`` with rumur 2025.02.02 on eight
-threads over two runs, and the whole target took about two minutes with
-compilation. The
-bank model is generated with rumur's deadlock check off, because its last
-state is idle with no rule enabled. A hang shows as a failed liveness
-property.
+The figures were measured by one run of ``make model MODEL_THREADS=3`` with
+rumur 2025.02.02, on a machine that other jobs kept loaded (a load average
+of about 26 on eight cores), so the run times are upper bounds. An earlier
+run of the bank model under a load of about 35 took 127 s. The state
+and rule counts do not depend on the thread count. The bank model is
+generated with rumur's deadlock check off, because its last state is idle
+with no rule enabled. A hang shows as a failed liveness property.
 
 Each check was shown to fail by a broken copy of the model, run by hand and not
 kept in the project. The covers were removed from these copies, because a
@@ -251,6 +262,8 @@ also pass, because the flush empties the page before the bit changes.
      - wait buffer within its size
    * - parked writes are never released
      - liveness, every operation completes
+   * - the stage-3 lookup and the stage-5 bypass do not see the park register
+     - same-line order
 
 Decisions
 ---------
@@ -361,13 +374,27 @@ operations or entries:
   response slots and the reorder buffer. Writes are full lines.
 - Tag errors and their replay, poison values (a dirty line with a data error
   returns poison and is not checked further) and more than one data error.
-- The stage-1 bubble in the cycle of a tag write. An operation that enters
-  stage 2 in that cycle reads the row as written.
-- Tracker exhaustion and set ways beyond one. With 3 operations and 4
+- A second set. With line 2 alone in set 1 the model reached about 2.9
+  million states with no failed invariant or assertion and every cover, but
+  its liveness check did not finish within five minutes, so that line was
+  taken out. Operations of another set share only the pipeline stages and
+  the wait buffer with the set in use, and the two lines of set 0 still meet
+  on every table.
+- Tracker exhaustion and set ways beyond one. With 3 operations and 3
   trackers no operation waits for a free tracker, so a full wait buffer with
   every tracker busy is not covered here.
-- Event-driven wake-up of parked entries. Entries are released whenever
-  their line has no tracker or victim, so a lost wake-up cannot be seen.
+- The lag of the wake flops. The wait buffer samples each entry's wake
+  condition into a flop, so an entry is offered a cycle after its condition
+  holds, and a stale wake costs one more pass through stage 5. The model
+  offers an entry in the cycle its condition holds. With ``WAKE_LAG`` set it
+  samples the condition a cycle earlier as the RTL does, and that run (with
+  the second set) reached about 3 million states with no failed invariant,
+  assertion or missed cover, and was cut off in its liveness check at five
+  minutes.
+- The links of the wait buffer. Entries are kept in arrival order, and the
+  predecessor links, their substitution when a predecessor leaves, and the
+  masks of the park register's entry are not modelled. The model checks the
+  order that the links must give.
 
 Cases
 -----

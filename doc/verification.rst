@@ -14,6 +14,14 @@ built with assertions on, so the concurrent assertions in the RTL (handshake
 and FIFO checks, wait-buffer and tracker overflow, and the like) stop a test
 that breaks them. Random tests run on fixed seeds.
 
+Every testbench starts from a random state drawn from its test's seed. The
+flops of the design get random values before reset (``+verilator+rand+reset+2``
+and the seed in the builds driven from C++, a two-state random start of the
+unit in the simulator's own runs), and an explicit X is given a random value
+(``--x-assign unique``). The RAM models fill their rows from the RAM hook's
+pattern of the same seed. A register that depends on its initial value instead
+of its reset can then fail a test, and a seed that fails does so again.
+
 Running the tests
 -----------------
 
@@ -23,6 +31,16 @@ is listed in ``dv/known_failures.txt``, with its reason, is reported and does
 not fail ``make test``. Tests that run in both builds are written below as
 ``NAME-{large,small}`` or ``NAME_{large,small}``, and the make name carries the
 build.
+
+The runner starts the longest tests first. It orders them by the seconds
+each test took when this checkout last ran it (``build/logs/times.txt``,
+written by the runner at the end of every run), or by ``dv/test_times.txt``
+where such a file is kept. A test with no time yet may be long, so it starts
+ahead of the timed ones, in the order of ``TESTS_FIRST`` and then ``TESTS``.
+``TESTS_FIRST`` puts the large tests with the eviction drain first, then the
+large-only tests, the large random tests, the other large tests and the small
+random tests. The run ends with its wall time. ``make -s print-top-tests``
+lists every top-level test of both builds.
 
 =====================  =================================================
 Target                 What it runs
@@ -501,6 +519,34 @@ Every bank test checks, besides its own checks:
        misses, every datum
      - Device memory fill, the line-buffer reserve
      - Passes
+   * - ``bank-park-next-cycle-{large,small}``
+     - An operation parked behind a write that holds its line, behind a fill
+       in flight or for a free tracker, and a younger read, full write,
+       partial write or read of another line of the set 0 to 6 cycles
+       behind it, 84 pairs
+     - Completion in line order, every read against the writes before it,
+       the parked operation taken before its holder finished, and no miss
+       done while the port trackers wait for GO
+     - Ordering and races, Shared resources
+     - Passes
+   * - ``bank-park-release-insert-{large,small}``
+     - A read and a partial write parked behind a full write whose data
+       comes late, and a read of the line, a write of a line held longer
+       and a read of another line of the set sent at 41 offsets around the
+       parked read's release. Then the same around a tracker release, the
+       GOs let go 6 cycles before to 6 cycles after the inserts
+     - Completion in line order and every datum
+     - Ordering and races
+     - Passes
+   * - ``bank-park-full-{large,small}``
+     - Every port tracker waits for GO while 24 misses (three of them to one
+       line) arrive with a hit after every second one, and a host
+       self-snoop of a quiet line, in two rounds
+     - The self-snoop completes while the GOs are held, no miss completes
+       before them, everything completes in line order after them. Hits
+       done while the GOs are held printed (FIGURE), no target
+     - Shared resources (the entries and trackers kept for self-snoops)
+     - Passes
    * - ``bank-selftest-{large,small}``
      - Six faults planted in the environment's own agents (corrupt host
        fill, corrupt HBM fill, corrupt write data, lost write-back, corrupt
@@ -583,6 +629,17 @@ and two sources can report in one cycle.
      - Corrected data, poison in WUSER (a line shown before containment
        rose keeps its poison), and each event's class, source, syndrome
        and address against the test's own Hsiao code
+     - Errors inside the block (victim data)
+     - Passes
+   * - ``link_victim_err_wait_{large,small}``
+     - A write-back line with a single or double RAM flip leaves while the
+       victim buffer's error queue is held without room (its room signal
+       forced low), its HBM write is answered and the entry retires. In two
+       rounds of three new victims fill entries until one takes the failing
+       entry, in the third the entry stays empty, and then the queue frees.
+     - One event per round, with the failing line's address (not the new
+       victim's), class, source and syndrome against the test's own Hsiao
+       code
      - Errors inside the block (victim data)
      - Passes
    * - ``link_dmi_{large,small}``
@@ -705,6 +762,14 @@ keep, poison and error, each HBM write and the error events.
        or poisoned HBM read (poisoned input), per failed HBM write
        (uncorrectable) and per poisoned host write
      - HP-X-03
+     - Passes
+   * - ``hostmem-hbm-logged-{large,small}``
+     - HBM reads of lines of both homes answered poisoned with the device
+       memory interface's logged flag (a return RAM error it logged),
+       beside host-bias reads that HBM itself poisons
+     - Every completion of a flagged read poisoned, and poisoned-input
+       events only for the reads that HBM poisoned
+     - Error log (return RAM errors logged once)
      - Passes
    * - ``hostmem-lb-flips-{large,small}``
      - Bit flips in line buffer rows that hold a host write or a read's
@@ -831,9 +896,21 @@ Reference model        Data and poison of every line as a list of versions, both
 Every top-level test also checks that every output is low in reset, that
 ``irq_fatal_o`` equals ``containment_o``, that STATUS.INIT_DONE is seen
 within 208 cycles of reset release by APB polling, and progress within a
-watchdog. A drain at the end evicts every
-touched set by conflicting reads, checks that the device owns no line and
-compares both memory images. Tests that measure a target print a ``FIGURE``
+watchdog. A drain at the end empties the cache, checks that the device owns no
+line and compares the image of every touched line in host memory and HBM
+with the reference model, data and poison. Most tests drain by flushing
+through MAINT_CMD, as software would, and then check that the device owns no
+line that the host granted it. The drain flushes the touched lines by range,
+with touched lines fewer than 64 lines apart joined into one range, and
+flushes the whole cache instead where the ranges would pass more lines than
+the cache has ways. Only touched lines can be cached, so either way the cache
+ends empty. Six tests in each build keep the
+eviction drain, which evicts every touched set by conflicting reads, so that
+write-back by eviction stays checked at the end of a full cache:
+``device_miss_device_bias``, ``device_miss_host_bias``, ``random_light``
+seed 11, ``random_harsh`` seed 1, ``random_light_mixed`` seed 31 and
+``random_stall_flips`` seed 31 (``TOP_EVICTION_DRAIN`` in
+``dv/top/rules.mk``). Tests that measure a target print a ``FIGURE``
 line with the value and the target.
 
 .. list-table::
@@ -1010,6 +1087,25 @@ line with the value and the target.
      - Every datum, every bank completes reads while bank 0 is backlogged.
        Per-bank rates printed (FIGURE), no target
      - Device memory return paths
+     - Passes
+   * - ``top_admission_{device,host}_misses_{other,same}_port_{large,small}``
+     - Port 0 keeps 80 misses of new lines of bank 0 outstanding (48 when it
+       also sends the other reads), device-bias lines with an HBM latency of
+       500 cycles or host-memory lines with a host latency of 800 cycles.
+       Hits of lines cached in bank 0 and reads of lines cached in the other
+       banks come from other ports or from port 0, with IDs of their own. A
+       2,000-cycle baseline without the misses, then a 3,000-cycle window
+     - Every datum, one fill per miss, and misses, hits and other-bank reads
+       all completing in the window. Rates in lines per 1,000 cycles printed
+       (FIGURE), no target
+     - Shared resources, Flow control
+     - Passes
+   * - ``top_random_hot_bank_seed51_{large,small}``
+     - Random bursts on every port, 45% writes, about half of them starting
+       on lines of bank 0 in host memory and in pages of both biases
+     - The common checks, and bank 0 taking at least twice the bursts of an
+       average other bank
+     - Ordering and races, Shared resources
      - Passes
    * - ``top_selftest``
      - The harness models without the design: AXI loopback, planted faults
@@ -1554,7 +1650,8 @@ other tests check only in the data.
        read the line and other lines, the host reads and snoops it
      - The other ports, host reads and snoops finish during the hold, the
        held line's read does not, and no ownership request leaves before
-       the last beat
+       the last beat while no other port's read of the line is open (a
+       read miss of a host-bias device line asks for ownership itself)
      - Second review row 9
      - Passes
    * - ``top_line_ram_poison_upsets_{large,small}``
@@ -1632,6 +1729,33 @@ other tests check only in the data.
        source HOSTMEM per read with the line's address
      - Error log
      - Passes
+   * - ``top_errpath_victim_address_log_busy_{large,small}``
+     - Dirty lines flushed while their victim entries are held (HBM ready
+       low for device-bias lines, WritePull held back for host-memory
+       lines), then two bits flipped in every victim data row. Each kind runs
+       on a quiet log, and on a busy one where more lines of the range reuse
+       the entries and every port sends a burst of reads of lines with
+       single-bit data errors as the write-backs start. The device-bias
+       rounds run in the large build only, because the small build's HBM
+       write queue takes all four of its dirty victims
+     - One uncorrectable VICTIM event per victim that leaves poisoned, no
+       other uncorrectable, fatal or poisoned-input event, and every VICTIM
+       record read (first and last, and polled during the write-backs) names
+       a line that left poisoned, by its physical or HBM address. The
+       records read on a busy log are printed (FIGURE)
+     - Error log, Errors inside the block (victim data)
+     - Passes
+   * - ``top_errpath_dmi_return_ram_logged_once_{large,small}``
+     - Partial write misses of bank 0 hold its line buffers on 3,000-cycle
+       HBM reads, twelve read misses of that bank are answered at once and
+       wait in the device memory interface's return RAM, and two bits are
+       flipped in every row of it
+     - SLVERR for the fills held in the RAM, and counters and records of
+       the log: one DMI event with the HBM address per poisoned fill, and no
+       poisoned-input event of the bank for it
+     - Error log, Errors inside the block (return RAM)
+     - Known failure, the bank logs each such fill again as a poisoned HBM
+       read
 
 Protocol models
 ---------------
@@ -1639,10 +1763,377 @@ Protocol models
 ``make model`` runs the host-port message model, which passes with no failed
 invariant, assertion, liveness property or missed cover. Its cover points
 include a snoop parked behind a GO, a snoop served from a dirty victim, and a
-host read and a host write in flight during a flip. The bank pipeline model is
-written but is not yet part of ``make model``. Each counterexample case
+host read and a host write in flight during a flip. ``make model`` also runs
+the bank pipeline model, with the park register of the wait buffer, cut down
+to one set of two lines (the protocol models notes give its states, run time
+and what it leaves out). Each counterexample case
 (``model-01`` to ``model-05`` in ``dv/tests/cases``) is replayed at the top
 level by ``top_model_case_01`` to ``top_model_case_05`` in both builds.
+
+Formal proofs
+-------------
+
+``make formal`` proves the protocol rules that stage 5, the trackers and the
+snoop engine implement, with SymbiYosys reading the RTL through
+``read_slang``. The units are built at the formal configuration of the
+configuration package (``CFG_FORMAL``): four trackers in a bank, two sets in a
+bank, two banks, two ways and four snoop slots. No shipped build uses it.
+
+Each unit sits in a wrapper (``dv/formal/hdc_*_formal.sv``) whose neighbours
+are free inputs, constrained by assumptions written beside the properties.
+The prover takes only immediate assertions, so every property is written
+against helper state in the wrapper, which follows each tracker, snoop tag
+and unit from the ports alone. The snoop wrapper follows one snoop tag,
+chosen freely by the prover and then fixed, so what it proves holds for every
+tag. The trackers and the snoop engine are proved by k-induction. The
+wrappers also hold invariants (``inv_*``) that tie the helper state to the
+units' registers and queues, which make the induction close at depth 2. They
+are proved with the rules. Stage 5 is combinational and is proved over free
+inputs in one step.
+
+Every property is also written as a concurrent assertion in bind modules
+(``dv/formal/*_sva.sv``, listed in ``dv/formal/sva.f``). They are bound into
+every bank, tracker slice, tracker, stage 5 and snoop engine, and run with
+assertions on in the bank and snoop unit tests and in the top-level tests of
+the small build. The large build's top level runs without them, because
+there, with eight banks of 32 trackers, they doubled the simulator's CPU
+time per cycle (``flip_cached_lines``, 2,705 cycles, 77 s against 39 s, two
+builds run side by side).
+A few rules need the whole bank or the real banks and are checked only there.
+
+Constraints
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Neighbour
+     - Constraint
+   * - Stage 5, for the trackers
+     - Allocates a free tracker, for a line that no busy tracker holds, with
+       the fields that stage 5 builds for each kind, and at most one write
+       per port write slot. Merges only into a mergeable tracker. Takes a
+       pass only when one is offered, and answers it done or replayed. Sends
+       the old-line result or the cancel of a partial write lock only while
+       it waits for its old line. Ends only self-snoop locks. Lines are drawn
+       from eight, four in each of the two sets.
+   * - Line buffers
+     - Offer only a buffer that no tracker holds. The buffer of a write lock
+       is another one than the tracker slice is offered in that cycle.
+   * - Host, for the trackers
+     - Sends a GO only for a request that was sent and has none, as the
+       request table allows (HP-E-19). Notes data only for RdShared, RdOwn
+       and RdCurr, once. A pool entry belongs to one tracker until it is
+       read. Pool data and write data come only for a read or pull that was
+       made.
+   * - HBM and bias unit
+     - Answer only requests they took. HBM holds a response until it is
+       taken.
+   * - Host, for the snoop engine
+     - Sends a snoop only with a credit (HP-E-18), with a tag that has no
+       snoop in flight and for a line that has none (HP-E-20). Eight tags and
+       four lines, two in each bank, are used.
+   * - Banks and victim buffer
+     - Answer only a snoop taken in an earlier cycle, and send data only for
+       an answer that forwards. Name only trackers that exist. Line data is
+       zero, because the data buffer and its codes are cut. Readies, answer
+       times and releases are free.
+   * - Stage 5, for its own proof
+     - A lookup names an existing victim entry. Every other input is free.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 18 22
+
+   * - Rule
+     - Property
+     - Unit
+     - Result
+   * - HP-T-01
+     - ``hp_t_01_request_once``, ``hp_t_01_request_tag``, ``hp_t_01_request_line``, ``hp_t_01_bias_once``
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-T-02
+     - ``hp_t_02_free_cause``, ``hp_t_02_freed``
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-T-03
+     - ``hp_t_03_lookup_exact``, ``hp_t_03_lookup_sees_tracker``, ``hp_t_03_view_line``
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-T-04
+     - ``hp_t_04_snoop_table`` (the snoop table only)
+     - Stage 5
+     - Proved (combinational, all inputs free)
+   * - HP-T-07
+     - ``hp_t_07_snoop_answered``
+     - Stage 5
+     - Proved (combinational, all inputs free)
+   * - HP-T-07
+     - ``hp_t_07_answer_entry``, ``hp_t_07_free_entry``, ``hp_t_07_victim_entry``, ``hp_t_07_bank_exit``, ``hp_t_07_one_unit_*``, ``hp_t_07_issue_as_sent``
+     - Snoop engine
+     - Proved by induction (depth 2)
+   * - HP-T-07
+     - ``hp_t_07_credit_count``, ``hp_t_07_credit_once``, ``hp_t_07_credit_bound``
+     - Snoop engine
+     - Proved by induction (depth 2)
+   * - HP-T-08
+     - ``hp_t_08_answer_bound``
+     - Snoop engine
+     - Left out (see Findings)
+   * - HP-T-08
+     - ``hp_t_08_wake_bound_a``
+     - Snoop engine, top level
+     - Assertion only, held in every run below
+   * - HP-T-09
+     - ``hp_t_09_snpcur_keeps_state``
+     - Stage 5
+     - Proved (combinational, all inputs free)
+   * - HP-T-10
+     - ``hp_t_10_release_of_free``
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-T-10
+     - ``hp_t_10_release_bound`` (6 cycles)
+     - Trackers
+     - Failed, trace at step 12 of a run bounded at depth 16
+   * - HP-T-10
+     - ``hp_t_10_wake``, ``hp_t_10_stay_parked``
+     - Snoop engine
+     - Proved by induction (depth 2)
+   * - HP-T-10
+     - ``hp_t_10_wait_not_early_a``
+     - Bank
+     - Assertion only, held in every run below
+   * - HP-T-11
+     - ``hp_t_11_flip_go``
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-E-01
+     - ``hp_e_01_response_once``, ``hp_e_01_response_tag``
+     - Snoop engine
+     - Proved by induction (depth 2)
+   * - HP-E-04
+     - ``hp_e_04_one_tracker_per_line``
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-E-04
+     - ``hp_e_04_tracker_or_victim_a``
+     - Bank
+     - Assertion only, held in every run below
+   * - HP-E-05, BI-E-06
+     - ``hp_e_05_rd_shared``, ``hp_e_05_rd_curr``, ``hp_e_05_rd_own``, ``hp_e_05_rd_own_no_data`` (``hp_e_05_request_opcode_a``)
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-E-08
+     - ``hp_e_08_data_kind``, ``hp_e_08_data_tag``, ``hp_e_08_data_once``, ``hp_e_08_data_of_forward``, ``hp_e_08_forward_after_data``, ``hp_e_08_data_of_answer``
+     - Snoop engine
+     - Proved by induction (depth 2)
+   * - HP-E-09
+     - ``hp_e_09_device_bias``
+     - Stage 5
+     - Proved (combinational, all inputs free)
+   * - HP-E-09, HP-E-10
+     - ``hp_e_09_response_is_answer``
+     - Snoop engine
+     - Proved by induction (depth 2)
+   * - HP-E-10
+     - ``hp_e_10_not_held``, ``hp_e_10_victim_answers``
+     - Stage 5
+     - Proved (combinational, all inputs free)
+   * - HP-E-11, HP-E-12, HP-L-08
+     - ``hp_e_12_holds_snoop``
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-E-12, HP-E-13
+     - ``hp_e_12_wait_on_holder``
+     - Stage 5
+     - Proved (combinational, all inputs free)
+   * - HP-E-12, HP-E-13
+     - ``hp_e_12_answer_while_waiting``, ``hp_e_12_issue_while_waiting``, ``hp_e_12_vb_while_waiting``
+     - Snoop engine
+     - Proved by induction (depth 2)
+   * - HP-L-01, HP-L-02, HP-L-03
+     - ``hp_l_01_install_state``
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-L-04
+     - ``hp_l_04_forward_from_m``
+     - Stage 5
+     - Proved (combinational, all inputs free)
+   * - HP-L-05
+     - ``hp_l_05_hit_from_s_or_e``
+     - Stage 5
+     - Proved (combinational, all inputs free)
+   * - HP-L-06, BI-E-05
+     - ``hp_l_06_install_after_go``, ``hp_l_06_install_after_data``, ``hp_l_06_install_after_hbm_data``, ``hp_l_06_install_after_write_data``, ``hp_l_06_lock_after_old_line``, ``hp_l_06_no_pass``, ``hp_l_06_pass_*``
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-L-08
+     - ``hp_l_08_wait_from_holder``
+     - Stage 5
+     - Proved (combinational, all inputs free)
+   * - HP-L-08
+     - ``hp_l_08_park_entry``, ``hp_l_08_park_tracker``
+     - Snoop engine
+     - Proved by induction (depth 2)
+   * - HP-L-09
+     - ``hp_l_09_hbm_after_go``, ``hp_l_09_hbm_once``
+     - Trackers
+     - Proved by induction (depth 2)
+   * - HP-X-02, HP-X-06
+     - ``hp_x_02_snoop_poison_kept_a``
+     - Snoop engine
+     - Assertion only, held in every run below
+   * - HP-X-10
+     - ``hp_x_10_lock_drop_unparked_a``
+     - Bank
+     - Assertion only, held in every run below
+   * - BI-L-02
+     - ``bi_l_02_stored_bias``
+     - Trackers
+     - Proved by induction (depth 2)
+
+Assertions in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the bind modules in, these runs passed and no bound assertion fired:
+
+- ``snoop_engine_small`` and ``snoop_engine_large``.
+- Every bank test of the large build (46), with
+  ``bank-snoop-parked-lock-drop-large`` failing as listed. On a loaded
+  machine ``bank-random-large-s3`` first stopped at its 300 s wall-clock
+  limit and passed in 218 s when run again. The bank random tests took 130 s
+  to 230 s there, so the limit is close under load.
+- Every bank test of the small build (46) with the bind modules as they were
+  before the stage-5 and stored-bias assertions were added, and 12 of them
+  (the snoop, self-snoop, flip and random tests) again with all of them.
+  ``bank-snoop-parked-lock-drop-small`` failed as listed in both runs.
+- The top-level tests ``read_miss_hit``, ``snoop_line_states``,
+  ``snoop_after_go_write_miss``, ``snoop_dirty_victim``,
+  ``snoop_data_error``, ``snoop_latency_idle``, ``data_uncorrectable_dirty``,
+  ``flip_device_traffic``, ``random_light_mixed`` (seed 31) and
+  ``random_harsh_mixed`` (seed 5) in the small build, and ``read_miss_hit``,
+  ``snoop_line_states``, ``snoop_dirty_victim`` and ``snoop_data_error`` in
+  the large build.
+
+``top_snoop_latency_loaded_large`` met its figure (16 cycles at the 99th
+percentile) and was then stopped by its 1800 s wall-clock limit while it
+drained, with no assertion fired in its 21,617 cycles. It ran on a machine
+under a load of 20 to 50, and its time without the bind modules was not
+measured on that machine, so this run counts as failed and is to be run
+again.
+
+``hp_t_08_wake_bound_a`` fired in the snoop engine's own testbench, whose
+bank model answers up to 30 cycles late and sends snoops back at random. The
+64-cycle bound counts the real banks, so the assertion is compiled only into
+the top-level build (``HDC_SVA_REAL_BANKS``, set by ``dv/formal/sva.f``).
+
+Rules left out
+~~~~~~~~~~~~~~
+
+The other numbered rules are not implemented by these units and are checked
+in simulation:
+
+- HP-T-05, HP-T-06, HP-L-07 and HP-E-07 belong to the victim buffer, and
+  HP-E-06 to the victim buffer and the link. The victim testbenches and the
+  host link model check them.
+- HP-E-01, HP-E-02, HP-E-03 and HP-E-17 are the link's credits and readies,
+  checked by the link testbench and the host link model. The snoop engine's
+  share of HP-E-01 (one response and one line a cycle, each once) is proved.
+- HP-E-14 is kept by the link's arrival delay. The top-level snoop-after-GO
+  tests check it.
+- HP-E-15 and HP-E-16 belong to the host memory engine.
+- HP-E-18 to HP-E-28 are duties of the host. HP-E-18, HP-E-19 and HP-E-20
+  are assumptions here, and the host link model checks all of them.
+- HP-T-04, HP-L-01 to HP-L-03 and HP-L-09 are proved only for the share that
+  the trackers and the snoop pass of stage 5 decide. Installs, write hits and
+  evictions change the tag array, which the reference model checks.
+- HP-X-01, HP-X-03 to HP-X-05, HP-X-07 to HP-X-09 and HP-X-11 to HP-X-14 act
+  on the data path, the tag ECC and containment, and are checked by the bank
+  and top-level error tests. The proof cuts the snoop data buffer, so the
+  poison rule of the snoop engine (HP-X-02, HP-X-06) is an assertion only.
+- The bias rules belong to the bias unit and the flip sequencer, except
+  BI-E-05, BI-E-06 and BI-L-02, which the trackers implement.
+
+Findings
+~~~~~~~~
+
+- A freed tracker can wait without bound for its release pulse. The slice
+  picks the pulse of the lowest-numbered pending tracker, so while lower
+  trackers keep freeing one a cycle, a higher one is passed over. The run
+  ``tracker-release`` reaches a pulse 7 cycles after its free at step 12,
+  with trackers 0 and 1 taken and freed by a dropped write lock and a
+  self-snoop unlock in turn. A snoop parked on that tracker is late by the
+  same amount, which bears on the 64-cycle bound of parked snoops. The run is
+  listed in ``dv/formal/known_failures.txt`` and does not fail
+  ``make formal``.
+- A snoop parked on a write lock that is dropped after a data error, the case
+  of ``bank-snoop-parked-lock-drop``, needs the whole bank and is not proved.
+  The assertion ``hp_x_10_lock_drop_unparked_a`` is bound into every bank
+  and follows each stage-5 WAIT on a write lock until the lock's release
+  pulse. It never fired in the bank and top-level runs below, and the test
+  stays a known failure.
+- The progress bound of HP-T-08 for snoops (``hp_t_08_answer_bound``, 64
+  cycles from arrival to the last message) does not close by induction and
+  is far deeper than a bounded run can reach here, so it is not part of
+  ``make formal``. The wrapper keeps it under ``HDC_PROGRESS``, with the
+  bank latencies, ready gaps and release times that it needs (8, 2 and 16
+  cycles, and one WAIT or RETRY a snoop). The assertion ``hp_t_08_wake_bound_a`` (64 cycles from the
+  release to the last message, counting only cycles with both D2H credits)
+  runs in the top-level tests, where the banks are real.
+
+Runs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 22 14 16
+
+   * - Run
+     - Unit
+     - Proof
+     - Assertions
+     - Result
+   * - ``stage5-prove``
+     - Snoop pass of stage 5
+     - Induction, depth 1
+     - 10
+     - Proved
+   * - ``tracker-prove``
+     - Tracker slice, 4 trackers, 2 sets
+     - Induction, depth 2
+     - 391
+     - Proved
+   * - ``snoop-prove``
+     - Snoop engine, 4 slots, 2 banks
+     - Induction, depth 2
+     - 303
+     - Proved
+   * - ``tracker-release``
+     - Tracker slice, 4 trackers, 2 sets
+     - Bounded, depth 16
+     - 4
+     - Failed at step 12, known
+
+The assertion counts hold every loop instance and the invariants. The proved
+runs use k-induction in the SMT engine with Bitwuzla. The four runs take
+1 min 39 s of wall time under ``make -j2 formal`` (1 min 41 s of processor
+time) on a shared 8-core machine under a load of about 13, and 3 min 25 s
+under a load of about 20. Each run has a time-out of 600 s in its
+configuration and 900 s in make, and ``formal_report.py`` fails
+``make formal`` unless every run's status file reads PASS, or FAIL for a run
+on the known list.
+
+To show that the constraints leave the proofs something to prove, we broke
+two lines in a copy of the RTL. With the snoop engine's wake skipped for
+SnpInv, ``snoop-prove`` fails on ``hp_t_10_wake``. With the tracker's snoop
+hold no longer waiting for the GO, ``tracker-prove`` fails on
+``hp_e_12_holds_snoop``.
 
 Mutants
 -------
@@ -1692,25 +2183,66 @@ containment latch, inverted) passed the victim buffer tests until
 table holds 60 rows, 32 in control logic and 28 in data paths, and every
 unit runs in CI.
 
+Rows 56 and 71 moved a loop bound past its array. The draw now blanks every
+``for`` header before it looks for an operator, so a later draw never
+mutates a loop's bounds, and a one-line loop can still draw a fault in its
+body. Rows already in the table keep their text, including row 39. Half of
+each draw is still taken from control logic.
+
 Row 32 (the fatal flag of a tag row with one bad way) passed the bank's
 random tests and is killed by ``top_tag_uncorrectable_small``, which
 ``mutate.py addtest`` added to it. The rows that are not killed are:
 
 - Rows 18, 19 and 22 are proved equivalent by SymbiYosys
-  (``dv/ingress/mutants_equiv.sh``).
-- Row 36 is waived with its reason in the table. Row 16 was waived too,
-  and is now killed by ``bank-random-large-s1``, since the tag pipeline's
-  way compare was rebuilt, so its waiver was taken off.
-- Row 39 changes a loop bound so that the loop makes one pass past the end
-  of a vector. SystemVerilog gives a read past the end as x, which an if
-  never takes, and drops a write past the end, so simulation cannot tell
-  the two apart. This is argued in the table and not proved by a tool: an
-  eqy run on the snoop data buffer did not finish. It is counted as
-  equivalent, and the known-issues list says so.
+  (``dv/ingress/mutants_equiv.sh``, 37 s for the three).
+- Rows 36 and 33 are waived with their reasons in the table, the two
+  waivers the table allows. Row 16 was waived too, and is now killed by
+  ``bank-random-large-s1``, since the tag pipeline's way compare was
+  rebuilt, so its waiver was taken off.
 - Row 33 sets the response flag of an operation that parks from the data
-  stages. The wait buffer stores the flag and never reads it, because it
-  clears the flag on release and the arbiter sets it again at stage 1. This
-  too is argued in the table and counted as equivalent without a tool proof.
+  stages, a flag that the wait buffer clears on release.
+  ``dv/mutants/equiv/park_data_equiv.sh`` joins the bank's data stages to
+  the wait buffer, as the bank does, and proved by k-induction (depth 1)
+  that the copy with the mutant gives the same outputs as the original,
+  with every register of the two copies equal except the response flag of
+  a stored record. That proof ran on the wait buffer before its park
+  register was added. On the present wait buffer the induction fails, also
+  with the park register's registers added to the invariant, so the row is
+  waived on its argument and the script is kept for the day its invariant
+  covers the new registers.
+- Row 39 changes a loop bound so that the loop makes one pass past the end
+  of ``read_grant``. ``dv/mutants/equiv/snoop_data_equiv.sh`` proves the
+  snoop data buffer against its mutant in both builds in the same way, with
+  every register equal as the invariant.
+
+Both proofs run SymbiYosys with bitwuzla. Row 33 took 3 minutes on the earlier wait buffer, and row 39
+took 7 minutes in the large build and 2 in the small one, on a machine
+loaded with other jobs. yices and abc's pdr did not finish them within 15
+minutes, and eqy split the snoop data buffer into some 9,000 partitions and
+did not finish either.
+
+Both new proofs assume that the two copies start from the same state, which
+matters only for the rows and data registers that reset leaves alone. The
+snoop data buffer's RAM, line encoder and exit decoder are empty boxes in
+the proof, each taken as the same function in both copies, and the proof
+asserts that the two RAMs see the same pins. The extra pass of row 39 reads
+bit ``SLOTS`` of a vector ``SLOTS`` bits wide. The proof's reader gives
+such an out-of-range select as 0. On a small copy of the loop, Verilator
+read the bit as 0 and the simulator as x, which the ``if`` does not take,
+and both left the pick unchanged, so the proof models the read as both
+simulators run it. We did not prove the row with that bit
+left free. By reading the code, a 1 there would change nothing in the large
+build, where the slot value 32 truncates to 0 in a 5-bit slot, and would
+set bit 4 of the picked slot in the small build, where the value is 16. The
+row is therefore equivalent under the language's rules, but a synthesis
+tool that takes the x as 1 would build a different small block.
+
+``make mutants`` decides every row that survives its tests by the script
+that ``dv/mutants/equiv/proofs.tsv`` names for it, run in the same make
+call with a limit of 30 minutes. The row counts only when the script exits
+0, so a proof that fails, runs out of time or cannot start fails the row. A
+survivor without a proof counts only when its note says it is waived, and
+the run fails when more than two rows are waived.
 
 In the last run of ``.ci/run`` the other 54 rows were killed by their tests.
 
@@ -1725,9 +2257,8 @@ a known failure. We hold that case unreachable, because taking the lock
 replays every younger operation of the set and the write finds its error two
 cycles later.
 
-Each numbered rule will also be written as a concurrent assertion and proved
-on the trackers and the snoop engine at 4 trackers and 2 sets. No property
-has been written yet.
+The numbered rules that the trackers, stage 5 and the snoop engine implement
+are proved and bound as concurrent assertions (Formal proofs).
 
 Measured targets
 ----------------
@@ -1764,10 +2295,9 @@ percentile over at least 1,000 snoops.
 Cover points
 ------------
 
-Coverage is not yet measured. A few of the points below already exist as
-cover properties in the RTL (named in parentheses), but no run collects them.
-The coverage target will require each point to be hit at least once over the
-``make test`` suite.
+Every point below must be hit at least once over the ``make test`` suite.
+``make coverage`` counts them (Coverage), from cover properties in the RTL
+(named in parentheses) and from bind modules in ``dv/coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -1848,15 +2378,353 @@ The coverage target will require each point to be hit at least once over the
    * - ``cp_maintenance_dirty``
      - A flush writes back a dirty line
 
+Simulation speed
+----------------
+
+The top level spends nearly all of its time in the simulator. We profiled
+``simv random_light --seed 11`` of the large build with ``perf record`` on
+the CPU clock (hardware counters were not available) over 30 s of its
+eviction drain, 14,723 samples in all:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Code
+     - Samples
+   * - The simulator's engine
+     - 69.3%
+   * - The generated model of the design
+     - 29.5%
+   * - C++ harness, reference model, host link model and RAM hook
+     - 1.1%
+   * - Kernel and C++ library
+     - 0.2%
+
+The largest harness item is the eviction drain's scan of its read chains for
+time-outs, at 0.3%. We then tried the RAM models and the build options, each
+on ``read_miss_hit`` of the large build (12,958 cycles), run side by side
+with the unchanged build at a load average of about 26 on 8 cores:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 22 22
+
+   * - Change
+     - Changed build
+     - Unchanged build
+   * - RAM models without the per-read report and the per-edge flip check
+       (a trial build only)
+     - 100.9 s CPU
+     - 100.6 s CPU
+   * - ``--threads 2`` in the build
+     - 83.4 s CPU, 124 s wall
+     - 80.0 s CPU, 116 s wall
+
+Neither helps, so the RAM models keep their calls to the hook and the build
+stays single-threaded. Options that change what the design does, such as
+fixed X values, are not used. The cost per cycle is the design in the
+simulator, so we cut cycles instead.
+
+Drain cycles
+~~~~~~~~~~~~
+
+The eviction drain of a full cache is bound by its misses, about 27,000
+cycles in the large build. Each touched set takes twice its ways of misses
+one after another, so even one set costs about 8,200 cycles in the large
+build. The whole-cache flush passes every way of every set with one pass in
+flight per bank, about six cycles a way. It takes 12,300 cycles in the large
+build and 6,160 in the small one on an empty cache, and longer when it has
+dirty lines to write back. A test that touches only a few sets therefore
+drains faster by eviction. For that reason the drain flushes by range where
+it can (Top level). A range flush passes each line of the range in its own
+bank, so a test that touched a few lines drains in tens of cycles (48 cycles
+and 705 cycles in all for ``read_miss_hit`` in either build, against 12,958
+and 6,814 with the whole-cache flush).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 22 22
+
+   * - Test, seed
+     - Build
+     - Eviction drain
+     - Whole-cache flush
+   * - ``random_light``, 11
+     - large
+     - 26,606 (30,060)
+     - 14,573 (18,238)
+   * - ``random_light``, 11
+     - small
+     - 15,679 (21,621)
+     - 13,405 (19,610)
+   * - ``read_miss_hit``, 1
+     - large
+     - 8,191 (8,626)
+     - 12,301 (12,958)
+   * - ``read_miss_hit``, 1
+     - small
+     - 4,193 (4,630)
+     - 6,157 (6,814)
+
+Each entry gives the cycles of the drain and, in parentheses, of the whole
+test.
+
+Cycles per second
+~~~~~~~~~~~~~~~~~
+
+We ran the build from before these changes and the build after them side by
+side on the same test, so both saw the same load. The two builds differ in
+the drain and in ``--x-assign unique``. Rates are simulated cycles per second
+of wall time and, in parentheses, per second of CPU time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 12 22 22
+
+   * - Build
+     - Test
+     - Load average
+     - Before
+     - After
+   * - large
+     - ``random_light`` seed 11, eviction drain in both
+     - 40 to 50
+     - 30,060 cycles in 2,387 s, 12.6 (98)
+     - 30,060 cycles in 2,411 s, 12.5 (99)
+   * - large
+     - ``random_light`` seed 11, eviction drain before and flush after
+     - 35 falling to 13
+     - 30,060 cycles in 1,678 s, 17.9 (99.6)
+     - 18,238 cycles in 1,238 s, 14.7 (100.2)
+   * - small
+     - ``random_light`` seed 11, eviction drain before and flush after
+     - about 40
+     - 21,621 cycles in 627 s, 34.5 (322)
+     - 19,610 cycles in 544 s, 36.0 (348)
+
+The rate per second of CPU time did not change, and the test time follows the
+cycles. The flush drain takes 39% of the cycles off ``random_light`` seed 11
+in the large build and 9% in the small one. The wall-time rates depend on the
+load and are comparable only within a row. In the second large row the
+shorter run ended first, and the longer one then ran on a lighter machine.
+
+Coverage
+--------
+
+``make coverage`` runs the tests of ``make test`` a second time on Verilator
+builds with line and user coverage (``--coverage-line --coverage-user``),
+because the simulator counts no line or branch coverage. The counts of every
+run are merged with ``verilator_coverage --write`` and read by
+``dv/coverage/cov_report.py``, which prints the figures below and exits
+non-zero when a test fails, a test leaves no data, a line of the data cannot
+be read, a figure is under its target or a cover point is missed.
+
+How the builds are made:
+
+- The C++ benches (library, ingress, bank, host memory engine, top level)
+  are built by their own ``make test`` rules, with the build folder moved
+  under ``build/coverage`` and the simulator's build command replaced by a
+  Verilator build with coverage. One build serves every test of a bench and
+  design build, as in ``make test``.
+- The SystemVerilog benches (host link area, snoop engine, maintenance
+  engine, error log) are built from the same source variables with
+  ``verilator --binary --timing --assert``, with ``--x-assign unique
+  --x-initial unique``, and run with ``+verilator+rand+reset+2
+  +verilator+seed+N`` on the seed of the test, so the start state stays
+  random.
+- The cover modules of ``dv/coverage`` are bound into the units, so the
+  shipped RTL is unchanged. A writer bound into the top of every bench
+  writes the counts of each run from a final block, or from Verilator's exit
+  callback when an assertion stops the run.
+- The generated models are compiled at ``-O0``, because at ``-O2`` the top
+  level did not finish compiling within the hour on a loaded 8-core machine.
+  Top-level tests get 3,600 s and unit tests 1,800 s.
+
+How the figures are counted:
+
+- Only points in files under ``rtl/`` count. The counts of every instance
+  and of both builds are added, so a point counts once per source position.
+- A source line counts when a Verilator line point is attached to it (a
+  block, or an arm of an ``if`` or ``case``), and it is covered when every
+  point attached to it was hit at least once.
+- A branch is an arm of a decision: the ``if``, ``elsif``, ``else`` and
+  ``case`` line points, and Verilator's branch points (the implied ``else`` of
+  an ``if`` without one, and both sides of ``?:``).
+- The target is 90% of lines and 90% of branches over ``rtl/`` as a whole.
+  The figure of each ``rtl/`` folder is reported beside it.
+- Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
+  reason, and an exclusion that matches no point fails the report.
+
+The points of the test plan that the RTL does not hold as cover properties
+are cover properties of the bind modules in ``dv/coverage``, each on the
+signals of the unit that sees the event. ``dv/coverage/cover_points.txt``
+names the property that counts each point, and a point's count is the sum
+over every instance and both builds.
+
+Results
+~~~~~~~
+
+The figures below are from one run of ``make coverage`` that was stopped
+after 83 of the 420 tests (all passed), so they are partial: the first 55
+top-level tests of the list and 28 bank tests ran, and no ingress, host
+memory, library, host link, snoop, maintenance or error log unit test. The
+target is not met on this run. Lines and branches were 87.5% and 83.7% of
+the whole RTL, and 18 cover points were not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28
+
+   * - Unit (``rtl/``)
+     - Lines covered
+     - Branches covered
+   * - ``bank``
+     - 900 of 957 (94.0%)
+     - 581 of 628 (92.5%)
+   * - ``errlog``
+     - 71 of 80 (88.8%)
+     - 39 of 53 (73.6%)
+   * - ``hostmem``
+     - 224 of 273 (82.1%)
+     - 158 of 216 (73.1%)
+   * - ``ingress``
+     - 312 of 312 (100.0%)
+     - 307 of 308 (99.7%)
+   * - ``lib``
+     - 60 of 62 (96.8%)
+     - 65 of 66 (98.5%)
+   * - ``link``
+     - 363 of 431 (84.2%)
+     - 412 of 512 (80.5%)
+   * - ``maint``
+     - 45 of 86 (52.3%)
+     - 29 of 68 (42.6%)
+   * - ``regs``
+     - 76 of 114 (66.7%)
+     - 42 of 70 (60.0%)
+   * - ``snoop``
+     - 50 of 85 (58.8%)
+     - 49 of 89 (55.1%)
+   * - Whole RTL
+     - 2,101 of 2,400 (87.5%)
+     - 1,682 of 2,010 (83.7%)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Cover point
+     - Count
+   * - ``cp_data_before_go``
+     - 82,358
+   * - ``cp_receive_pool_full``
+     - 6
+   * - ``cp_d2h_credit_stall``
+     - 21,856
+   * - ``cp_all_trackers_busy``
+     - 30
+   * - ``cp_wait_buffer_full``
+     - 0
+   * - ``cp_three_merged_reads``
+     - 3,976
+   * - ``cp_lookup_after_install``
+     - 9
+   * - ``cp_same_set_replay``
+     - 6,119
+   * - ``cp_tag_single_with_younger``
+     - 33
+   * - ``cp_data_error_clean_replay``
+     - 188
+   * - ``cp_data_error_dirty_mark``
+     - 37
+   * - ``cp_partial_write_over_error``
+     - 52
+   * - ``cp_released_read_replay``
+     - 0
+   * - ``cp_victim_buffer_full``
+     - 5,714
+   * - ``cp_pull_before_data``
+     - 0
+   * - ``cp_line_ram_double_error``
+     - 0
+   * - ``cp_containment_waiting_beat``
+     - 0
+   * - ``cp_snoop_after_go``
+     - 12
+   * - ``cp_snoop_on_write_lock``
+     - 21
+   * - ``cp_snoop_dropped_lock``
+     - 0
+   * - ``cp_snoop_go_same_cycle``
+     - 0
+   * - ``cp_snoop_dirty_victim``
+     - 0
+   * - ``cp_snoop_clean_notice``
+     - 0
+   * - ``cp_snoop_device_bias``
+     - 6
+   * - ``cp_self_snoop_passes``
+     - 1
+   * - ``cp_self_snoop_fill_in_flight``
+     - 2
+   * - ``cp_host_memory_reads_limited``
+     - 0
+   * - ``cp_bias_reads_outstanding``
+     - 0
+   * - ``cp_flip_hold_in_burst``
+     - 0
+   * - ``cp_flip_host_read_keep0``
+     - 0
+   * - ``cp_flip_switch_waits_write``
+     - 0
+   * - ``cp_flip_prior_victim``
+     - 0
+   * - ``cp_flip_pinned_lookup``
+     - 0
+   * - ``cp_scrub_correct``
+     - 0
+   * - ``cp_maintenance_dirty``
+     - 0
+
+
+No exclusion is listed yet, because the run was too short to tell code that
+no test reaches from code that the remaining tests reach.
+``cp_snoop_dropped_lock`` is expected to stay at zero, because its case is
+the known failure ``bank-snoop-parked-lock-drop`` and is held unreachable
+(see Planned tests).
+
+The top level of the large build ran a directed test of 8,572 cycles at 156
+cycles a second with coverage and at 197 without, both compiled at ``-O0``
+on a machine with a load of about ten.
+
+Two areas fail under Verilator alone, and in both the RTL is not at fault:
+
+- ``maint_large`` and ``maint_small`` stop on ``range_ascends_a`` of the
+  maintenance engine at 615 ns. The property holds in the RTL, and the
+  simulator passes it. Verilator 5.052 fails a property with ``$past`` in
+  any but the first pass of a generate loop when the bench is built with
+  ``--timing``, which a ten-line case repeats. The same case passes when it
+  is driven from C++.
+- ``tb_bias`` does not build under Verilator, which refuses the assignment
+  of an ``int unsigned`` array to an ``int`` array (lines 953 and 965), so
+  ``link_bias_large`` and ``link_bias_small`` fail to build.
+
 What has been run
 -----------------
 
-``make test`` holds 420 tests. In one run of ``.ci/run`` on a clean clone,
-on an 8-core machine, 418 of them passed and the two on the list of known
-failures (``bank-snoop-parked-lock-drop-large`` and ``-small``) failed as
-listed. ``make lint`` and ``make elab`` passed in the same run, and
-``make mutants`` ran every row of the table (see Mutants). ``make synth`` was
-run on the same RTL outside CI. ``make model`` was run on what it held at an
-earlier landing. Not run yet: line, branch and cover-point coverage, formal
-proofs (no property is written), the bank pipeline model under
-``make model``, and any simulation of the synthesized netlist.
+For this release ``.ci/run`` ran once on a clean clone on an 8-core
+machine, in 59 minutes: ``make lint`` and ``make elab`` passed, ``make
+formal`` passed with its one listed failure, and ``make test`` ran 460
+tests, of which 454 passed, the two listed known failures failed, and four
+failed that are mended since (the random start of
+``link_victim_err_wait_{large,small}`` named no unit, and
+``top_write_slow_wdata_{large,small}`` counted a read miss's ownership
+request as the held write's). Those four pass when run alone on the final
+tree. ``make mutants`` accounted for 55 of 56 rows, and row 33, whose proof
+no longer closes, is waived since. ``.ci/run`` was not run again after
+those changes. ``make model`` ran both models, and ``make synth`` both
+builds. ``make coverage`` ran 83 of the tests before the range-flush drain,
+so its figures above are partial, and it is not part of CI. Not run:
+``make pnr``, a simulation of the synthesized netlist, and a timing of
+``.ci/run`` on two cores.
