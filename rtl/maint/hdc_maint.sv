@@ -302,14 +302,49 @@ module hdc_maint
     end
 
     // CHECKS
+`ifndef SYNTHESIS
+    // The previous cycle is held in registers rather than read through $past or |=>, because
+    // in a generate loop Verilator 5.052 keeps one copy of that state, taken from bank 0.
+    logic range_step_q;  // a range pass was chosen
+    row_t row_before_q;
+    logic scrub_step_q;
+    set_idx_t scrub_set_before_q;
+    way_idx_t scrub_way_before_q;
+    logic pass_held_q;  // shown and not taken
+    bank_maint_req_t pass_before_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        range_step_q <= 1'b0;
+        row_before_q <= '0;
+        scrub_step_q <= 1'b0;
+        scrub_set_before_q <= '0;
+        scrub_way_before_q <= '0;
+        pass_held_q <= 1'b0;
+        pass_before_q <= '0;
+      end else begin
+        range_step_q <= load && pick_command && !whole_q;
+        if (load && pick_command && !whole_q) row_before_q <= row_q;
+
+        scrub_step_q <= scrub_taken;
+        if (scrub_taken) begin
+          scrub_set_before_q <= scrub_set_q;
+          scrub_way_before_q <= scrub_way_q;
+        end
+
+        pass_held_q <= bank_valid_o[bank] && !bank_ready_i[bank];
+        pass_before_q <= pass_q;
+      end
+    end
+
     `HDC_ASSERT(one_pass_in_flight_a, take |-> (!inflight_q || bank_done_i[bank]))
     `HDC_ASSERT(done_needs_pass_a, bank_done_i[bank] |-> inflight_q)
-    `HDC_ASSERT_STABLE(pass_stable_a, bank_valid_o[bank], bank_ready_i[bank], pass_q)
+    `HDC_ASSERT(pass_stable_a, pass_held_q |-> (bank_valid_o[bank] && pass_q == pass_before_q))
     `HDC_ASSERT(range_line_of_bank_a,
                 (valid_q && kind_q == PASS_COMMAND && !pass_q.by_way) |->
                 (pass_q.addr[BANK_BITS-1:0] == BANK_SEL && pass_q.addr >= base_q
                  && pass_q.addr < limit_q))
-    `HDC_ASSERT(range_ascends_a, (load && pick_command && !whole_q) |=> (row_q > $past(row_q)))
+    `HDC_ASSERT(range_ascends_a, range_step_q |-> (row_q > row_before_q))
     `HDC_ASSERT(flip_line_of_bank_a,
                 (valid_q && kind_q == PASS_FLIP) |->
                 (pass_q.addr[BANK_BITS-1:0] == BANK_SEL && pass_q.flip))
@@ -317,18 +352,15 @@ module hdc_maint
                 (valid_q && kind_q == PASS_SCRUB) |->
                 (int'(pass_q.way) < int'(WAYS) && pass_q.by_way && pass_q.op == MOP_SCRUB))
     `HDC_ASSERT(scrub_step_order_a,
-                scrub_taken |=> ((scrub_way_q == $past(
-                    scrub_way_q
-                ) + way_idx_t'(1) && scrub_set_q == $past(
-                    scrub_set_q
-                )) || (scrub_way_q == '0 && $past(
-                    scrub_way_q
-                ) == LAST_WAY && scrub_set_q == $past(
-                    scrub_set_q
-                ) + set_idx_t'(1))))
+                scrub_step_q |->
+                ((scrub_way_q == scrub_way_before_q + way_idx_t'(1) &&
+                  scrub_set_q == scrub_set_before_q) ||
+                 (scrub_way_q == '0 && scrub_way_before_q == LAST_WAY &&
+                  scrub_set_q == scrub_set_before_q + set_idx_t'(1))))
     `HDC_ASSERT(
         whole_way_in_range_a,
         (valid_q && kind_q == PASS_COMMAND && pass_q.by_way) |-> int'(pass_q.way) < int'(WAYS))
+`endif
   end
 
   // REGISTER COMMANDS
