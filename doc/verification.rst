@@ -2565,127 +2565,201 @@ over every instance and both builds.
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make coverage`` that was stopped
-after 83 of the 420 tests (all passed), so they are partial: the first 55
-top-level tests of the list and 28 bank tests ran, and no ingress, host
-memory, library, host link, snoop, maintenance or error log unit test. The
-target is not met on this run. Lines and branches were 87.5% and 83.7% of
-the whole RTL, and 18 cover points were not hit.
+The figures below are from two partial runs of ``make coverage``, so
+neither meets the target. The first was stopped after 83 of the 420 tests
+(all passed), before the drain was changed to range flushes. It ran the
+first 55 top-level tests of the list and 28 bank tests, and no ingress, host
+memory, library, host link, snoop, maintenance or error log unit test. Lines
+and branches were 87.5% and 83.7% of the whole RTL, and 18 cover points were
+not hit.
+
+The second run took the maintenance and error log unit tests of both builds
+and six top-level tests of the small build (``maint_flush_range``,
+``maint_invalidate_range``, ``maint_flush_whole``, ``scrub_tag_patrol``,
+``errlog_data_single`` and ``read_miss_hit``), with two jobs, after the
+maintenance engine's checks were changed (see Verilator and the simulator
+below). All 10 passed under Verilator, and the same 10 pass in the
+simulator. Lines and branches were 87.9% and 81.5% of the whole RTL, and 29
+cover points were not hit. The maintenance engine and the error log reached
+every line and branch.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 28
+   :widths: 12 22 22 22 22
 
    * - Unit (``rtl/``)
-     - Lines covered
-     - Branches covered
+     - Lines, first run
+     - Branches, first run
+     - Lines, second run
+     - Branches, second run
    * - ``bank``
      - 900 of 957 (94.0%)
      - 581 of 628 (92.5%)
+     - 848 of 971 (87.3%)
+     - 524 of 647 (81.0%)
    * - ``errlog``
      - 71 of 80 (88.8%)
      - 39 of 53 (73.6%)
+     - 80 of 80 (100.0%)
+     - 53 of 53 (100.0%)
    * - ``hostmem``
      - 224 of 273 (82.1%)
      - 158 of 216 (73.1%)
+     - 221 of 267 (82.8%)
+     - 150 of 224 (67.0%)
    * - ``ingress``
      - 312 of 312 (100.0%)
      - 307 of 308 (99.7%)
+     - 362 of 362 (100.0%)
+     - 326 of 335 (97.3%)
    * - ``lib``
      - 60 of 62 (96.8%)
      - 65 of 66 (98.5%)
+     - 70 of 72 (97.2%)
+     - 61 of 67 (91.0%)
    * - ``link``
      - 363 of 431 (84.2%)
      - 412 of 512 (80.5%)
+     - 349 of 425 (82.1%)
+     - 388 of 511 (75.9%)
    * - ``maint``
      - 45 of 86 (52.3%)
      - 29 of 68 (42.6%)
+     - 87 of 87 (100.0%)
+     - 74 of 74 (100.0%)
    * - ``regs``
      - 76 of 114 (66.7%)
      - 42 of 70 (60.0%)
+     - 97 of 114 (85.1%)
+     - 60 of 70 (85.7%)
    * - ``snoop``
      - 50 of 85 (58.8%)
      - 49 of 89 (55.1%)
+     - 50 of 85 (58.8%)
+     - 49 of 89 (55.1%)
+   * - ``top``
+     - not counted
+     - not counted
+     - 2 of 2 (100.0%)
+     - 6 of 6 (100.0%)
    * - Whole RTL
      - 2,101 of 2,400 (87.5%)
      - 1,682 of 2,010 (83.7%)
+     - 2,166 of 2,465 (87.9%)
+     - 1,691 of 2,076 (81.5%)
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20
+   :widths: 40 20 20
 
    * - Cover point
-     - Count
+     - First run
+     - Second run
    * - ``cp_data_before_go``
      - 82,358
+     - 104
    * - ``cp_receive_pool_full``
      - 6
+     - 0
    * - ``cp_d2h_credit_stall``
      - 21,856
+     - 0
    * - ``cp_all_trackers_busy``
      - 30
+     - 0
    * - ``cp_wait_buffer_full``
+     - 0
      - 0
    * - ``cp_three_merged_reads``
      - 3,976
+     - 137
    * - ``cp_lookup_after_install``
      - 9
+     - 1
    * - ``cp_same_set_replay``
      - 6,119
+     - 704
    * - ``cp_tag_single_with_younger``
      - 33
+     - 0
    * - ``cp_data_error_clean_replay``
      - 188
+     - 0
    * - ``cp_data_error_dirty_mark``
      - 37
+     - 0
    * - ``cp_partial_write_over_error``
      - 52
+     - 0
    * - ``cp_released_read_replay``
+     - 0
      - 0
    * - ``cp_victim_buffer_full``
      - 5,714
+     - 261
    * - ``cp_pull_before_data``
+     - 0
      - 0
    * - ``cp_line_ram_double_error``
      - 0
+     - 0
    * - ``cp_containment_waiting_beat``
+     - 0
      - 0
    * - ``cp_snoop_after_go``
      - 12
+     - 0
    * - ``cp_snoop_on_write_lock``
      - 21
+     - 0
    * - ``cp_snoop_dropped_lock``
+     - 0
      - 0
    * - ``cp_snoop_go_same_cycle``
      - 0
+     - 0
    * - ``cp_snoop_dirty_victim``
+     - 0
      - 0
    * - ``cp_snoop_clean_notice``
      - 0
+     - 0
    * - ``cp_snoop_device_bias``
      - 6
+     - 0
    * - ``cp_self_snoop_passes``
      - 1
+     - 0
    * - ``cp_self_snoop_fill_in_flight``
      - 2
+     - 0
    * - ``cp_host_memory_reads_limited``
+     - 0
      - 0
    * - ``cp_bias_reads_outstanding``
      - 0
+     - 0
    * - ``cp_flip_hold_in_burst``
+     - 0
      - 0
    * - ``cp_flip_host_read_keep0``
      - 0
+     - 0
    * - ``cp_flip_switch_waits_write``
+     - 0
      - 0
    * - ``cp_flip_prior_victim``
      - 0
+     - 0
    * - ``cp_flip_pinned_lookup``
+     - 0
      - 0
    * - ``cp_scrub_correct``
      - 0
+     - 256
    * - ``cp_maintenance_dirty``
      - 0
+     - 170
 
 
 No exclusion is listed yet, because the run was too short to tell code that
@@ -2698,17 +2772,53 @@ The top level of the large build ran a directed test of 8,572 cycles at 156
 cycles a second with coverage and at 197 without, both compiled at ``-O0``
 on a machine with a load of about ten.
 
-Two areas fail under Verilator alone, and in both the RTL is not at fault:
+``tb_bias`` does not build under Verilator, which refuses the assignment of
+an ``int unsigned`` array to an ``int`` array (lines 953 and 965), so
+``link_bias_large`` and ``link_bias_small`` fail to build. The RTL is not at
+fault there.
 
-- ``maint_large`` and ``maint_small`` stop on ``range_ascends_a`` of the
-  maintenance engine at 615 ns. The property holds in the RTL, and the
-  simulator passes it. Verilator 5.052 fails a property with ``$past`` in
-  any but the first pass of a generate loop when the bench is built with
-  ``--timing``, which a ten-line case repeats. The same case passes when it
-  is driven from C++.
-- ``tb_bias`` does not build under Verilator, which refuses the assignment
-  of an ``int unsigned`` array to an ``int`` array (lines 953 and 965), so
-  ``link_bias_large`` and ``link_bias_small`` fail to build.
+Verilator and the simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``range_ascends_a`` of the maintenance engine used to fire under Verilator on
+range flushes, in ``maint_large``, ``maint_small`` and the top-level tests
+that end with a range flush, while the simulator passed them. A trace of
+``maint_small`` showed the cursor of each bank stepping by one row after
+every range pass it chose, as the RTL intends, and the assertion failing in
+bank 1 at 725 ns. The model that Verilator 5.052 generates keeps one copy of
+the sampled antecedent and of ``$past(row_q)`` for the whole generate loop,
+written from bank 0, so bank 1 was checked against bank 0's row. It does so
+when the property names a signal declared inside the loop. A signal declared
+outside the loop and indexed by the genvar keeps one copy per pass. A
+two-lane case of the first kind fails under Verilator, both with
+``--timing`` and driven from C++, and passes in the simulator, so the
+simulator is right and the RTL was never at fault.
+
+The per-bank checks of the engine that look one cycle back
+(``range_ascends_a``, ``scrub_step_order_a`` and ``pass_stable_a``) now read
+registers of the previous cycle, loaded under the same condition as the
+antecedent, in place of ``$past`` and ``|=>``. ``maint_large`` and
+``maint_small`` pass with them in both tools. We checked that they still
+fail on copies of the engine, each run in both tools:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Fault on the copy
+     - Assertion that fired
+   * - Range cursor never steps
+     - ``range_ascends_a``, at 555 ns
+   * - Range cursor steps in bank 0 only
+     - ``range_ascends_a``, bank 1, at 555 ns
+   * - Scrub set steps by two in bank 1
+     - ``scrub_step_order_a``, bank 1
+   * - Pass reloaded while it waits for ready
+     - ``pass_stable_a``
+
+A new check in a generate loop should index signals declared outside the
+loop, or keep the previous cycle in a register, rather than apply ``$past``
+or ``|=>`` to signals declared in the loop.
 
 What has been run
 -----------------
@@ -2724,7 +2834,8 @@ request as the held write's). Those four pass when run alone on the final
 tree. ``make mutants`` accounted for 55 of 56 rows, and row 33, whose proof
 no longer closes, is waived since. ``.ci/run`` was not run again after
 those changes. ``make model`` ran both models, and ``make synth`` both
-builds. ``make coverage`` ran 83 of the tests before the range-flush drain,
-so its figures above are partial, and it is not part of CI. Not run:
+builds. ``make coverage`` ran twice on subsets, 83 tests before the range-flush
+drain and 10 after the maintenance checks were changed, so its figures above
+are partial, and it is not part of CI. Not run:
 ``make pnr``, a simulation of the synthesized netlist, and a timing of
 ``.ci/run`` on two cores.
