@@ -339,7 +339,8 @@ def run_one(row, timeout):
 
 
 def run(args):
-    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    rows = [row for row in read_table() if (not args.units or row["unit"] in args.units)
+            and (not args.ids or row["id"] in args.ids)]
     if not rows:
         print("no mutants to run")
         return 1
@@ -396,6 +397,7 @@ def main():
     unit_parser.add_argument("--suffix", default="_mutant")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*", default=[])
+    run_parser.add_argument("--ids", nargs="*", default=[], help="ids of rows to run, all rows of the units when empty")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--proof-timeout", type=int, default=1800)
