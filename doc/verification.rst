@@ -2179,15 +2179,55 @@ response-room give-back of a read parked from the data stages) passed them
 too, so ``bank-tag-ecc-large`` and ``bank-ecc-granule-large`` were added to
 them, and each kills its row. Row 83 (the reset of the write-back queue's
 containment latch, inverted) passed the victim buffer tests until
-``link_victim_hbm_queue`` raised containment while a line is shown. The
-table holds 60 rows, 32 in control logic and 28 in data paths, and every
-unit runs in CI.
+``link_victim_hbm_queue`` raised containment while a line is shown. Rows
+58, 59, 67 and 83 left the table later through ``mutate.py prune``, because
+the host memory engine, the bias unit and the victim buffer's read side
+rewrote their lines.
 
 Rows 56 and 71 moved a loop bound past its array. The draw now blanks every
 ``for`` header before it looks for an operator, so a later draw never
 mutates a loop's bounds, and a one-line loop can still draw a fault in its
 body. Rows already in the table keep their text, including row 39. Half of
 each draw is still taken from control logic.
+
+A fifth draw (seed 5) added 16 rows over the modules that the timing and
+admission work changed. It was made in seven groups, so that each row
+names the unit tests that reach its module, and each group is half control
+logic. All four rows of the bank group fell in the line buffers, so the
+bank front has none. ``mutate.py run --ids`` runs the named rows only, and
+these 16 were run alone with two jobs.
+
+====  ===========================  =======  =====================================
+Row   Module                       Kind     Outcome
+====  ===========================  =======  =====================================
+85    ``hdc_xbar``                 data     killed by ``ingress_random_large``
+86    ``hdc_xbar_queue``           control  killed by ``ingress_one_bank_large``
+87    ``hdc_ingress_ar``           data     killed by ``ingress_random_large``
+88    ``hdc_ingress_ar``           control  killed by ``ingress_random_large``
+89    ``hdc_rr_arb_tree``          data     killed by ``hostmem-random-large-s1``
+90    ``hdc_rr_arb``               control  killed by ``lib_flow``
+91    ``hdc_line_buf``             control  killed by ``bank-random-large-s1``
+92    ``hdc_line_buf``             data     killed by ``bank-random-large-s1``
+93    ``hdc_line_buf``             control  killed by ``bank-random-large-s1``
+94    ``hdc_line_buf``             data     killed by ``bank-random-large-s1``
+95    ``hdc_hostmem_trk``          data     killed by ``hostmem-random-large-s1``
+96    ``hdc_hostmem_trk``          control  killed by ``hostmem-backpressure-large``
+97    ``hdc_victim_read``          data     killed by ``link_victim_large``
+98    ``hdc_victim_read``          control  killed by ``link_victim_large``
+99    ``hdc_dmi_return``           data     proved equivalent
+100   ``hdc_dmi_return``           control  killed by ``link_dmi_large``
+====  ===========================  =======  =====================================
+
+Row 89 is a fault of the two-level arbiter, which only the host memory
+engine uses, so ``lib_flow`` does not reach it. Row 96 never sets a
+tracker's performed flag. It passed the host memory engine's random and
+order tests. With read completions held back, a later access of the line
+waits on a tracker that has already performed, and
+``hostmem-backpressure-large`` stops on a hang, so ``mutate.py addtest``
+added that test to the row. The unchanged engine passes it.
+
+The table holds 72 rows, 38 in control logic and 34 in data paths, and
+every unit runs in CI.
 
 Row 32 (the fatal flag of a tag row with one bad way) passed the bank's
 random tests and is killed by ``top_tag_uncorrectable_small``, which
@@ -2214,6 +2254,12 @@ random tests and is killed by ``top_tag_uncorrectable_small``, which
   of ``read_grant``. ``dv/mutants/equiv/snoop_data_equiv.sh`` proves the
   snoop data buffer against its mutant in both builds in the same way, with
   every register equal as the invariant.
+- Row 99 reads the device memory interface's address RAM on every cycle
+  out of reset, instead of only after a return RAM read. The error report
+  takes the RAM's output only in the cycle after such a read, so the extra
+  reads are never seen. ``dv/mutants/equiv/dmi_return_equiv.sh`` proves the
+  return path against its mutant in the small build in the same way, with
+  every register equal as the invariant.
 
 Both proofs run SymbiYosys with bitwuzla. Row 33 took 3 minutes on the earlier wait buffer, and row 39
 took 7 minutes in the large build and 2 in the small one, on a machine
@@ -2237,6 +2283,18 @@ set bit 4 of the picked slot in the small build, where the value is 16. The
 row is therefore equivalent under the language's rules, but a synthesis
 tool that takes the x as 1 would build a different small block.
 
+The proof of row 99 runs on the small build, with two banks and four
+readers. The return RAM and the line encoder and decoder are boxes as for
+row 39. The address RAM is what the row changes, so the proof replaces it
+by a model whose read data is free in each copy and whose pins it can name.
+The two copies' read data is taken as equal only after an edge at which both
+read the same row, which is all that a RAM promises when both copies write
+the same rows, and the proof asserts that every error report follows such
+an edge. To check that these assumptions leave the proof something to
+prove, we ran it on two copies that differ at the outputs, one with the
+address RAM's read enable tied low and one with row 100's fault, and both
+failed. The small build took 3 minutes.
+
 ``make mutants`` decides every row that survives its tests by the script
 that ``dv/mutants/equiv/proofs.tsv`` names for it, run in the same make
 call with a limit of 30 minutes. The row counts only when the script exits
@@ -2245,6 +2303,8 @@ survivor without a proof counts only when its note says it is waived, and
 the run fails when more than two rows are waived.
 
 In the last run of ``.ci/run`` the other 54 rows were killed by their tests.
+Of the 16 rows of the fifth draw, run alone since, 15 are killed by their
+tests and row 99 is proved by its script.
 
 Planned tests
 -------------
