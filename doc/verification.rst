@@ -2293,7 +2293,9 @@ the same rows, and the proof asserts that every error report follows such
 an edge. To check that these assumptions leave the proof something to
 prove, we ran it on two copies that differ at the outputs, one with the
 address RAM's read enable tied low and one with row 100's fault, and both
-failed. The small build took 3 minutes.
+failed. The small build took 3 minutes. The large build passed the same
+proof in 14 minutes when we ran it by hand, and the script leaves it out to
+keep CI short.
 
 ``make mutants`` decides every row that survives its tests by the script
 that ``dv/mutants/equiv/proofs.tsv`` names for it, run in the same make
