@@ -63,6 +63,7 @@ module hdc_rob
   // ready out of the pick. One entry more than the buffer read latency
   // keeps a line per cycle.
   localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned IDS = 1 << AXI_ID_W;
 
   // Poison is the 65th data bit of granule 0's code
   typedef struct packed {
@@ -85,9 +86,15 @@ module hdc_rob
   line_addr_t              line_q                                                  [SLOTS];
   beat_plan_t              plan_q                                                  [SLOTS];
   logic       [ SLOTS-1:0] head;
+  logic       [ SLOTS-1:0] stay_head;
+  logic       [ SLOTS-1:0] second;
   axi_id_t                 entry_id                                                [SLOTS];
   logic       [ SLOTS-1:0] ready;
   logic       [ SLOTS-1:0] grant;
+  logic       [   IDS-1:0] id_ready;
+  logic       [   IDS-1:0] id_grant;
+  axi_id_t                 grant_id;
+  logic       [ SLOTS-1:0] id_head;  // head of the granted ID
   logic       [SLOT_W-1:0] pick_slot;
   logic       [SLOT_W-1:0] pick_slot_q;
   logic                    pick;
@@ -106,13 +113,16 @@ module hdc_rob
   line_addr_t              stage_line_q;
   axi_id_t                 stage_id_q;
   beat_plan_t              stage_plan_q;
-  logic       [ SLOTS-1:0] stage_onehot;
+  logic       [ SLOTS-1:0] stage_onehot_q;
+  logic       [ SLOTS-1:0] free_onehot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
+      stage_valid_q  <= 1'b0;
+      stage_onehot_q <= '0;
     end else begin
-      stage_valid_q <= open_i;
+      stage_valid_q  <= open_i;
+      stage_onehot_q <= open_i ? free_onehot_q : '0;
     end
   end
 
@@ -123,12 +133,12 @@ module hdc_rob
     stage_plan_q <= open_plan_i;
   end
 
-  assign stage_onehot = stage_valid_q ? (SLOTS'(1) << stage_slot_q) : '0;
-
   // FREE SLOT
   // The slot for the next open is chosen a cycle ahead from the busy flops,
   // leaving out the staged slot and the slot being opened, so the open sees
-  // a register. A slot freed in this cycle is offered from the next one.
+  // a register. A slot freed in this cycle is offered from the next one. The
+  // offered and staged slots are also kept one-hot, so that no slot index is
+  // decoded in front of the search.
   logic [SLOT_W-1:0] free_slot_q;
   logic              free_valid_q;
   logic [ SLOTS-1:0] held_busy;
@@ -136,8 +146,8 @@ module hdc_rob
   logic [SLOT_W-1:0] first_free;
   logic [SLOT_W-1:0] second_free;
 
-  assign held_busy  = busy_q | stage_onehot;
-  assign taken_busy = held_busy | (SLOTS'(1) << free_slot_q);
+  assign held_busy  = busy_q | stage_onehot_q;
+  assign taken_busy = held_busy | free_onehot_q;
 
   // Lowest free slot by a tree, so the choice is log-deep in the slots
   typedef logic [SLOTS-1:0] index_mask_t;
@@ -149,14 +159,17 @@ module hdc_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_slot_q  <= '0;
-      free_valid_q <= 1'b1;
+      free_slot_q   <= '0;
+      free_onehot_q <= SLOTS'(1);
+      free_valid_q  <= 1'b1;
     end else if (open_i) begin
-      free_slot_q  <= second_free;
-      free_valid_q <= !(&taken_busy);
+      free_slot_q   <= second_free;
+      free_onehot_q <= SLOTS'(1) << second_free;
+      free_valid_q  <= !(&taken_busy);
     end else begin
-      free_slot_q  <= first_free;
-      free_valid_q <= !(&held_busy);
+      free_slot_q   <= first_free;
+      free_onehot_q <= SLOTS'(1) << first_free;
+      free_valid_q  <= !(&held_busy);
     end
   end
 
@@ -192,7 +205,7 @@ module hdc_rob
       filled_q <= '0;
     end else begin
       for (int slot = 0; slot < int'(SLOTS); slot++) begin
-        if (stage_onehot[slot]) begin
+        if (stage_onehot_q[slot]) begin
           busy_q[slot]   <= 1'b1;
           filled_q[slot] <= 1'b0;
         end else begin
@@ -221,7 +234,7 @@ module hdc_rob
     end
   end
 
-  hdc_order_list #(
+  hdc_rob_order #(
       .ENTRIES(SLOTS),
       .IDS    (1 << AXI_ID_W)
   ) u_order (
@@ -231,11 +244,13 @@ module hdc_rob
       .push_id_i      (stage_id_q),
       .push_entry_i   (stage_slot_q),
       .pop_i          (pick),
+      .pop_ids_i      (id_grant),
       .pop_entry_i    (pick_slot),
-      .pop_onehot_i   (grant),
       .alt_pop_i      (bypass_q),
       .alt_pop_entry_i(bypass_slot_q),
       .head_o         (head),
+      .stay_head_o    (stay_head),
+      .second_o       (second),
       .entry_id_o     (entry_id)
   );
 
@@ -252,18 +267,6 @@ module hdc_rob
       .check_o (fill_entry.check)
   );
 
-  // The read address is encoded from the grant apart from the pick index,
-  // which gives the macro pins a net of their own, off the index that every
-  // slot compares.
-  logic [SLOT_W-1:0] read_slot;
-
-  always_comb begin
-    read_slot = '0;
-    for (int slot = 0; slot < int'(SLOTS); slot++) begin
-      read_slot = read_slot | (grant[slot] ? SLOT_W'(slot) : '0);
-    end
-  end
-
   // Bypassed lines are written too; the slot is free by then and the row is dead
   hdc_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -271,7 +274,7 @@ module hdc_rob
   ) u_buffer (
       .clk_i  (clk_i),
       .re_i   (pick),
-      .raddr_i(read_slot),
+      .raddr_i(pick_slot),
       .rdata_o(read_entry),
       .we_i   (fill_i),
       .waddr_i(fill_slot_i),
@@ -304,20 +307,73 @@ module hdc_rob
   assign ready    = filled_q & head & busy_q;
   assign r_idle   = !queue_valid && !read_valid_q && !beat_busy_q && r_load;
   assign credit   = (int'(queue_count) + int'(read_valid_q)) < int'(QUEUE_DEPTH);
-  assign pick     = (|ready) && credit;
+  assign pick     = (|id_ready) && credit;
   assign bypass   = early_i && head[early_slot_i] && r_idle && !pick;
   assign bypassed = fill_i && bypass_q;
 
+  // READY IDS
+  // The arbiter takes turns among IDs, not slots, and reads one flop per ID
+  // that says its head has data. Each flop is worked out a cycle ahead for
+  // both outcomes of the pick (the head stays, or the second entry takes its
+  // place), and the grant only selects, so the order list and the arbiter
+  // stay out of each other's cycle.
+  logic [SLOTS-1:0] fill_onehot;
+  logic [SLOTS-1:0] filled_next;
+  logic [SLOTS-1:0] kept_busy;
+  logic [SLOTS-1:0] stay_ready;
+  logic [SLOTS-1:0] second_ready;
+  logic [  IDS-1:0] id_stay;
+  logic [  IDS-1:0] id_second;
+  logic [  IDS-1:0] id_ready_q;
+
+  assign fill_onehot  = fill_i ? (SLOTS'(1) << fill_slot_i) : '0;
+  assign filled_next  = (filled_q | fill_onehot) & ~stage_onehot_q;
+  assign kept_busy    = (busy_q & ~(bypassed ? fill_onehot : '0)) | stage_onehot_q;
+  assign stay_ready   = stay_head & filled_next & kept_busy;
+  assign second_ready = second & filled_next & kept_busy;
+
+  for (genvar id = 0; id < IDS; id++) begin : gen_id_ready
+    logic [SLOTS-1:0] of_id;
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
+      assign of_id[slot] = entry_id[slot] == axi_id_t'(id);
+    end
+    assign id_stay[id]   = |(stay_ready & of_id);
+    assign id_second[id] = |(second_ready & of_id);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_ready_q <= '0;
+    end else begin
+      for (int id = 0; id < int'(IDS); id++) begin
+        id_ready_q[id] <= (pick && id_grant[id]) ? id_second[id] : id_stay[id];
+      end
+    end
+  end
+
+  assign id_ready = id_ready_q;
+
   hdc_ingress_arb #(
-      .N(SLOTS)
+      .N(IDS)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (ready),
-      .gnt_o      (grant),
-      .gnt_index_o(pick_slot),
+      .req_i      (id_ready),
+      .gnt_o      (id_grant),
+      .gnt_index_o(grant_id),
       .advance_i  (pick)
   );
+
+  // An ID has one head, so the granted ID selects its slot. The buffer reads
+  // only on a pick, so its address and the registered slot need no gating.
+  always_comb begin
+    pick_slot = '0;
+    for (int slot = 0; slot < int'(SLOTS); slot++) begin
+      id_head[slot] = head[slot] && id_grant[entry_id[slot]];
+      grant[slot]   = pick && id_head[slot];
+      pick_slot     = pick_slot | (id_head[slot] ? SLOT_W'(slot) : '0);
+    end
+  end
 
 
   // READ AND CORRECTION
@@ -510,11 +566,26 @@ module hdc_rob
   // CHECKS
   `HDC_ASSERT(open_free_a, open_i |-> slot_free_o)
   `HDC_ASSERT(free_slot_a, free_valid_q |-> !held_busy[free_slot_q])
+  `HDC_ASSERT(free_onehot_a, free_onehot_q == (SLOTS'(1) << free_slot_q))
+  `HDC_ASSERT(stage_onehot_a, stage_onehot_q == (stage_valid_q ? (SLOTS'(1) << stage_slot_q) : '0))
   `HDC_ASSERT(fill_pending_a, fill_i |-> (busy_q[fill_slot_i] && !filled_q[fill_slot_i]))
   `HDC_ASSERT(fill_staged_a, fill_i |-> !(stage_valid_q && (fill_slot_i == stage_slot_q)))
   `HDC_ASSERT(queue_room_a, read_valid_q |-> queue_ready)
   `HDC_ASSERT(grant_onehot_a, $onehot0(grant))
   `HDC_ASSERT(grant_ready_a, (grant & ~ready) == '0)
+  `HDC_ASSERT(grant_given_a, pick |-> $onehot(grant))
+  `HDC_ASSERT(grant_slot_a, pick |-> grant[pick_slot])
+  `HDC_ASSERT(grant_id_a, pick |-> (entry_id[pick_slot] == grant_id))
+
+  logic [IDS-1:0] id_ready_reference;
+  always_comb begin
+    id_ready_reference = '0;
+    for (int slot = 0; slot < int'(SLOTS); slot++) begin
+      if (ready[slot]) id_ready_reference[entry_id[slot]] = 1'b1;
+    end
+  end
+  `HDC_ASSERT(id_ready_a, id_ready_q == id_ready_reference)
+  `HDC_ASSERT(head_busy_a, ((head | second) & ~busy_q) == '0)
   `HDC_ASSERT(bypass_alone_a, !(bypass && pick))
   `HDC_ASSERT(bypass_fill_a, bypass_q |-> (fill_i && (fill_slot_i == bypass_slot_q)))
   `HDC_ASSERT(bypass_pending_a, bypass |-> (busy_q[early_slot_i] && !filled_q[early_slot_i]))
@@ -524,6 +595,7 @@ module hdc_rob
   `HDC_COVER(bypass_after_bypass_c, bypass && bypass_q)
   `HDC_COVER(bypass_multi_beat_c, bypass && (source.plan.beats_m1 != '0))
   `HDC_COVER(buffer_read_c, pick)
+  `HDC_COVER(full_c, !slot_free_o && pick)
   `HDC_ASSERT_INIT(slot_width_a, SLOT_W <= ROB_SLOT_W)
   `HDC_ASSERT_INIT(bus_width_a, CHUNKS * BUS_BYTES == LINE_BYTES)
 
