@@ -13,7 +13,8 @@ INGRESS_TESTS := ingress_random_large ingress_random_small ingress_reset_large i
 	ingress_hold_large ingress_hold_small ingress_poison_large ingress_poison_small \
 	ingress_bank_block_large ingress_bank_block_small ingress_id_order_large ingress_id_order_small \
 	ingress_raw_block_large ingress_raw_block_small \
-	ingress_ar_rate_large ingress_ar_rate_small ingress_one_bank_large ingress_one_bank_small
+	ingress_ar_rate_large ingress_ar_rate_small ingress_one_bank_large ingress_one_bank_small \
+	ingress_rob_order_large ingress_rob_order_small
 TESTS += $(INGRESS_TESTS)
 
 # One simulator build per build of the design, shared by its tests. Tests run
@@ -65,3 +66,5 @@ $(eval $(call INGRESS_TEST,ingress_ar_rate_large,large,ar_rate,59))
 $(eval $(call INGRESS_TEST,ingress_ar_rate_small,small,ar_rate,60))
 $(eval $(call INGRESS_TEST,ingress_one_bank_large,large,one_bank,61))
 $(eval $(call INGRESS_TEST,ingress_one_bank_small,small,one_bank,62))
+$(eval $(call INGRESS_TEST,ingress_rob_order_large,large,rob_order,63))
+$(eval $(call INGRESS_TEST,ingress_rob_order_small,small,rob_order,64))

@@ -98,6 +98,12 @@ module tb_ingress
     output logic [      PORTS-1:0][RD_SLOTS-1:0] rd_busy_o,
     output logic [      PORTS-1:0][WR_SLOTS-1:0] wr_busy_o,
 
+    // Reorder buffer of port 0, for its hazard tests
+    output logic rob_full_o,
+    output logic rob_refill_o,       // push to an ID in the cycle its last line is picked
+    output logic rob_second_fill_o,  // fill of the line behind the picked head of its ID
+    output logic rob_two_pops_o,     // a pick and a bypassed line leave their lists together
+
     output logic [PORTS-1:0]                  err_valid_o,
     output logic [PORTS-1:0][            1:0] err_cls_o,
     output logic [PORTS-1:0][            3:0] err_src_o,
@@ -257,5 +263,24 @@ module tb_ingress
     assign bank_wdata_mask_o[bank] = bank_wdata[bank].mask;
     assign bank_wdata_data_o[bank] = bank_wdata[bank].data;
   end
+
+  // REORDER BUFFER PROBES
+  // Read from inside port 0, so the tests can tell that their hazards occurred
+  logic rob_pick;
+  logic rob_fill;
+  logic [ROB_SLOT_W-1:0] rob_fill_slot;
+
+  assign rob_pick = gen_port[0].u_ingress.u_rob.pick;
+  assign rob_fill = gen_port[0].u_ingress.u_rob.fill_i;
+  assign rob_fill_slot = gen_port[0].u_ingress.u_rob.fill_slot_i;
+
+  assign rob_full_o = !gen_port[0].u_ingress.u_rob.slot_free_o;
+  assign rob_refill_o = gen_port[0].u_ingress.u_rob.u_order.push_i && rob_pick
+      && gen_port[0].u_ingress.u_rob.u_order.push_live
+      && gen_port[0].u_ingress.u_rob.u_order.pop_ids_i[gen_port[0].u_ingress.u_rob.u_order.push_id_i]
+      && gen_port[0].u_ingress.u_rob.u_order.head_q[gen_port[0].u_ingress.u_rob.u_order.push_tail];
+  assign rob_second_fill_o = rob_fill && rob_pick && gen_port[0].u_ingress.u_rob.second[rob_fill_slot]
+      && gen_port[0].u_ingress.u_rob.id_grant[gen_port[0].u_ingress.u_rob.entry_id[rob_fill_slot]];
+  assign rob_two_pops_o = rob_pick && gen_port[0].u_ingress.u_rob.bypass_q;
 
 endmodule

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -1224,6 +1225,71 @@ int test_ar_rate(Bench& bench) {
   return finish(bench, "ingress_ar_rate");
 }
 
+// REORDER BUFFER
+// One-line reads of port 0 with random bank delays, so lines return out of
+// order and queue behind the heads of their IDs. A phase with R mostly
+// stalled fills the buffer, and phases with R free stream it out with many
+// IDs and then with two. R order per ID and the data are checked by the
+// master and the model. The test also counts, inside the buffer, the cases
+// that the ready flags of the IDs must get right a cycle ahead.
+int test_rob_order(Bench& bench) {
+  bench.reset(3, 3);
+  for (auto& bank : bench.banks) {
+    bank->knobs.min_delay = 3;
+    bank->knobs.max_delay = 40;
+    bank->knobs.long_delay = 0.02;
+    bank->knobs.long_cycles = 150;
+    bank->knobs.req_stall = 0;
+  }
+
+  struct Phase {
+    double r_stall, addr_idle;
+    unsigned ids, reads, max_delay;
+  };
+  const Phase phases[] = {{0.9, 0.0, kIds, 300, 40}, {0.0, 0.0, kIds, 400, 40}, {0.0, 0.0, 2, 400, 40},
+                          {0.5, 0.0, 3, 300, 40},    {0.3, 0.5, 4, 800, 8},     {0.6, 0.3, 2, 800, 8},
+                          {0.0, 0.6, 8, 800, 12}};
+
+  uint64_t full = 0, refill = 0, second_fill = 0, two_pops = 0;
+  size_t most_outstanding = 0;
+  std::vector<AxiTxnPtr> reads;
+  for (const Phase& phase : phases) {
+    if (bench.chk.stop()) break;
+    bench.masters[0]->knobs.r_stall = phase.r_stall;
+    bench.masters[0]->knobs.addr_idle = phase.addr_idle;
+    for (auto& bank : bench.banks) bank->knobs.max_delay = phase.max_delay;
+    for (unsigned i = 0; i < phase.reads; i++) {
+      uint64_t line = bench.rng.below(kRegionBytes / kLineBytes);
+      reads.push_back(line_read(0, unsigned(bench.rng.below(phase.ids)), line));
+      bench.masters[0]->push(reads.back());
+    }
+    uint64_t end = bench.chk.cycle + 200000;
+    while (!bench.idle() && bench.chk.cycle < end && !bench.chk.stop() && !bench.stalled) {
+      bench.cycle();
+      full += bench.top->rob_full_o;
+      refill += bench.top->rob_refill_o;
+      second_fill += bench.top->rob_second_fill_o;
+      two_pops += bench.top->rob_two_pops_o;
+      most_outstanding = std::max(most_outstanding, bench.masters[0]->reads_in_flight());
+    }
+    bench.run_until_idle(1000);
+  }
+
+  unsigned done = 0;
+  for (auto& txn : reads) done += txn->done;
+  printf("%zu reads, %u done, at most %zu outstanding; cycles with the buffer full %llu, refilled IDs %llu, "
+         "fills of the next line of the picked ID %llu, picks beside a bypassed line %llu\n",
+         reads.size(), done, most_outstanding, (unsigned long long)full, (unsigned long long)refill,
+         (unsigned long long)second_fill, (unsigned long long)two_pops);
+  bench.chk.check(done == reads.size(), "%u of %zu reads completed", done, reads.size());
+  bench.chk.check(full > 0, "the reorder buffer never filled");
+  bench.chk.check(refill > 0, "no ID took a line in the cycle its last line was picked");
+  bench.chk.check(second_fill > 0, "no line was filled in the cycle the line ahead of it was picked");
+  bench.chk.check(two_pops > 0, "no pick happened beside a bypassed line leaving its list");
+  bench.check_image();
+  return finish(bench, "ingress_rob_order");
+}
+
 // One port streams reads and writes to one bank whose ready is low half of
 // the time, so the bank's list often holds one node as the next arrives
 int test_one_bank(Bench& bench, unsigned bursts) {
@@ -1279,6 +1345,7 @@ int main(int argc, char** argv) {
   if (test == "raw_block") return test_raw_block(bench);
   if (test == "ar_rate") return test_ar_rate(bench);
   if (test == "one_bank") return test_one_bank(bench, bursts);
+  if (test == "rob_order") return test_rob_order(bench);
   printf("FAIL unknown test %s\n", test.c_str());
   return 1;
 }
