@@ -181,15 +181,17 @@ updated a cycle or more behind the handshakes:
 - A read's slot state (busy, line, plan and ID) is written a cycle after
   issue. In that cycle the write-after-read check compares the staged line
   as well, and the reorder slot of the next read is chosen a cycle ahead by
-  a tree over the busy flops. The busy bitmap on the port output shows the
-  read from the second cycle after its issue on.
+  a tree over the busy flops. The offered slot and the staged slot are also
+  held one-hot, so no slot index is decoded in front of that tree. The busy
+  bitmap on the port output shows the read from the second cycle after its
+  issue on.
 - The lines of every read burst (its span for the ordering checks) are known
   from the second cycle after its handshake. Until then a check against that
   burst compares only the page.
-- The reorder buffer picks a buffered line that heads its ID with a
-  round-robin arbiter that does not look at the fill of the same cycle. The
-  output queue behind the buffer holds three lines, so one line per cycle
-  leaves without R ready in the pick.
+- The reorder buffer picks among IDs rather than slots. A round-robin
+  arbiter over the 16 IDs reads one ready flop per ID, and the granted ID
+  selects its head slot. The output queue behind the buffer holds three
+  lines, so one line per cycle leaves without R ready in the pick.
 - The write line buffer keeps the heads of its gather and issue orders in
   registers. The buffer row of the line being gathered is written with
   every W beat, and the line can be issued from the cycle after its last
@@ -209,6 +211,29 @@ it frees the slot and pops the ID order. A line that misses the early path
 goes through the buffer. We do not let the registered copy bypass as well,
 because a stream of one ID would then alternate between the two paths and
 leave at one line every other cycle.
+
+The order list of the reorder buffer keeps the busy slots of each ID in
+issue order. Every slot points back at the slot ahead of it, and a head bit
+marks the oldest slot of each ID. A slot whose back pointer names a head is
+second in its list, which is known from flops before the pick. When an ID
+is picked, the granted ID alone selects its second slot as the new head, so
+no slot index is encoded or compared on the way from the arbiter to the head
+bits. The ready flop of each ID is worked out a cycle ahead for both
+outcomes of the pick, the head staying or the second slot taking its place,
+from the data flags and the fill of that cycle, and the grant only chooses
+between the two. The next line of a picked ID can therefore be picked in
+the following cycle, as before. The look-ahead has to be right in these
+cases, which ``ingress_rob_order`` counts and requires:
+
+- an ID receives a new line in the cycle its only line is picked, and the
+  new line becomes head,
+- the line behind the picked one is filled in the pick cycle,
+- a pick of one ID and a bypassed line of another leave their lists
+  together,
+- the buffer is full, with lines of many IDs and of few IDs interleaved.
+
+An assertion compares every ready flop with the flags of its head slot in
+every cycle.
 
 Bank queues
 -----------
