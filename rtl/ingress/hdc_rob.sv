@@ -96,6 +96,7 @@ module hdc_rob
   axi_id_t                 grant_id;
   logic       [ SLOTS-1:0] id_head;  // head of the granted ID
   logic       [SLOT_W-1:0] pick_slot;
+  logic       [SLOT_W-1:0] grant_slot;
   logic       [SLOT_W-1:0] pick_slot_q;
   logic                    pick;
   logic                    bypass;  // fill of the next cycle straight to R
@@ -365,13 +366,17 @@ module hdc_rob
   );
 
   // An ID has one head, so the granted ID selects its slot. The buffer reads
-  // only on a pick, so its address and the registered slot need no gating.
+  // only on a pick, so its address needs no gating. The registered slot is
+  // encoded from the gated grant instead, which leaves the address pins of
+  // the buffer a net of their own.
   always_comb begin
-    pick_slot = '0;
+    pick_slot  = '0;
+    grant_slot = '0;
     for (int slot = 0; slot < int'(SLOTS); slot++) begin
       id_head[slot] = head[slot] && id_grant[entry_id[slot]];
       grant[slot]   = pick && id_head[slot];
       pick_slot     = pick_slot | (id_head[slot] ? SLOT_W'(slot) : '0);
+      grant_slot    = grant_slot | (grant[slot] ? SLOT_W'(slot) : '0);
     end
   end
 
@@ -399,7 +404,7 @@ module hdc_rob
   // to the buffer data. A freed slot is written again two cycles after its
   // pick at the earliest, through the open stage.
   always_ff @(posedge clk_i) begin
-    pick_slot_q <= pick_slot;
+    pick_slot_q <= grant_slot;
   end
 
   assign read_id   = entry_id[pick_slot_q];
@@ -574,7 +579,7 @@ module hdc_rob
   `HDC_ASSERT(grant_onehot_a, $onehot0(grant))
   `HDC_ASSERT(grant_ready_a, (grant & ~ready) == '0)
   `HDC_ASSERT(grant_given_a, pick |-> $onehot(grant))
-  `HDC_ASSERT(grant_slot_a, pick |-> grant[pick_slot])
+  `HDC_ASSERT(grant_slot_a, pick |-> (grant[pick_slot] && (grant_slot == pick_slot)))
   `HDC_ASSERT(grant_id_a, pick |-> (entry_id[pick_slot] == grant_id))
 
   logic [IDS-1:0] id_ready_reference;
