@@ -1774,10 +1774,11 @@ Formal proofs
 -------------
 
 ``make formal`` proves the protocol rules that stage 5, the trackers and the
-snoop engine implement, with SymbiYosys reading the RTL through
-``read_slang``. The units are built at the formal configuration of the
-configuration package (``CFG_FORMAL``): four trackers in a bank, two sets in a
-bank, two banks, two ways and four snoop slots. No shipped build uses it.
+snoop engine implement, and checks one whole bank for a snoop parked on a
+dropped write lock, with SymbiYosys reading the RTL through ``read_slang``.
+The units are built at the formal configuration of the configuration
+package (``CFG_FORMAL``): four trackers in a bank, two sets in a bank, two
+banks, two ways and four snoop slots. No shipped build uses it.
 
 Each unit sits in a wrapper (``dv/formal/hdc_*_formal.sv``) whose neighbours
 are free inputs, constrained by assumptions written beside the properties.
@@ -1790,6 +1791,17 @@ wrappers also hold invariants (``inv_*``) that tie the helper state to the
 units' registers and queues, which make the induction close at depth 2. They
 are proved with the rules. Stage 5 is combinational and is proved over free
 inputs in one step.
+
+The lock-drop run (``lockdrop-bmc``) needs a whole bank, because its argument
+spans the tag stages, stage 5, the data stages and the tracker slice. The
+bank is built at ``CFG_FORMAL`` with 34 tag bits instead of 40, because the
+tag word holds no more. The tag RAM and the data array are cut, so every tag
+row and every data syndrome the bank reads is free. Lines that differ only
+above the 34 bits share a tag, which takes no case away. The prover's reader
+has no ``$onehot``, so make gives it a copy of the tag pipeline with
+``$countones`` in its place.
+The wrapper reads the stage-5 snoop answers, the cancel of the data stages
+and the trackers' registers through hierarchical names.
 
 Every property is also written as a concurrent assertion in bind modules
 (``dv/formal/*_sva.sv``, listed in ``dv/formal/sva.f``). They are bound into
@@ -1841,6 +1853,10 @@ Constraints
        times and releases are free.
    * - Stage 5, for its own proof
      - A lookup names an existing victim entry. Every other input is free.
+   * - Everything around the bank, for the lock-drop run
+     - The host memory engine unlocks only a busy self-snoop tracker. Every
+       other input is free, as are the tag rows and data syndromes of the
+       cut RAMs.
 
 Results
 ~~~~~~~
@@ -1905,6 +1921,10 @@ Results
      - ``hp_t_10_wake``, ``hp_t_10_stay_parked``
      - Snoop engine
      - Proved by induction (depth 2)
+   * - HP-T-10, HP-X-10
+     - ``hp_x_10_lock_drop_unparked``
+     - Bank
+     - Bounded at depth 20, held
    * - HP-T-10
      - ``hp_t_10_wait_not_early_a``
      - Bank
@@ -2072,12 +2092,34 @@ Findings
   same amount, which bears on the 64-cycle bound of parked snoops. The run is
   listed in ``dv/formal/known_failures.txt`` and does not fail
   ``make formal``.
-- A snoop parked on a write lock that is dropped after a data error, the case
-  of ``bank-snoop-parked-lock-drop``, needs the whole bank and is not proved.
-  The assertion ``hp_x_10_lock_drop_unparked_a`` is bound into every bank
-  and follows each stage-5 WAIT on a write lock until the lock's release
-  pulse. It never fired in the bank and top-level runs below, and the test
-  stays a known failure.
+- No snoop is parked on a partial write's lock when the write drops it after
+  a data error (``hp_x_10_lock_drop_unparked``, the case of
+  ``bank-snoop-parked-lock-drop``). This holds in every run of the whole bank
+  up to depth 20. The data stages never stall, so the lock is dropped
+  exactly two cycles after stage 5 takes it, and the tracker is busy only in
+  those two cycles. A snoop looks trackers up in stage 3, so one that finds
+  the lock reaches stage 5 after the drop, when the tracker is free and the
+  answer is no WAIT. The snoops that reach stage 5 while the lock is held
+  looked up before it was taken, and the lock replays them as well. With
+  that replay removed from a copy of stage 5, the run still holds to depth
+  20, so the lookup timing alone keeps the case away. The property follows
+  each park until its lock ends, because a freed tracker can be taken again
+  before its release pulse. The bound assertion
+  ``hp_x_10_lock_drop_unparked_a`` still follows a park to the pulse.
+- The covers of ``lockdrop-cover`` (run by hand, 9 min with its traces)
+  show that the lock-drop run is not vacuous. They reach a dropped lock at
+  step 10, a snoop that found the lock in its lookup and was replayed at
+  step 11, and a WAIT on a write lock at step 13. Depth 20 thus checks
+  every drop that follows up to ten cycles of other traffic. States that need more traffic
+  ahead of the lock are not covered, which is why the result is bounded and
+  the test stays a known failure.
+- The lock-drop property does not close by induction. At depth 8 the
+  induction step starts from states that no run reaches. We tried
+  invariants that tie the old-line read in the data stages to its write
+  lock and to the replay flags of the tag stages, and left them out of the
+  wrapper, because the one that ties the read in the second data stage to
+  a busy write lock failed in a reachable trace at step 10, the cycle of
+  the cancel. That failure is not yet explained.
 - The progress bound of HP-T-08 for snoops (``hp_t_08_answer_bound``, 64
   cycles from arrival to the last message) does not close by induction and
   is far deeper than a bounded run can reach here, so it is not part of
@@ -2119,12 +2161,18 @@ Runs
      - Bounded, depth 16
      - 4
      - Failed at step 12, known
+   * - ``lockdrop-bmc``
+     - Whole bank, 4 trackers, 2 sets
+     - Bounded, depth 20
+     - 1
+     - Held
 
 The assertion counts hold every loop instance and the invariants. The proved
-runs use k-induction in the SMT engine with Bitwuzla. The four runs take
-1 min 39 s of wall time under ``make -j2 formal`` (1 min 41 s of processor
-time) on a shared 8-core machine under a load of about 13, and 3 min 25 s
-under a load of about 20. Each run has a time-out of 600 s in its
+runs use k-induction in the SMT engine with Bitwuzla. The four runs
+without the bank took 1 min 39 s of wall time under ``make -j2 formal``
+(1 min 41 s of processor time) on a shared 8-core machine under a load of
+about 13, and 3 min 25 s under a load of about 20. With ``lockdrop-bmc``
+(114 s on its own) the five runs took 2 min 56 s under a load of about 15. Each run has a time-out of 600 s in its
 configuration and 900 s in make, and ``formal_report.py`` fails
 ``make formal`` unless every run's status file reads PASS, or FAIL for a run
 on the known list.

@@ -1,10 +1,12 @@
-# Proofs of stage 5, the trackers and the snoop engine at four trackers and two sets.
+# Proofs of stage 5, the trackers, the snoop engine and one bank at four trackers and two sets.
 
 SBY ?= sby
 FORMAL_BUILD := $(BUILD_DIR)/formal
 # Unit and task of each run
-FORMAL_RUNS := stage5-prove tracker-prove snoop-prove tracker-release
+FORMAL_RUNS := stage5-prove tracker-prove snoop-prove tracker-release lockdrop-bmc
 FORMAL_KNOWN := dv/formal/known_failures.txt
+# Reach checks of the bank proof, run by hand and left out of make formal
+FORMAL_COVERS := lockdrop-cover
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_RUNS))
@@ -12,10 +14,21 @@ formal: $(addprefix formal-,$(FORMAL_RUNS))
 
 # A run that fails still leaves its status for the report, which decides.
 # The prover's ABC stalls under a long TMPDIR, so it gets a short one.
-.PHONY: $(addprefix formal-,$(FORMAL_RUNS))
-$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
+.PHONY: $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_COVERS))
+$(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_COVERS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	rm -rf $(FORMAL_BUILD)/$*
 	-TMPDIR=/tmp timeout 900 $(SBY) -f dv/formal/hdc_$(word 1,$(subst -, ,$*))_formal.sby \
 		-d $(FORMAL_BUILD)/$* $(word 2,$(subst -, ,$*)) > $(FORMAL_BUILD)/$*.txt 2>&1
 	@tail -n 1 $(FORMAL_BUILD)/$*.txt
+
+# The prover's reader has no $onehot, so the bank proof reads the tag pipeline
+# from a copy that counts ones instead.
+LOCKDROP_SRC := $(FORMAL_BUILD)/lockdrop-src
+
+formal-lockdrop-bmc formal-lockdrop-cover: $(LOCKDROP_SRC)/hdc_tag_pipe.sv
+
+$(LOCKDROP_SRC)/hdc_tag_pipe.sv: rtl/bank/hdc_tag_pipe.sv
+	@mkdir -p $(@D)
+	sed -E 's/\$$onehot\(([^()]+)\)/($$countones(\1) == 1)/g' $< > $@
+	! grep -n '\$$onehot(' $@
