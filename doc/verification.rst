@@ -1924,7 +1924,7 @@ Results
    * - HP-T-10, HP-X-10
      - ``hp_x_10_lock_drop_unparked``
      - Bank
-     - Bounded at depth 20, held
+     - Bounded at depth 20, held, open doubt (see Findings)
    * - HP-T-10
      - ``hp_t_10_wait_not_early_a``
      - Bank
@@ -2118,8 +2118,16 @@ Findings
   invariants that tie the old-line read in the data stages to its write
   lock and to the replay flags of the tag stages, and left them out of the
   wrapper, because the one that ties the read in the second data stage to
-  a busy write lock failed in a reachable trace at step 10, the cycle of
-  the cancel. That failure is not yet explained.
+  a busy write lock failed in a bounded run.
+- That failure is open, and it bears on the lock-drop result. Checked on
+  its own in a copy of the wrapper, the same tie (the tracker of an
+  old-line read in the second data stage is busy and a write lock) fails
+  at depth 18, while the trace that the prover writes shows it holding at
+  every step, with two partial write locks taken in steps 8 and 9 and the
+  first dropped in step 10. At every cancel the tracker is busy and a write
+  lock up to depth 12. Until the prover's view of the wrapper's
+  hierarchical names is shown to match its traces, ``lockdrop-bmc`` is a
+  regression check and not yet evidence that the case is unreachable.
 - The progress bound of HP-T-08 for snoops (``hp_t_08_answer_bound``, 64
   cycles from arrival to the last message) does not close by induction and
   is far deeper than a bounded run can reach here, so it is not part of
