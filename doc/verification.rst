@@ -2121,13 +2121,14 @@ Findings
   a busy write lock failed in a bounded run.
 - That failure is open, and it bears on the lock-drop result. Checked on
   its own in a copy of the wrapper, the same tie (the tracker of an
-  old-line read in the second data stage is busy and a write lock) fails
-  at depth 18, while the trace that the prover writes shows it holding at
-  every step, with two partial write locks taken in steps 8 and 9 and the
-  first dropped in step 10. At every cancel the tracker is busy and a write
-  lock up to depth 12. Until the prover's view of the wrapper's
-  hierarchical names is shown to match its traces, ``lockdrop-bmc`` is a
-  regression check and not yet evidence that the case is unreachable.
+  old-line read in the second data stage is busy and a write lock) holds
+  to depth 12 and fails by depth 18. Its trace was too slow to write to be
+  read here. The steps it shows hold the tie, with two partial write locks
+  taken in steps 8 and 9 and the first dropped in step 10. Either an
+  old-line read can outlive its lock, which a cancel would then drop from a
+  tracker's next owner, or the prover's view of the wrapper's hierarchical
+  names differs from its traces. Until that is settled, ``lockdrop-bmc`` is
+  a regression check and not yet evidence that the case is unreachable.
 - The progress bound of HP-T-08 for snoops (``hp_t_08_answer_bound``, 64
   cycles from arrival to the last message) does not close by induction and
   is far deeper than a bounded run can reach here, so it is not part of
