@@ -2122,9 +2122,10 @@ Findings
 - That failure is open, and it bears on the lock-drop result. Checked on
   its own in a copy of the wrapper, the same tie (the tracker of an
   old-line read in the second data stage is busy and a write lock) holds
-  to depth 12 and fails by depth 18. Its trace was too slow to write to be
-  read here. The steps it shows hold the tie, with two partial write locks
-  taken in steps 8 and 9 and the first dropped in step 10. Either an
+  to depth 12 and fails by depth 18. Its trace takes many minutes to write,
+  and its first 16 steps hold the tie, with two partial write locks taken
+  in steps 8 and 9 and the first dropped in step 10. In steps 14 and 15
+  stage 5 allocates tracker 0, which is still free in step 15. Either an
   old-line read can outlive its lock, which a cancel would then drop from a
   tracker's next owner, or the prover's view of the wrapper's hierarchical
   names differs from its traces. Until that is settled, ``lockdrop-bmc`` is
