@@ -433,8 +433,9 @@ Line order is kept with these rules:
   insert cycle, and the insert drops it. The only entry that can become
   valid in the insert cycle is that of a replaying reader, which the insert
   sees as invalid, so a freed and reused predecessor is never linked.
-- A free, a leave or a replaying reader of the line in the insert cycle is
-  handled by the insert exactly as a park in the same cycle was before.
+- A free or a replaying reader of the line in the insert cycle is handled
+  by the insert exactly as a park in the same cycle was before. No entry
+  leaves in the insert cycle (Wait-buffer leave and replay order, below).
 - A replaying reader of the same line in the stage-5 cycle is written at
   once. The park register records that it must be linked behind it and that
   the reader and the reader's older readers are ahead of it.
@@ -461,6 +462,45 @@ The change creates three cases that the bank tests drive directly:
   in the stage-5 cycle before it.
 - The wait buffer is full with one entry in the park register, and a
   replaying reader and a port request need entries in the same cycle.
+
+Wait-buffer leave and replay order
+----------------------------------
+
+A self-snoop that passed its line leaves a cycle after its stage-5 free and
+hands its predecessor on to the entries behind it. The free cycle registers
+the leaving entry as a one-hot mask beside its index, so the leave cycle
+reads the leaving entry's predecessor and tail flag from flops with an AND
+and an OR. Each entry compares its own predecessor with the leave index, and
+whether either candidate predecessor is still live is found before that
+compare resolves, so the hand-on is the last gate before the link
+registers. The leave no longer reaches the insert or the placement of a
+replaying reader.
+
+We keep the order of a line with these rules:
+
+- A leave never meets an insert. The free that starts a leave and the park
+  that starts an insert are both made by the one operation at stage 5, so
+  the predecessor held by the park register cannot leave in the insert
+  cycle. An assertion checks this. A predecessor that leaves in the stage-5
+  cycle is still replaced by its own predecessor as the park register is
+  loaded.
+- A replaying reader is placed from the line-order sets rather than from
+  the links. Each set holds exactly its predecessor's set and the
+  predecessor, and the replayed readers of a line come first in its chain.
+  The reader therefore goes behind the older replayed reader that is in no
+  other older reader's set, and the younger entry whose set holds no
+  younger entry is linked behind the reader. Both properties are asserted,
+  and with them the choice is the one the links give.
+- Stage 5 takes the lowest free entry and a replaying reader the highest.
+  With a reservation at stage 5 the reader needs a second free entry, so
+  the two never collide and the reader's entry does not wait for the
+  reservation flag.
+- The entry held by the park register is decoded when the register is
+  loaded, so the free mask is read from flops.
+
+The bank test of a self-snoop that leaves ahead of parked requests sends
+requests of the line 1 to 16 cycles after the self-snoop, so that their
+lookups, parks and inserts fall before, in and after the leave.
 
 Port admission
 --------------

@@ -113,7 +113,6 @@ module hdc_wait_buf
   wait_idx_t                      park_data_target;
   logic        [WAIT_ENTRIES-1:0] freeing;
   logic        [WAIT_ENTRIES-1:0] freeing_early;  // leaves and data-stage frees
-  logic        [WAIT_ENTRIES-1:0] link_early;
   logic        [WAIT_ENTRIES-1:0] data_older;
   logic        [WAIT_ENTRIES-1:0] data_younger;
   logic        [WAIT_ENTRIES-1:0] data_relink;
@@ -122,7 +121,6 @@ module hdc_wait_buf
   wait_idx_t                      data_pred;
   logic                           park_new;
   logic                           park_pred_live;
-  logic                           park_pred_sub;  // the predecessor leaves now
   wait_idx_t                      park_pred;
   logic                           park_same_line;
   logic                           capture_pred_sub;
@@ -133,11 +131,22 @@ module hdc_wait_buf
   logic                           data_link;
   entry_mask_t                    free_mask;
   entry_mask_t                    insert_mask;  // entry held by the park register
-  entry_mask_t                    data_mask;
+  entry_mask_t                    data_free;  // entries freed by the data stages
+  entry_mask_t [WAIT_ENTRIES-1:0] pred_hit;  // predecessor of each entry, decoded
+  logic        [WAIT_ENTRIES-1:0] follows_leave;
+  logic                           leave_pred_valid;
+  wait_idx_t                      leave_pred;
+  entry_mask_t                    leave_pred_hit;
+  logic                           leave_tail;
+  entry_mask_t                    insert_pred_hit;
+  logic                           leave_live;
+  entry_mask_t                    park_hit;
+  entry_mask_t                    ahead_of_pred;
 
   // PARK REGISTER
   logic                           insert_valid_q;
   logic                           insert_held_q;  // a released operation parks again
+  entry_mask_t                    insert_mask_q;
   wait_park_t                     insert_rec_q;
   wait_idx_t                      insert_idx_q;
   logic                           insert_pred_valid_q;
@@ -146,29 +155,31 @@ module hdc_wait_buf
   wait_idx_t                      insert_data_idx_q;
   logic                           leave_q;
   wait_idx_t                      leave_idx_q;
+  entry_mask_t                    leave_mask_q;  // leaving entry, decoded in the free cycle
   logic        [WAIT_ENTRIES-1:0] link_valid;
   wait_idx_t   [WAIT_ENTRIES-1:0] link;
   logic        [WAIT_ENTRIES-1:0] passed_q;  // released ahead of its predecessors
   logic        [WAIT_ENTRIES-1:0] tracker_wait;
   logic        [WAIT_ENTRIES-1:0] pass_ready;  // every entry ahead is parked for a free tracker
   logic        [WAIT_ENTRIES-1:0] may_pass;
+  entry_mask_t [WAIT_ENTRIES-1:0] ahead_q;  // entries of the line ahead of each entry
+  entry_mask_t [WAIT_ENTRIES-1:0] ahead_d;
 
   // FREE ENTRIES
-  // Both choices read registers only. A replaying reader avoids the stage-5
-  // entry whenever stage 5 holds a reservation, so that it does not wait for
-  // the park decision.
-  assign insert_mask = (insert_valid_q && !insert_held_q) ? entry_mask_t'(1) << insert_idx_q : '0;
+  // Both choices read registers only. Stage 5 takes the lowest free entry and
+  // a replaying reader the highest, so the reader never waits for the park
+  // decision. With a reservation at stage 5 the reader needs a second free
+  // entry.
+  assign insert_mask = insert_mask_q;
   assign free_mask = ~valid_q & ~insert_mask;
   assign new_valid = |free_mask;
   assign new_idx = first_index(free_mask);
-  assign data_mask = free_mask & ~(park_claim_i ? entry_mask_t'(1) << new_idx : '0);
+  assign data_idx_valid = |free_mask && !(park_claim_i && $onehot(free_mask));
 
   always_comb begin
-    data_idx_valid = 1'b0;
     data_idx = '0;
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      if (data_mask[entry]) begin
-        data_idx_valid = 1'b1;
+      if (free_mask[entry]) begin
         data_idx = wait_idx_t'(entry);
       end
     end
@@ -184,8 +195,8 @@ module hdc_wait_buf
   assign free_now_o = free_i && !passed_q[free_idx_i];
   assign leave_o = leave_q;
   assign leave_idx_o = leave_idx_q;
-  assign leave_pred_valid_o = pred_valid_q[leave_idx_q];
-  assign leave_pred_o = pred_q[leave_idx_q];
+  assign leave_pred_valid_o = leave_pred_valid;
+  assign leave_pred_o = leave_pred;
 
   // REPLAY ORDER
   // A reader that replays from the data stages was looked up before every entry
@@ -194,38 +205,57 @@ module hdc_wait_buf
   // be in flight and then parks again at stage 5.
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      freeing_early[entry] = (free_data_i && free_data_idx_i == wait_idx_t'(entry)) ||
-          (leave_q && leave_idx_q == wait_idx_t'(entry));
+      data_free[entry] = free_data_i && free_data_idx_i == wait_idx_t'(entry);
+      freeing_early[entry] = data_free[entry] || leave_mask_q[entry];
       freeing[entry] = freeing_early[entry] || (free_now_o && free_idx_i == wait_idx_t'(entry));
+      pred_hit[entry] = entry_mask_t'(1) << pred_q[entry];
+    end
+
+    // Leaving entry and its predecessor
+    leave_pred_valid = |(leave_mask_q & pred_valid_q);
+    leave_tail = |(leave_mask_q & tail_q & pred_valid_q);
+    leave_pred = '0;
+    leave_pred_hit = '0;
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      if (leave_mask_q[entry]) begin
+        leave_pred = leave_pred | pred_q[entry];
+        leave_pred_hit = leave_pred_hit | pred_hit[entry];
+      end
     end
 
     // A self-snoop that leaves ahead of its predecessor hands it on to the
-    // entries behind it. The links come from registers, and only the frees of
-    // this cycle are late, so the hand-on adds no depth behind stage 5.
+    // entries behind it. Whether the leaving entry's predecessor is still
+    // live is found once, beside each entry's own, so the hand-on is the last
+    // gate before the link registers.
+    leave_live = leave_pred_valid && |(leave_pred_hit & valid_q & ~freeing);
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      if (leave_q && pred_valid_q[entry] && pred_q[entry] == leave_idx_q) begin
-        link_valid[entry] = pred_valid_q[leave_idx_q];
-        link[entry] = pred_q[leave_idx_q];
+      follows_leave[entry] = leave_q && pred_valid_q[entry] && pred_q[entry] == leave_idx_q;
+      if (follows_leave[entry]) begin
+        link_valid[entry] = leave_live;
+        link[entry] = leave_pred;
       end else begin
-        link_valid[entry] = pred_valid_q[entry];
+        link_valid[entry] = pred_valid_q[entry] && |(pred_hit[entry] & valid_q & ~freeing);
         link[entry] = pred_q[entry];
       end
-      link_early[entry] = link_valid[entry] && !freeing_early[link[entry]];
-      link_valid[entry] = link_valid[entry] && valid_q[link[entry]] && !freeing[link[entry]];
     end
 
-    // The line order logic below sees only the frees known early, and leaves
-    // stage-5 frees to the link update above. A new entry linked to an entry
-    // that frees at stage 5 in the same cycle keeps that link for one cycle,
-    // and the link is dropped before the freed entry can be used again.
-
+    // The replaying reader's place is read from the line-order sets, not from
+    // the links, so it does not wait for the hand-on above. The replayed
+    // readers of a line come first in it, so the reader goes behind the older
+    // reader that no other is behind, and ahead of the younger entry that has
+    // no younger entry ahead of it. Only frees known a cycle early are seen
+    // here. An entry linked to one that frees at stage 5 in the same cycle
+    // keeps that link for a cycle, and the link is dropped before the freed
+    // entry can be used again.
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       logic same_line;
       same_line = valid_q[entry] && !freeing_early[entry] &&
           park_q[entry].op.req.addr == park_data_rec_i.op.req.addr;
       data_older[entry] = same_line && replayed_q[entry];
       data_younger[entry] = same_line && !replayed_q[entry];
-      data_relink[entry] = data_younger[entry] && (!link_early[entry] || replayed_q[link[entry]]);
+    end
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      data_relink[entry] = data_younger[entry] && !(|(ahead_q[entry] & data_younger));
     end
     data_pred_valid = 1'b0;
     data_pred = '0;
@@ -233,7 +263,7 @@ module hdc_wait_buf
       logic followed;
       followed = 1'b0;
       for (int other = 0; other < WAIT_ENTRIES; other++) begin
-        if (data_older[other] && link_early[other] && link[other] == wait_idx_t'(entry)) begin
+        if (data_older[other] && ahead_q[other][entry]) begin
           followed = 1'b1;
         end
       end
@@ -246,20 +276,22 @@ module hdc_wait_buf
 
     // Stage-5 cycle: a predecessor that leaves now is replaced by its own
     capture_pred_sub = leave_q && park_pred_i == leave_idx_q;
-    capture_pred = capture_pred_sub ? pred_q[leave_idx_q] : park_pred_i;
-    capture_pred_valid = park_pred_valid_i && (!capture_pred_sub || pred_valid_q[leave_idx_q]);
+    capture_pred = capture_pred_sub ? leave_pred : park_pred_i;
+    capture_pred_valid = park_pred_valid_i && (!capture_pred_sub || leave_pred_valid);
 
-    // Insert cycle: the same for a leave now, and a predecessor freed in the
-    // stage-5 cycle is not valid any more. A reader of the line that replayed
-    // in the stage-5 cycle is linked in ahead of the entry, as it would have
-    // been had both parked together.
+    // Insert cycle: a predecessor freed in the stage-5 cycle is not valid any
+    // more. A reader of the line that replayed in the stage-5 cycle is linked
+    // in ahead of the entry, as it would have been had both parked together.
+    // No entry leaves in the insert cycle, because the free that starts a
+    // leave and the park that starts an insert are both made by the one
+    // operation at stage 5.
     park_new = insert_valid_q && !insert_held_q;
-    park_pred_sub = leave_q && insert_pred_q == leave_idx_q;
-    first_pred = park_pred_sub ? pred_q[leave_idx_q] : insert_pred_q;
-    first_pred_live = insert_pred_valid_q && (!park_pred_sub || pred_valid_q[leave_idx_q]) &&
-        valid_q[first_pred] && !freeing_early[first_pred];
-    data_link = insert_data_q && (!first_pred_live || replayed_q[first_pred]);
+    insert_pred_hit = entry_mask_t'(1) << insert_pred_q;
+    first_pred = insert_pred_q;
+    first_pred_live = insert_pred_valid_q && |(insert_pred_hit & valid_q & ~freeing_early);
+    data_link = insert_data_q && (!first_pred_live || |(insert_pred_hit & replayed_q));
     park_pred = data_link ? insert_data_idx_q : first_pred;
+    park_hit = data_link ? entry_mask_t'(1) << insert_data_idx_q : insert_pred_hit;
     park_pred_live = data_link || first_pred_live;
     park_same_line = park_new && insert_rec_q.op.req.addr == park_data_rec_i.op.req.addr;
   end
@@ -268,6 +300,7 @@ module hdc_wait_buf
     if (!rst_ni) begin
       insert_valid_q <= 1'b0;
       insert_held_q <= 1'b0;
+      insert_mask_q <= '0;
       insert_rec_q <= '0;
       insert_idx_q <= '0;
       insert_pred_valid_q <= 1'b0;
@@ -276,6 +309,7 @@ module hdc_wait_buf
       insert_data_idx_q <= '0;
     end else begin
       insert_valid_q <= park_i;
+      insert_mask_q <= (park_i && !park_i_rec.op.wait_held) ? entry_mask_t'(1) << new_idx : '0;
       if (park_i) begin
         insert_held_q <= park_i_rec.op.wait_held;
         insert_rec_q <= park_i_rec;
@@ -372,9 +406,6 @@ module hdc_wait_buf
   end
 
   // SELF-SNOOP PASSING
-  entry_mask_t [WAIT_ENTRIES-1:0] ahead_q;  // entries of the line ahead of each entry
-  entry_mask_t [WAIT_ENTRIES-1:0] ahead_d;
-
   // A parked self-snoop is offered ahead of the entries of its line once every
   // one of them is parked for a free tracker of the bank. The decision reads
   // registered state only. An entry ahead that is on offer now may be taken
@@ -452,11 +483,15 @@ module hdc_wait_buf
   // Each entry keeps the set of entries ahead of it in its line, so that a
   // self-snoop can see what every one of them waits for.
   always_comb begin
+    ahead_of_pred = data_link ?
+        ahead_q[insert_data_idx_q] | (entry_mask_t'(1) << insert_data_idx_q) :
+        ahead_q[insert_pred_q] | insert_pred_hit;
+
     ahead_d = ahead_q;
     if (park_new) begin
       ahead_d[insert_idx_q] = '0;
       if (park_pred_live) begin
-        ahead_d[insert_idx_q] = ahead_q[park_pred] | (entry_mask_t'(1) << park_pred);
+        ahead_d[insert_idx_q] = ahead_of_pred;
       end
       if (data_new && park_same_line) begin
         ahead_d[insert_idx_q] = ahead_d[insert_idx_q] | data_older | (entry_mask_t'(1) << data_idx);
@@ -481,10 +516,14 @@ module hdc_wait_buf
       passed_q <= '0;
       leave_q <= 1'b0;
       leave_idx_q <= '0;
+      leave_mask_q <= '0;
     end else begin
       ahead_q <= ahead_d;
       leave_q <= free_i && passed_q[free_idx_i];
       leave_idx_q <= free_idx_i;
+      for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+        leave_mask_q[entry] <= free_i && free_idx_i == wait_idx_t'(entry) && passed_q[entry];
+      end
       if (release_take_i) begin
         passed_q[offer_idx_q] <= pred_valid_q[offer_idx_q];
       end
@@ -519,10 +558,10 @@ module hdc_wait_buf
 
       // The tail moves before the frees, so a predecessor that leaves too is
       // not left as a tail
-      if (leave_q && tail_q[leave_idx_q] && pred_valid_q[leave_idx_q]) begin
-        tail_q[pred_q[leave_idx_q]] <= 1'b1;
-      end
       for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+        if (leave_tail && leave_pred_hit[entry]) begin
+          tail_q[entry] <= 1'b1;
+        end
         if (freeing[entry]) begin
           valid_q[entry]  <= 1'b0;
           flight_q[entry] <= 1'b0;
@@ -544,10 +583,12 @@ module hdc_wait_buf
           replayed_q[insert_idx_q] <= 1'b0;
           pred_q[insert_idx_q] <= park_pred;
           pred_valid_q[insert_idx_q] <= park_pred_live;
-          if (park_pred_live) begin
-            tail_q[park_pred] <= 1'b0;
+          for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+            if (park_pred_live && park_hit[entry]) begin
+              tail_q[entry] <= 1'b0;
+            end
           end
-          if (data_new && park_same_line && (!park_pred_live || replayed_q[park_pred])) begin
+          if (data_new && park_same_line && (!park_pred_live || |(park_hit & replayed_q))) begin
             pred_q[insert_idx_q] <= data_idx;
             pred_valid_q[insert_idx_q] <= 1'b1;
           end
@@ -630,25 +671,38 @@ module hdc_wait_buf
   `HDC_ASSERT_NEVER(replay_lost_a, insert_data_q && park_new && !valid_q[insert_data_idx_q])
   `HDC_COVER(insert_behind_replay_c, park_new && data_link)
   `HDC_COVER(insert_with_replay_c, park_new && data_new && park_same_line)
-  `HDC_COVER(insert_pred_left_c, park_new && park_pred_sub && insert_pred_valid_q)
+  `HDC_ASSERT_NEVER(leave_meets_insert_a, leave_q && insert_valid_q)
+  `HDC_COVER(park_pred_left_c, park_i && capture_pred_sub && park_pred_valid_i)
   `HDC_COVER(insert_pred_freed_c, park_new && insert_pred_valid_q && !first_pred_live)
   `HDC_COVER(insert_pred_freeing_c, park_new && first_pred_live && freeing[first_pred])
   `HDC_COVER(insert_while_full_c, insert_valid_q && !insert_held_q && !new_valid)
 
-  // The predecessor of an entry is in its set, which names only live entries
+  // The predecessor of an entry is in its set, which names only live entries.
+  // The replay order reads the sets in place of the links, so
+  // each set must be exactly its predecessor's set and the predecessor, and
+  // the replayed readers of a line must come first in it.
 `ifndef SYNTHESIS
   logic [WAIT_ENTRIES-1:0] ahead_bad;
+  logic [WAIT_ENTRIES-1:0] chain_bad;
+  logic [WAIT_ENTRIES-1:0] prefix_bad;
 
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      logic linked;
+      linked = valid_q[entry] && pred_valid_q[entry] && valid_q[pred_q[entry]];
       ahead_bad[entry] = valid_q[entry] &&
-          ((pred_valid_q[entry] && valid_q[pred_q[entry]] && !ahead_q[entry][pred_q[entry]]) ||
+          ((linked && !ahead_q[entry][pred_q[entry]]) ||
            ahead_q[entry][entry] ||
            (|(ahead_q[entry] & ~valid_q)));
+      chain_bad[entry] = linked &&
+          ahead_q[entry] != (ahead_q[pred_q[entry]] | (entry_mask_t'(1) << pred_q[entry]));
+      prefix_bad[entry] = linked && replayed_q[entry] && !replayed_q[pred_q[entry]];
     end
   end
 
   `HDC_ASSERT(ahead_consistent_a, !(|ahead_bad))
+  `HDC_ASSERT(ahead_chain_a, !(|chain_bad))
+  `HDC_ASSERT(replay_prefix_a, !(|prefix_bad))
 `endif
 
 endmodule
