@@ -309,3 +309,54 @@ bool test_park_full(Env& env) {
   }
   return finish(env);
 }
+
+// A SELF-SNOOP THAT LEAVES AHEAD OF PARKED REQUESTS
+// Every port tracker waits for GO, so a read of a line parks for a free
+// tracker, and a self-snoop read of the line passes it. The self-snoop
+// leaves a cycle after its stage-5 pass and hands its predecessor on to the
+// entries behind it. Requests of the line arrive 1 to 16 cycles after the
+// self-snoop, so that their lookups, parks and inserts fall before, in and
+// after the leave. The self-snoop must answer while the trackers are held,
+// and the model checks the line order once they are let go.
+
+bool test_park_leave(Env& env) {
+  start(env);
+  fixed_timing(env);
+  env.knobs.watchdog = 10000;
+  const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
+  constexpr unsigned kOffsets = 16;
+  uint64_t index = 0;
+  unsigned answered = 0;
+
+  for (unsigned offset = 1; offset <= kOffsets; offset++) {
+    if (!hold_trackers(env, index)) return false;
+    unsigned set = unsigned((7 * index + 3) % sets);
+    uint64_t line = env.dev_line(set, 5000 + index, true);
+    index++;
+
+    std::vector<Op*> ops;
+    ops.push_back(&env.read(line, 0));
+    env.steps(40);
+
+    uint64_t at = env.now() + 4;
+    SelfSnoop& snoop = env.self_snoop(line, false, env.rng.line(), hdc::kFullMask, false, at);
+    ops.push_back(&env.read(line, 1 % ports, true, at + offset));
+    ops.push_back(&env.read(line, 2 % ports, true, at + offset + 1));
+    ops.push_back(&env.write_random(line, 3 % ports, offset % 2 == 0, at + offset + 2));
+
+    bool answered_now = env.run_until([&] { return snoop.rsp_cycle != 0; }, 4000,
+                                      "the self-snoop while the port trackers are held");
+    env.chk.check(answered_now, "offset %u: the self-snoop did not answer while the port trackers were held", offset);
+    for (const Op* op : ops)
+      env.chk.check(!op->done, "offset %u: a request of line %llx finished while every port tracker waits for GO", offset,
+                    (unsigned long long)op->addr);
+    answered += answered_now ? 1 : 0;
+
+    release_trackers(env);
+    if (!env.drain(kDrain)) return false;
+    env.chk.check(all_done(ops) && snoop.state == SelfSnoop::kDone,
+                  "offset %u: a parked request or the self-snoop did not complete", offset);
+  }
+  env.chk.info("%u of %u runs with the self-snoop answered ahead of the parked reads", answered, kOffsets);
+  return finish(env);
+}
