@@ -803,6 +803,13 @@ keep, poison and error, each HBM write and the error events.
      - The completions after each reset and the final memory images
      - Reset and initialization
      - Passes
+   * - ``hostmem-window-{large,small}``
+     - The device memory window moved while the engine is idle, with reads
+       and writes of both homes presented in the cycle of the move and a
+       read of a line the move left outside
+     - Every HBM address, bias lookup and completion against the new window
+     - Device memory window and bias
+     - Passes
    * - ``hostmem-random-{large,small}-s{1,2,3}``
      - 3,000 random accesses of both homes and outside the window, random
        rates and readiness, failed HBM accesses

@@ -153,6 +153,11 @@ class Env {
 
   // WORLD
   void set_bias(uint64_t page, bool device) { bias_[page] = device; }
+  // Moves the device memory window; allowed only with no access in flight and no line cached
+  void set_window(uint64_t base_page, uint64_t pages) {
+    devmem_base_page_ = base_page;
+    devmem_limit_page_ = base_page + pages;
+  }
   bool bias_of(uint64_t page) const;
   void cache_modified(uint64_t line, const Line& data, bool poison);
   void hbm_bad_read(uint64_t line) { bad_read_.insert(line); }

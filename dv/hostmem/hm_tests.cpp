@@ -384,6 +384,37 @@ void test_reset(Env& env) {
   env.final_check();
 }
 
+// The window is moved while the engine is idle and the next accesses are presented in the
+// cycle of the move, so an HBM address or a bias lookup made from a stale copy of the base
+// is caught.
+void test_window(Env& env) {
+  World world(env);
+  env.set_window(0x50000, 128);
+  world.biases();
+  env.reset();
+  env.steps(3);
+  env.enable(true);
+  for (unsigned index = 0; index < 8; index++) {
+    env.read(world.device_line(0, index));
+    env.write_random(world.host_line(0, index), index % 2 == 0);
+  }
+  env.drain();
+
+  uint64_t left_behind = world.host_line(0, 2);
+  env.set_window(0x48000, 64);
+  world.biases();
+  for (unsigned index = 0; index < 8; index++) {
+    env.write_random(world.device_line(1, index), index % 2 == 1);
+    env.read(world.host_line(1, index));
+    env.read(world.device_line(1, index));
+  }
+  env.read(left_behind);
+  env.drain();
+  env.final_check();
+  env.chk.check(env.reads_done == 25 && env.writes_done == 16, "%llu reads and %llu writes done, expected 25 and 16",
+                (unsigned long long)env.reads_done, (unsigned long long)env.writes_done);
+}
+
 void test_random(Env& env) {
   World world(env);
   world.start();
@@ -446,6 +477,7 @@ int main(int argc, char** argv) {
       {"limits", hm_tb::test_limits},
       {"flip-contain", hm_tb::test_flip_contain},
       {"reset", hm_tb::test_reset},
+      {"window", hm_tb::test_window},
       {"random", hm_tb::test_random},
   };
   auto it = tests.find(test);

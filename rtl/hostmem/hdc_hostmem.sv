@@ -251,7 +251,7 @@ module hdc_hostmem
   end
 
   // ISSUE
-  line_addr_t                  window_base;
+  line_addr_t                  window_base_q;
   trk_vec_t                    ss_ask;
   trk_vec_t                    rd_ask;
   trk_vec_t                    wr_ask;
@@ -272,7 +272,15 @@ module hdc_hostmem
   hm_tag_t      [TRACKERS-1:0] tag_view;
   trk_idx_t     [TRACKERS-1:0] lock_view;
 
-  assign window_base = {csr_i.devmem_base, (PAGE_OFFSET_W - LINE_OFFSET_W)'(0)};
+  // The window registers never change with an access in flight, so the HBM address
+  // subtractions take a registered copy of the base rather than the register file's output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_base_q <= '0;
+    end else begin
+      window_base_q <= {csr_i.devmem_base, (PAGE_OFFSET_W - LINE_OFFSET_W)'(0)};
+    end
+  end
 
   always_comb begin
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
@@ -294,7 +302,7 @@ module hdc_hostmem
   ) u_issue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .window_base_i     (window_base),
+      .window_base_i     (window_base_q),
       .trk_addr_i        (addr_view),
       .trk_tag_i         (tag_view),
       .trk_lock_i        (lock_view),

@@ -66,55 +66,90 @@ module hdc_hostmem_alloc
 
   // PICKS
   // Reads take the lowest free tracker and writes the highest, so both can be accepted in
-  // one cycle. A read leaves the last free tracker to a write presented with it. Both picks
-  // are made a cycle ahead, so the handshake sees only flops.
-  trk_vec_t rd_pick_q;  // lowest free tracker, one-hot
-  trk_vec_t wr_pick_q;  // highest free tracker, one-hot
-  trk_vec_t free_left;
-  trk_vec_t rd_pick_next                                [4];
-  trk_vec_t wr_pick_next                                [4];
-  logic     pick_shared;  // one tracker left for both
-  logic     rd_open;
-  logic     wr_open;
-  count_t   read_count_q;
+  // one cycle. A read leaves the last free tracker to a write presented with it. The next
+  // picks are registered for every outcome of the two handshakes, and the outcome is
+  // registered beside them and chooses among them in the next cycle. The request valids
+  // then reach two flops, not the 128 pick bits.
+  trk_vec_t       rd_pick;  // lowest free tracker, one-hot
+  trk_vec_t       wr_pick;  // highest free tracker, one-hot
+  trk_vec_t       rd_pick_q                                           [4];
+  trk_vec_t       wr_pick_q                                           [4];
+  logic     [3:0] free_any_q;  // a tracker to pick, for each outcome
+  logic     [3:0] shared_q;  // one tracker left for both
+  logic     [1:0] taken_q;  // bit 0 a read taken, bit 1 a write taken
+  slot_t          wr_slot_q                                           [4];
+  trk_vec_t       free_left;
+  trk_vec_t       rd_pick_next                                        [4];
+  trk_vec_t       wr_pick_next                                        [4];
+  logic           pick_shared;
+  logic           rd_open;
+  logic           wr_open;
+  count_t         read_count_q;
 
-  // Next picks for each outcome of the two handshakes, so that only the final choice waits
-  // for them. Index bit 0 is a read taken, bit 1 a write taken. A tracker that retires is
-  // picked from the cycle after next, so the completion handshakes stay off this path.
-  assign free_left = ~busy_i & ~rd_pick_q & ~wr_pick_q;
+  assign rd_pick = rd_pick_q[taken_q];
+  assign wr_pick = wr_pick_q[taken_q];
+  assign pick_shared = shared_q[taken_q];
+
+  // A tracker that retires is picked from the cycle after next, so the completion
+  // handshakes stay off this path.
+  assign free_left = ~busy_i & ~rd_pick & ~wr_pick;
 
   for (genvar taken = 0; taken < 4; taken++) begin : gen_pick_next
     trk_vec_t free_then;
 
-    assign free_then = (free_left | rd_pick_q | wr_pick_q) &
-                       ~((taken & 1) != 0 ? rd_pick_q : '0) & ~((taken & 2) != 0 ? wr_pick_q : '0);
+    assign free_then = (free_left | rd_pick | wr_pick) &
+                       ~((taken & 1) != 0 ? rd_pick : '0) & ~((taken & 2) != 0 ? wr_pick : '0);
     assign rd_pick_next[taken] = lowest_of(free_then);
     assign wr_pick_next[taken] = highest_of(free_then);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_pick_q[taken]  <= trk_vec_t'(1);
+        wr_pick_q[taken]  <= trk_vec_t'(1) << (TRACKERS - 1);
+        free_any_q[taken] <= 1'b1;
+        shared_q[taken]   <= 1'b0;
+        wr_slot_q[taken]  <= slot_t'(TRACKERS - 1);
+      end else begin
+        rd_pick_q[taken]  <= rd_pick_next[taken];
+        wr_pick_q[taken]  <= wr_pick_next[taken];
+        free_any_q[taken] <= |free_then;
+        shared_q[taken]   <= rd_pick_next[taken] == wr_pick_next[taken];
+        wr_slot_q[taken]  <= slot_of(wr_pick_next[taken]);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_pick_q <= trk_vec_t'(1);
-      wr_pick_q <= trk_vec_t'(1) << (TRACKERS - 1);
+      taken_q <= '0;
     end else begin
-      rd_pick_q <= rd_pick_next[{wr_accept_o, rd_accept_o}];
-      wr_pick_q <= wr_pick_next[{wr_accept_o, rd_accept_o}];
+      taken_q <= {wr_accept_o, rd_accept_o};
     end
   end
 
   // HANDSHAKES
-  assign pick_shared = (rd_pick_q == wr_pick_q);
-  assign wr_open = enable_i && (|wr_pick_q) && !lb_block_i && poison_room_i;
+  // The port opens a cycle after the enable, so the enable reaches the handshakes from a flop.
+  logic enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= enable_i;
+    end
+  end
+
+  assign wr_open = enable_q && free_any_q[taken_q] && !lb_block_i && poison_room_i;
   assign wr_req_ready_o = wr_open;
   assign wr_accept_o = wr_req_valid_i && wr_open;
-  assign rd_open = enable_i && (read_count_q < count_t'(READ_LIMIT)) && (|rd_pick_q);
+  assign rd_open = enable_q && (read_count_q < count_t'(READ_LIMIT)) && free_any_q[taken_q];
   assign rd_req_ready_o = rd_open && !(pick_shared && wr_accept_o);
   assign rd_accept_o = rd_req_valid_i && rd_req_ready_o;
 
   // Only a tracker that both picks share looks at the write handshake
-  assign wr_alloc_o = wr_accept_o ? wr_pick_q : '0;
-  assign rd_alloc_o = (rd_req_valid_i && rd_open) ? (rd_pick_q & ~wr_alloc_o) : '0;
-  assign wr_slot_o = slot_of(wr_pick_q);
+  assign wr_alloc_o = wr_accept_o ? wr_pick : '0;
+  assign rd_alloc_o = (rd_req_valid_i && rd_open) ? (rd_pick & ~wr_alloc_o) : '0;
+  assign wr_slot_o = wr_slot_q[taken_q];
 
   // READ COUNT
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,7 +188,7 @@ module hdc_hostmem_alloc
     end
   end
 
-  assign rd_slot = slot_of(rd_pick_q);
+  assign rd_slot = slot_of(rd_pick);
 
   // A taken tracker is free, and the two handshakes never share one
   `HDC_ASSERT_NEVER(alloc_busy_a,
@@ -161,8 +196,8 @@ module hdc_hostmem_alloc
   `HDC_ASSERT_NEVER(alloc_same_a, rd_accept_o && wr_accept_o && (rd_slot == wr_slot_o))
   `HDC_ASSERT(alloc_onehot_a, $onehot0(rd_alloc_o) && $onehot0(wr_alloc_o))
   `HDC_ASSERT(alloc_accept_a, (rd_accept_o == (|rd_alloc_o)) && (wr_accept_o == (|wr_alloc_o)))
-  `HDC_ASSERT(rd_pick_lowest_a, rd_pick_q == lowest_of(~busy_i & ~retired_last_q))
-  `HDC_ASSERT(wr_pick_highest_a, wr_pick_q == highest_of(~busy_i & ~retired_last_q))
+  `HDC_ASSERT(rd_pick_lowest_a, rd_pick == lowest_of(~busy_i & ~retired_last_q))
+  `HDC_ASSERT(wr_pick_highest_a, wr_pick == highest_of(~busy_i & ~retired_last_q))
   `HDC_ASSERT_NEVER(ready_before_enable_a, (rd_req_ready_o || wr_req_ready_o) && !enable_i)
 
   // Trackers kept for writes. Reads never hold more than READ_LIMIT, and a write is refused
@@ -172,7 +207,7 @@ module hdc_hostmem_alloc
   `HDC_ASSERT_NEVER(read_over_limit_a, rd_accept_o && (32'(read_count_q) >= READ_LIMIT))
   `HDC_ASSERT_NEVER(
       write_shut_out_a,
-      enable_i && !lb_block_i && poison_room_i && (pickable_count != '0) && !wr_req_ready_o)
+      enable_q && !lb_block_i && poison_room_i && (pickable_count != '0) && !wr_req_ready_o)
 
   `HDC_COVER(reads_full_c, read_count_q == count_t'(READ_LIMIT))
   `HDC_COVER(write_with_reads_full_c, wr_accept_o && (read_count_q == count_t'(READ_LIMIT)))

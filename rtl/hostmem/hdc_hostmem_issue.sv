@@ -102,19 +102,58 @@ module hdc_hostmem_issue
 
   typedef logic [TRACKERS-1:0] trk_vec_t;
   typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [BANK_BITS-1:0] bank_sel_t;
   typedef logic [STAGE_COUNT_W-1:0] stage_count_t;
 
   function automatic slot_t slot_of(trk_vec_t onehot);
     return slot_t'(trk_of(MAX_HM_TRACKERS'(onehot)));
   endfunction
 
+  // BANK OF EACH TRACKER
+  // Decoded once from the tracker addresses, so that a grant reaches a bank's registers
+  // through an AND-OR rather than an index encode, an address mux and a compare.
+  logic [TRACKERS-1:0][BANKS-1:0] trk_bank;
+
+  for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_trk_bank
+    assign trk_bank[trk] = BANKS'(1) << trk_addr_i[trk][BANK_BITS-1:0];
+  end
+
+  // One-hot selects over the tracker view
+  function automatic line_addr_t addr_of(line_addr_t [TRACKERS-1:0] addrs, trk_vec_t onehot);
+    line_addr_t addr;
+    addr = '0;
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      addr = addr | (addrs[trk] & {LINE_ADDR_W{onehot[trk]}});
+    end
+    return addr;
+  endfunction
+
+  function automatic hm_tag_t tag_of(hm_tag_t [TRACKERS-1:0] tags, trk_vec_t onehot);
+    hm_tag_t tag;
+    tag = '0;
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      tag = tag | (tags[trk] & {$bits(hm_tag_t) {onehot[trk]}});
+    end
+    return tag;
+  endfunction
+
+  function automatic logic [BANKS-1:0] banks_of(logic [TRACKERS-1:0][BANKS-1:0] banks_in,
+                                                trk_vec_t onehot);
+    logic [BANKS-1:0] banks;
+    banks = '0;
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      banks = banks | (banks_in[trk] & {BANKS{onehot[trk]}});
+    end
+    return banks;
+  endfunction
+
   // BIAS LOOKUP
-  logic      bias_valid_q;
-  bias_req_t bias_q;
-  logic      bias_load;
-  trk_vec_t  bias_grant;
-  slot_t     bias_trk;
+  logic                                         bias_valid_q;
+  bias_req_t                                    bias_q;
+  logic                                         bias_load;
+  trk_vec_t                                     bias_grant;
+  slot_t                                        bias_trk;
+  page_addr_t                                   bias_page;
+  logic       [PAGE_OFFSET_W-LINE_OFFSET_W-1:0] bias_offset;  // line in the page, not looked up
 
   hdc_rr_arb_tree #(
       .N(TRACKERS)
@@ -128,6 +167,7 @@ module hdc_hostmem_issue
 
   assign bias_load = (|bias_ask_i) && (!bias_valid_q || bias_req_ready_i);
   assign bias_trk = slot_of(bias_grant);
+  assign {bias_page, bias_offset} = addr_of(trk_addr_i, bias_grant);
   assign bias_sent_o = bias_load ? bias_grant : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,7 +177,7 @@ module hdc_hostmem_issue
     end else if (bias_load) begin
       bias_valid_q <= 1'b1;
       bias_q.tag   <= trk_id_t'(bias_trk);
-      bias_q.page  <= trk_addr_i[bias_trk][LINE_ADDR_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
+      bias_q.page  <= bias_page;
     end else if (bias_req_ready_i) begin
       bias_valid_q <= 1'b0;
     end
@@ -160,15 +200,20 @@ module hdc_hostmem_issue
   logic                     ss_load;
   logic         [BANKS-1:0] ss_load_bank;
   logic         [BANKS-1:0] ss_bare;  // answered without data
+  stage_count_t [BANKS-1:0] ss_out_kept;
+  line_addr_t               ss_addr;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_ss_credit
     assign ss_credit[bank] = !ss_valid_q[bank] && (ss_out_q[bank] < stage_count_t'(STAGE_DEPTH));
-    assign ss_bare[bank]   = ss_rsp_valid_i[bank] && !ss_rsp_i[bank].m_data;
+    assign ss_bare[bank] = ss_rsp_valid_i[bank] && !ss_rsp_i[bank].m_data;
+    // Count without this cycle's send, so the grant only picks between two sums
+    assign ss_out_kept[bank] = ss_out_q[bank] - stage_count_t'(ss_bare[bank])
+        - stage_count_t'(stage_pop_i[bank]);
   end
 
   always_comb begin
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-      ss_want[trk] = ss_ask_i[trk] && ss_credit[trk_addr_i[trk][BANK_BITS-1:0]];
+      ss_want[trk] = ss_ask_i[trk] && |(trk_bank[trk] & ss_credit);
     end
   end
 
@@ -186,10 +231,8 @@ module hdc_hostmem_issue
   assign ss_trk = slot_of(ss_grant);
   assign ss_sent_o = ss_grant;
 
-  always_comb begin
-    ss_load_bank = '0;
-    if (ss_load) ss_load_bank[trk_addr_i[ss_trk][BANK_BITS-1:0]] = 1'b1;
-  end
+  assign ss_load_bank = banks_of(trk_bank, ss_grant);
+  assign ss_addr = addr_of(trk_addr_i, ss_grant);
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_ss
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -201,13 +244,13 @@ module hdc_hostmem_issue
         if (ss_load_bank[bank]) begin
           ss_valid_q[bank] <= 1'b1;
           ss_q[bank].trk   <= hm_trk_t'(ss_trk);
-          ss_q[bank].write <= trk_write_i[ss_trk];
-          ss_q[bank].addr  <= trk_addr_i[ss_trk];
+          ss_q[bank].write <= |(trk_write_i & ss_grant);
+          ss_q[bank].addr  <= ss_addr;
         end else if (ss_ready_i[bank]) begin
           ss_valid_q[bank] <= 1'b0;
         end
-        ss_out_q[bank] <= ss_out_q[bank] + stage_count_t'(ss_load_bank[bank])
-            - stage_count_t'(ss_bare[bank]) - stage_count_t'(stage_pop_i[bank]);
+        ss_out_q[bank] <= ss_load_bank[bank] ? ss_out_kept[bank] + stage_count_t'(1) :
+            ss_out_kept[bank];
       end
     end
   end
@@ -220,7 +263,7 @@ module hdc_hostmem_issue
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (ss_rsp_valid_i[bank] && (ss_rsp_i[bank].trk == hm_trk_t'(trk)) &&
-            (trk_addr_i[trk][BANK_BITS-1:0] == bank_sel_t'(bank))) begin
+            trk_bank[trk][bank]) begin
           ss_answer_o[trk] = 1'b1;
         end
       end
@@ -258,7 +301,7 @@ module hdc_hostmem_issue
     end else if (rd_load) begin
       hbm_rd_valid_q <= 1'b1;
       hbm_rd_q.id <= hbm_local_id_t'(rd_trk);
-      hbm_rd_q.addr <= trk_addr_i[rd_trk] - window_base_i;
+      hbm_rd_q.addr <= addr_of(trk_addr_i, rd_grant) - window_base_i;
     end else if (hbm_rd_ready_i) begin
       hbm_rd_valid_q <= 1'b0;
     end
@@ -291,7 +334,7 @@ module hdc_hostmem_issue
 
   assign wr_trk = slot_of(wr_grant);
   assign wr_pick.trk = hm_trk_t'(wr_trk);
-  assign wr_pick.hbm_addr = trk_addr_i[wr_trk];
+  assign wr_pick.hbm_addr = addr_of(trk_addr_i, wr_grant);
   assign wr_load = (|wr_ask_i) && (!wr_pick_valid_q || wr_pick_ready_i);
   assign wr_sent_o = wr_load ? wr_grant : '0;
 
@@ -341,10 +384,10 @@ module hdc_hostmem_issue
 
   assign cpl_trk = slot_of(cpl_grant);
   assign cpl_pick.trk = hm_trk_t'(cpl_trk);
-  assign cpl_pick.tag = trk_tag_i[cpl_trk];
-  assign cpl_pick.keep = trk_devmem_i[cpl_trk] && !trk_device_i[cpl_trk];
-  assign cpl_pick.zero = !trk_devmem_i[cpl_trk];
-  assign cpl_pick.addr = trk_addr_i[cpl_trk];
+  assign cpl_pick.tag = tag_of(trk_tag_i, cpl_grant);
+  assign cpl_pick.keep = |(cpl_grant & trk_devmem_i & ~trk_device_i);
+  assign cpl_pick.zero = !(|(cpl_grant & trk_devmem_i));
+  assign cpl_pick.addr = addr_of(trk_addr_i, cpl_grant);
   assign cpl_load = (|rd_cpl_ask_i) && (!cpl_valid_q || cpl_req_ready_i);
   assign rd_cpl_sent_o = cpl_load ? cpl_grant : '0;
 
@@ -369,8 +412,9 @@ module hdc_hostmem_issue
   trk_idx_t [BANKS-1:0] unlock_q;
   trk_vec_t             unlock_want;
   trk_vec_t             unlock_grant;
-  slot_t                unlock_trk;
   logic                 unlock_load;
+  logic     [BANKS-1:0] unlock_bank;
+  trk_idx_t             unlock_lock;
 
   assign unlock_want = unlock_ask_i;
 
@@ -384,9 +428,16 @@ module hdc_hostmem_issue
       .advance_i(unlock_load)
   );
 
-  assign unlock_load = |unlock_want;
-  assign unlock_trk = slot_of(unlock_grant);
+  assign unlock_load   = |unlock_want;
   assign unlock_sent_o = unlock_grant;
+  assign unlock_bank   = banks_of(trk_bank, unlock_grant);
+
+  always_comb begin
+    unlock_lock = '0;
+    for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
+      unlock_lock = unlock_lock | (trk_lock_i[trk] & {$bits(trk_idx_t) {unlock_grant[trk]}});
+    end
+  end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_unlock
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -394,8 +445,8 @@ module hdc_hostmem_issue
         unlock_valid_q[bank] <= 1'b0;
         unlock_q[bank] <= '0;
       end else begin
-        unlock_valid_q[bank] <= unlock_load && (trk_addr_i[unlock_trk][BANK_BITS-1:0] == bank_sel_t'(bank));
-        if (unlock_load) unlock_q[bank] <= trk_lock_i[unlock_trk];
+        unlock_valid_q[bank] <= unlock_bank[bank];
+        if (unlock_load) unlock_q[bank] <= unlock_lock;
       end
     end
   end
@@ -437,8 +488,8 @@ module hdc_hostmem_issue
       wr_cpl_trk_q <= '0;
     end else if (wr_cpl_load) begin
       wr_cpl_valid_q <= 1'b1;
-      wr_cpl_q.tag   <= trk_tag_i[wr_cpl_trk];
-      wr_cpl_q.error <= trk_error_i[wr_cpl_trk];
+      wr_cpl_q.tag   <= tag_of(trk_tag_i, wr_cpl_grant);
+      wr_cpl_q.error <= |(wr_cpl_grant & trk_error_i);
       wr_cpl_trk_q   <= wr_cpl_trk;
     end else if (wr_cpl_take) begin
       wr_cpl_valid_q <= 1'b0;
@@ -458,7 +509,6 @@ module hdc_hostmem_issue
   logic                                    poison_ready;
   logic       [$clog2(POISON_DEPTH+1)-1:0] poison_count;
   trk_vec_t                                log_grant;
-  slot_t                                   log_trk;
   err_event_t                              log_event;
   logic       [         EVENT_SOURCES-1:0] event_want;
   logic       [         EVENT_SOURCES-1:0] event_grant;
@@ -497,14 +547,12 @@ module hdc_hostmem_issue
       .advance_i(event_grant[2])
   );
 
-  assign log_trk = slot_of(log_grant);
-
   always_comb begin
     log_event = '0;
     log_event.valid = 1'b1;
-    log_event.cls = trk_write_i[log_trk] ? ERR_UNCORRECTABLE : ERR_POISON_IN;
+    log_event.cls = |(log_grant & trk_write_i) ? ERR_UNCORRECTABLE : ERR_POISON_IN;
     log_event.src = ESRC_HOSTMEM;
-    log_event.addr = trk_addr_i[log_trk];
+    log_event.addr = addr_of(trk_addr_i, log_grant);
   end
 
   assign event_want = {|log_ask_i, poison_valid, buf_err_valid_i};
@@ -542,7 +590,7 @@ module hdc_hostmem_issue
   assign wr_cpl_done_trk_o = wr_cpl_trk_q;
 
   logic unused_count;
-  assign unused_count = ^poison_count;
+  assign unused_count = ^{poison_count, bias_offset};
 
   // CHECKS
 `ifndef SYNTHESIS
