@@ -252,6 +252,7 @@ module hdc_bias
   logic                         s2_miss;
   logic                         s2_pinned;
   word_t                        s2_word_value;
+  bias_e                        s2_bias;
   bank_id_t                     s2_bank;
   index_t                       s2_index;
   logic                         pin_active;
@@ -303,6 +304,11 @@ module hdc_bias
                   !s2_uncorrectable && (s2_entry.tag == s2_word_q[WORD_W-1:INDEX_W])));
   assign s2_miss = s2_valid_q && !s2_hit;
   assign s2_word_value = s2_pinned ? flip_cache.word : s2_entry.word;
+
+  // The bit is taken from both words before the pin choice, so the pin compare drives one
+  // select rather than all 64 bits of the word on the way to the answer register.
+  assign s2_bias = s2_outside_q ? BIAS_HOST :
+      bias_e'(s2_pinned ? flip_cache.word[s2_bit_q] : s2_entry.word[s2_bit_q]);
 
   // MISS REGISTERS AND TABLE READS
   logic          [MSHRS-1:0] mshr_referenced;
@@ -373,6 +379,7 @@ module hdc_bias
   logic    [WAITERS-1:0] waiter_blocked;
   logic    [WAITERS-1:0] waiter_retry;
   logic                  waiter_answer;
+  logic    [WAITERS-1:0] answer_pick;  // lowest ready waiter, one-hot
   waiter_t               answer_waiter;
   logic                  replay_found;
 
@@ -405,6 +412,15 @@ module hdc_bias
     end
   end
 
+  // The answering waiter is kept one-hot, so that its fields reach the answer registers
+  // through an AND-OR. The prefix OR runs in log steps.
+  always_comb begin
+    logic [WAITERS-1:0] below;
+    below = waiter_ready << 1;
+    for (int unsigned step = 1; step < WAITERS; step = step * 2) below = below | (below << step);
+    answer_pick = waiter_ready & ~below;
+  end
+
   // A lookup that found every miss register busy goes round again once one is free
   assign replay_go = replay_found && mshr_free_found && !write_hold;
 
@@ -421,8 +437,8 @@ module hdc_bias
     if (!rst_ni) begin
       waiter_q <= '0;
     end else begin
-      if (waiter_answer) begin
-        waiter_q[answer_waiter].valid <= 1'b0;
+      for (int unsigned waiter = 0; waiter < WAITERS; waiter++) begin
+        if (answer_pick[waiter]) waiter_q[waiter].valid <= 1'b0;
       end
       if (replay_go) begin
         waiter_q[replay_waiter].valid <= 1'b0;
@@ -475,36 +491,76 @@ module hdc_bias
   end
 
   // ANSWERS
-  lookup_client_e answer_client;
-  word_t          answer_word;
-  logic           fetch_done;
-  word_t          fetch_word;
+  // Each waiter takes its own bias bit from its miss register's word in parallel with the
+  // ready search, so the choice of waiter is the last step before the answer registers.
+  logic           [WAITERS-1:0] waiter_bias;
+  logic           [  MSHRS-1:0] flip_mshr;  // miss register the flip's fetch waits on
+  logic                         flip_waiting;
+  lookup_client_e               answer_client;
+  trk_id_t                      answer_tag;
+  bias_e                        answer_bias;
+  word_t                        answer_word;
+  logic                         fetch_done;
+  word_t                        fetch_word;
 
-  assign answer_client = waiter_q[answer_waiter].client;
-  assign answer_word   = mshr_data[waiter_q[answer_waiter].mshr];
+  for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : gen_waiter_bias
+    assign waiter_bias[waiter] = mshr_data[waiter_q[waiter].mshr][waiter_q[waiter].bit_index];
+  end
+
+  always_comb begin
+    logic [$bits(lookup_client_e)-1:0] client_bits;
+    client_bits = '0;
+    answer_tag  = '0;
+    for (int unsigned waiter = 0; waiter < WAITERS; waiter++) begin
+      if (answer_pick[waiter]) begin
+        client_bits = client_bits | waiter_q[waiter].client;
+        answer_tag  = answer_tag | waiter_q[waiter].tag;
+      end
+    end
+    answer_client = lookup_client_e'(client_bits);
+    answer_bias   = bias_e'(|(answer_pick & waiter_bias));
+  end
+
+  // A flip fetches one word at a time, so at most one waiter is the sequencer's. Its word is
+  // taken from its miss register whether or not it answers in this cycle, which keeps the
+  // 64-bit word register off the ready search.
+  always_comb begin
+    flip_mshr = '0;
+    for (int unsigned waiter = 0; waiter < WAITERS; waiter++) begin
+      if (waiter_q[waiter].valid && waiter_q[waiter].has_mshr &&
+          (waiter_q[waiter].client == LOOKUP_FLIP)) begin
+        flip_mshr[waiter_q[waiter].mshr] = 1'b1;
+      end
+    end
+    flip_waiting = |flip_mshr;
+    answer_word  = '0;
+    for (int unsigned mshr = 0; mshr < MSHRS; mshr++) begin
+      if (flip_mshr[mshr]) answer_word = answer_word | mshr_data[mshr];
+    end
+  end
 
   hdc_bias_answer #(
       .BANKS(BANKS)
   ) u_answer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .hit_i           (s2_hit),
-      .hit_client_i    (s2_client_q),
-      .hit_tag_i       (s2_tag_q),
-      .hit_outside_i   (s2_outside_q),
-      .hit_word_i      (s2_word_value),
-      .hit_bit_i       (s2_bit_q),
-      .answer_i        (waiter_answer),
-      .answer_client_i (answer_client),
-      .answer_tag_i    (waiter_q[answer_waiter].tag),
-      .answer_word_i   (answer_word),
-      .answer_bit_i    (waiter_q[answer_waiter].bit_index),
-      .bank_rsp_valid_o(bank_rsp_valid_o),
-      .bank_rsp_o      (bank_rsp_o),
-      .hm_rsp_valid_o  (hm_rsp_valid_o),
-      .hm_rsp_o        (hm_rsp_o),
-      .fetch_done_o    (fetch_done),
-      .fetch_word_o    (fetch_word)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .hit_i             (s2_hit),
+      .hit_client_i      (s2_client_q),
+      .hit_tag_i         (s2_tag_q),
+      .hit_bias_i        (s2_bias),
+      .hit_word_i        (s2_word_value),
+      .answer_i          (waiter_answer),
+      .answer_client_i   (answer_client),
+      .answer_tag_i      (answer_tag),
+      .answer_bias_i     (answer_bias),
+      .answer_word_i     (answer_word),
+      .answer_word_load_i(flip_waiting),
+      .bank_rsp_valid_o  (bank_rsp_valid_o),
+      .bank_rsp_o        (bank_rsp_o),
+      .hm_rsp_valid_o    (hm_rsp_valid_o),
+      .hm_rsp_o          (hm_rsp_o),
+      .fetch_done_o      (fetch_done),
+      .fetch_word_o      (fetch_word)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -577,6 +633,9 @@ module hdc_bias
       s1_valid_q |-> ((s1_page_index == s1_q.page - csr_i.devmem_base) && (s1_outside == ((s1_q.page < csr_i.devmem_base) || (s1_q.page >= csr_i.devmem_limit)))))
   `HDC_ASSERT_NEVER(park_no_room_a, park && !(|waiter_free))
   `HDC_ASSERT(lookup_limit_a, 32'(lookups_q) <= WAITERS)
+  `HDC_ASSERT(answer_pick_a,
+              answer_pick == (waiter_answer ? (WAITERS'(1) << answer_waiter) : WAITERS'(0)))
+  `HDC_ASSERT(flip_waiter_once_a, $onehot0(flip_mshr))
   `HDC_ASSERT_NEVER(answer_without_data_a,
                     waiter_answer && !mshr_valid[waiter_q[answer_waiter].mshr])
   `HDC_ASSERT_KNOWN(rsp_valid_known_a, {bank_rsp_valid_o, hm_rsp_valid_o, hbm_rd_valid_o, fatal_o})

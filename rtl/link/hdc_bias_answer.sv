@@ -12,19 +12,19 @@ module hdc_bias_answer
     input logic rst_ni,
 
     // Hit in stage 2
-    input logic                             hit_i,
-    input lookup_client_e                   hit_client_i,
-    input trk_id_t                          hit_tag_i,
-    input logic                             hit_outside_i,  // host memory outside the window
-    input table_word_t                      hit_word_i,
-    input logic           [TABLE_BIT_W-1:0] hit_bit_i,
+    input logic           hit_i,
+    input lookup_client_e hit_client_i,
+    input trk_id_t        hit_tag_i,
+    input bias_e          hit_bias_i,
+    input table_word_t    hit_word_i,    // for a flip's fetch
 
-    // Waiter answered from its miss register
-    input logic                             answer_i,
-    input lookup_client_e                   answer_client_i,
-    input trk_id_t                          answer_tag_i,
-    input table_word_t                      answer_word_i,
-    input logic           [TABLE_BIT_W-1:0] answer_bit_i,
+    // Waiter answered from its miss register, its bit taken out ahead of the choice
+    input logic           answer_i,
+    input lookup_client_e answer_client_i,
+    input trk_id_t        answer_tag_i,
+    input bias_e          answer_bias_i,
+    input table_word_t    answer_word_i,      // word a flip's fetch waits on
+    input logic           answer_word_load_i,
 
     output logic        [BANKS-1:0] bank_rsp_valid_o,
     output bias_rsp_t   [BANKS-1:0] bank_rsp_o,
@@ -50,9 +50,9 @@ module hdc_bias_answer
   table_word_t    answer_word_q;
 
   assign hit_rsp.tag = hit_tag_i;
-  assign hit_rsp.bias = hit_outside_i ? BIAS_HOST : bias_e'(hit_word_i[hit_bit_i]);
+  assign hit_rsp.bias = hit_bias_i;
   assign answer_rsp.tag = answer_tag_i;
-  assign answer_rsp.bias = bias_e'(answer_word_i[answer_bit_i]);
+  assign answer_rsp.bias = answer_bias_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,7 +72,7 @@ module hdc_bias_answer
     hit_rsp_q <= hit_rsp;
     answer_rsp_q <= answer_rsp;
     if (hit_client_i == LOOKUP_FLIP) hit_word_q <= hit_word_i;
-    if (answer_client_i == LOOKUP_FLIP) answer_word_q <= answer_word_i;
+    if (answer_word_load_i) answer_word_q <= answer_word_i;
   end
 
   // BANKS
