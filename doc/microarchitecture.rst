@@ -828,6 +828,14 @@ long paths:
   entry in that cycle takes the pending bit.
 - A waiter gives way to any stage-2 lookup for its answer port, hit or
   miss, so the choice of answer does not wait for the compare.
+- The answering waiter is chosen one-hot, the lowest one whose word is in.
+  Each waiter takes its page's bit from its miss register in parallel with
+  that choice, so the answer register sees only an AND-OR of the waiters'
+  bits behind it.
+- A flip fetches one word at a time, so at most one waiter belongs to the
+  sequencer. Its word is loaded into the fetch word register in every cycle
+  that it waits, whether or not it answers, which keeps the 64-bit register
+  off the choice of answer.
 - The matches of the miss registers and of the table read register with the
   flipping word are registered. The word is fixed from the start of a flip,
   long before the pin or the bit change.
@@ -873,8 +881,13 @@ and writes the highest, so a read and a write can be accepted in one cycle.
 Reads may hold at most three quarters of the trackers. When a read and a
 write arrive with one tracker free, the write gets it. Both picks are kept in
 registers, made a cycle ahead for every outcome of the two handshakes, so the
-request ports see only flops. A retired tracker can be picked from the second
-cycle after its completion handshake.
+request ports see only flops. The outcome itself is registered and chooses
+among the four pairs of picks in the next cycle, so a request valid drives
+two flops and not the 128 pick bits. Whether any tracker is free, whether the
+two picks share one tracker and the write's tracker index are registered per
+outcome in the same way. A retired tracker can be picked from the second
+cycle after its completion handshake. The port opens in the cycle after the
+enable input rises.
 
 A tracker is written in the cycle after its handshake, from registered
 copies of the request, so the request valids reach only the allocator and
@@ -890,6 +903,15 @@ of its group. The picked
 completion and the picked HBM write wait in a register of their own for the
 line buffer's read port, and HBM write responses are registered before they
 reach the trackers.
+
+The fields of a picked tracker reach the channel's register through an
+AND-OR under the one-hot grant, with no encoded index and multiplexer in
+between. The bank of every tracker is decoded once from its line, so a
+self-snoop or an unlock selects its bank's register in the same way, and a
+bank's count of outstanding self-snoops only chooses between two sums that
+are formed before the grant. HBM addresses are made relative to the window
+from a registered copy of DEVMEM_BASE. The window registers do not change
+while an access is in flight, so the copy adds no cycle to any access.
 
 =============  ===============================================================
 Step           Tracker waits for
