@@ -251,7 +251,7 @@ module hdc_hostmem
   end
 
   // ISSUE
-  line_addr_t                  window_base_q;
+  page_addr_t                  window_base_q;
   trk_vec_t                    ss_ask;
   trk_vec_t                    rd_ask;
   trk_vec_t                    wr_ask;
@@ -278,7 +278,7 @@ module hdc_hostmem
     if (!rst_ni) begin
       window_base_q <= '0;
     end else begin
-      window_base_q <= {csr_i.devmem_base, (PAGE_OFFSET_W - LINE_OFFSET_W)'(0)};
+      window_base_q <= csr_i.devmem_base;
     end
   end
 

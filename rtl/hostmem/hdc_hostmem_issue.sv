@@ -13,7 +13,7 @@ module hdc_hostmem_issue
 ) (
     input logic       clk_i,
     input logic       rst_ni,
-    input line_addr_t window_base_i, // first line of device memory
+    input page_addr_t window_base_i, // first page of device memory
 
     // Tracker view
     input line_addr_t [TRACKERS-1:0] trk_addr_i,
@@ -134,6 +134,37 @@ module hdc_hostmem_issue
       tag = tag | (tags[trk] & {$bits(hm_tag_t) {onehot[trk]}});
     end
     return tag;
+  endfunction
+
+  // Line relative to the window. The base is a page, so only the page number is subtracted,
+  // and through a parallel-prefix carry tree, because a plain difference of this width comes
+  // out of synthesis as a ripple chain behind the tracker pick.
+  function automatic line_addr_t window_offset(line_addr_t line, page_addr_t base);
+    logic       [PAGE_ADDR_W:0] generate_bits;
+    logic       [PAGE_ADDR_W:0] propagate_bits;
+    logic       [PAGE_ADDR_W:0] next_generate;
+    logic       [PAGE_ADDR_W:0] next_propagate;
+    page_addr_t                 page;
+    page_addr_t                 base_inverted;
+    page = line[LINE_ADDR_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
+    base_inverted = ~base;
+    // Bit 0 is the carry in of the difference
+    generate_bits = {page & base_inverted, 1'b1};
+    propagate_bits = {page ^ base_inverted, 1'b0};
+    for (int span = 1; span <= int'(PAGE_ADDR_W); span = span * 2) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int bit_index = span; bit_index <= int'(PAGE_ADDR_W); bit_index++) begin
+        next_generate[bit_index] = generate_bits[bit_index] ||
+            (propagate_bits[bit_index] && generate_bits[bit_index-span]);
+        next_propagate[bit_index] = propagate_bits[bit_index] && propagate_bits[bit_index-span];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return {
+      (page ^ base_inverted) ^ generate_bits[PAGE_ADDR_W-1:0], line[PAGE_OFFSET_W-LINE_OFFSET_W-1:0]
+    };
   endfunction
 
   function automatic logic [BANKS-1:0] banks_of(logic [TRACKERS-1:0][BANKS-1:0] banks_in,
@@ -301,7 +332,7 @@ module hdc_hostmem_issue
     end else if (rd_load) begin
       hbm_rd_valid_q <= 1'b1;
       hbm_rd_q.id <= hbm_local_id_t'(rd_trk);
-      hbm_rd_q.addr <= addr_of(trk_addr_i, rd_grant) - window_base_i;
+      hbm_rd_q.addr <= window_offset(addr_of(trk_addr_i, rd_grant), window_base_i);
     end else if (hbm_rd_ready_i) begin
       hbm_rd_valid_q <= 1'b0;
     end
@@ -358,7 +389,7 @@ module hdc_hostmem_issue
 
   assign wr_pick_valid_o = wr_pick_valid_q;
   assign wr_pick_o.trk = wr_pick_q.trk;
-  assign wr_pick_o.hbm_addr = wr_pick_q.hbm_addr - window_base_i;
+  assign wr_pick_o.hbm_addr = window_offset(wr_pick_q.hbm_addr, window_base_i);
   assign wr_answer_o = wr_rsp_valid_q ? (trk_vec_t'(1) << wr_rsp_q.id[SLOT_W-1:0]) : '0;
   assign wr_answer_error_o = wr_rsp_q.error;
 
