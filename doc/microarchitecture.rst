@@ -910,8 +910,9 @@ between. The bank of every tracker is decoded once from its line, so a
 self-snoop or an unlock selects its bank's register in the same way, and a
 bank's count of outstanding self-snoops only chooses between two sums that
 are formed before the grant. HBM addresses are made relative to the window
-from a registered copy of DEVMEM_BASE. The window registers do not change
-while an access is in flight, so the copy adds no cycle to any access.
+from a registered copy of DEVMEM_BASE, and only the page number is
+subtracted, through a parallel-prefix carry tree. The window registers do not
+change while an access is in flight, so the copy adds no cycle to any access.
 
 =============  ===============================================================
 Step           Tracker waits for
