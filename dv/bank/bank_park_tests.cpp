@@ -319,16 +319,15 @@ bool test_park_full(Env& env) {
 // after the leave. The self-snoop must answer while the trackers are held,
 // and the model checks the line order once they are let go.
 
-bool test_park_leave(Env& env) {
+static bool park_leave_runs(Env& env, unsigned first_offset, unsigned last_offset) {
   start(env);
   fixed_timing(env);
   env.knobs.watchdog = 10000;
   const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
-  constexpr unsigned kOffsets = 16;
   uint64_t index = 0;
   unsigned answered = 0;
 
-  for (unsigned offset = 1; offset <= kOffsets; offset++) {
+  for (unsigned offset = first_offset; offset <= last_offset; offset++) {
     if (!hold_trackers(env, index)) return false;
     unsigned set = unsigned((7 * index + 3) % sets);
     uint64_t line = env.dev_line(set, 5000 + index, true);
@@ -357,6 +356,12 @@ bool test_park_leave(Env& env) {
     env.chk.check(all_done(ops) && snoop.state == SelfSnoop::kDone,
                   "offset %u: a parked request or the self-snoop did not complete", offset);
   }
-  env.chk.info("%u of %u runs with the self-snoop answered ahead of the parked reads", answered, kOffsets);
+  env.chk.info("%u of %u runs with the self-snoop answered ahead of the parked reads", answered,
+               last_offset - first_offset + 1);
   return finish(env);
 }
+
+bool test_park_leave(Env& env) { return park_leave_runs(env, 1, 16); }
+
+// The same with the first read of the line arriving in the self-snoop's own cycle
+bool test_park_leave_same_cycle(Env& env) { return park_leave_runs(env, 0, 0); }

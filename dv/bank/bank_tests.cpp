@@ -724,6 +724,7 @@ bool test_park_next_cycle(Env& env);
 bool test_park_release_insert(Env& env);
 bool test_park_full(Env& env);
 bool test_park_leave(Env& env);
+bool test_park_leave_same_cycle(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -769,6 +770,7 @@ int main(int argc, char** argv) {
       {"park-release-insert", test_park_release_insert},
       {"park-order", test_park_order},
       {"park-leave", test_park_leave},
+      {"park-leave-same-cycle", test_park_leave_same_cycle},
       {"park-release", test_park_release},
       {"park-full-replays", test_park_full_replays},
       {"park-full", test_park_full},

@@ -58,7 +58,7 @@ BANK_DIRECTED += park-next-cycle park-release-insert park-full
 # Park register hazards: line order behind a delayed insert, releases beside inserts, a full buffer with replays
 BANK_DIRECTED += park-order park-release park-full-replays
 # A passed self-snoop that leaves while requests of its line park behind it
-BANK_DIRECTED += park-leave
+BANK_DIRECTED += park-leave park-leave-same-cycle
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))
