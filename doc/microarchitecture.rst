@@ -86,8 +86,8 @@ arbiter picks it a cycle ahead, and the tag pipeline runs five stages:
    RAM address and enable are registered beside it, so the RAM pins see only
    flops.
 2. SRAM read. The whole set is read, one SECDED word per way.
-3. Syndrome. Syndromes for every way, the tracker and victim lookups, and
-   the device-memory test of every way.
+3. Syndrome. Syndromes for every way, the tracker, wait-buffer and victim
+   lookups, and the device-memory test of every way.
 4. Correct and compare. The raw tags are compared while the row is
    corrected, because a row with any error is rewritten and replayed at
    stage 5 and uses no compare result. The victim way is chosen in parallel
@@ -95,6 +95,20 @@ arbiter picks it a cycle ahead, and the tag pipeline runs five stages:
    reserve.
 5. Way select. Hit way, state action, pseudo-LRU update, tracker allocation
    and the tag row write.
+
+The wait buffer's tail lookup is the last of the stage-3 lookups to settle,
+because it compares the line with every entry. Its result (hit and tail
+entry) goes straight into stage-4 flops, and the predecessor is selected from
+them at the start of stage 4. What the leaves, frees, inserts and parks of the
+stage-3 cycle do to each entry as a tail is worked out in stage 3 from inputs
+that do not depend on the lookup, and is registered beside it. Stage 4 then
+applies the events of its own cycle as before. The wait-buffer and tracker
+lookups read their own copy of the stage-3 line address, so their wide
+compares do not load the flops that feed the compares inside the tag
+pipeline. The operation's own device-memory test is made at stage 2 and
+carried in a flop, which is safe because the device-memory window must not
+change while any access is in flight. None of this adds a cycle, and the
+idle read hit stays at 12 cycles.
 
 The data array follows with two stages, the SRAM read with the syndrome,
 then correction. The line buffer that a data write takes its line from is

@@ -284,15 +284,33 @@ module hdc_tag_pipe
     end
   end
 
+  // The device-memory window is fixed while operations are in flight, so the
+  // operation's own test is made a stage early. The wait-buffer and tracker
+  // lookups take their own copy of the stage-3 line, so their wide compares do
+  // not load the pipeline's address flops.
+  logic devmem2;
+  logic devmem3_q;
+  line_addr_t lookup_line_q;
+
+  assign devmem2 = is_devmem(csr_i, st2_q.op.req.addr);
+
   always_ff @(posedge clk_i) begin
     raw_row_q <= ram_rdata;
+    devmem3_q <= devmem2;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_line_q <= '0;
+    end else begin
+      lookup_line_q <= st2_q.op.req.addr;
+    end
   end
 
   // STAGE 3: SYNDROMES AND LOOKUPS
   word_check_t [WAYS-1:0] syndrome3;
   word_check_t [WAYS-1:0] syndrome_q;
   logic [ROW_W-1:0] raw4_q;
-  logic devmem3;
   logic trk_hit_q;
   trk_idx_t trk_idx_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -301,8 +319,6 @@ module hdc_tag_pipe
   // verilator lint_on UNUSEDSIGNAL
   logic set_busy_q;
   trk_idx_t set_trk_q;
-  logic pred_valid4_q;
-  wait_idx_t pred4_q;
   logic vb_hit3;
   vb_idx_t vb_idx3;
   logic vb_hit_q;
@@ -313,9 +329,18 @@ module hdc_tag_pipe
   logic [NODES-1:0] plru_new_bits;
   logic [NODES-1:0] plru_bits3;
   logic [NODES-1:0] plru_q;
-  logic pred_valid3;
-  wait_idx_t pred3;
   logic wait_pass_q;
+  logic wait_valid_q;
+  wait_idx_t wait_tail_q;
+  logic new_q;
+  logic [WAIT_ENTRIES-1:0] tail_live_q;
+  logic [WAIT_ENTRIES-1:0] tail_link_q;
+  logic leave_q;
+  wait_idx_t leave_idx_q;
+  wait_idx_t leave_pred_q;
+  logic fixed_q;
+  logic data_q;
+  wait_idx_t other_q;
   logic [WAYS-1:0] devmem_ways3;
   logic [WAYS-1:0] devmem_ways_q;
 
@@ -349,8 +374,7 @@ module hdc_tag_pipe
     end
   end
 
-  assign lookup_line_o = st3_q.op.req.addr;
-  assign devmem3 = is_devmem(csr_i, st3_q.op.req.addr);
+  assign lookup_line_o = lookup_line_q;
 
   always_comb begin
     vb_hit3 = 1'b0;
@@ -363,31 +387,72 @@ module hdc_tag_pipe
     end
   end
 
+  // PREDECESSOR OF A NEW OPERATION
   // A released operation heads its line, so only new operations look for a
   // predecessor. An operation parking now becomes the tail of its line.
+  //
+  // The wait buffer's tail lookup arrives late in stage 3, so it is registered
+  // as it comes and the predecessor is selected at the start of stage 4. What
+  // the stage-3 leaves, frees, inserts and parks do to each entry as a tail is
+  // worked out here from inputs that do not depend on the lookup, and is
+  // registered beside it.
+  logic [WAIT_ENTRIES-1:0] freeing3;
+  logic [WAIT_ENTRIES-1:0] tail_live3;  // entry as tail still gives a predecessor
+  logic [WAIT_ENTRIES-1:0] tail_link3;  // a replaying reader may link behind it
+  logic leave_live3;  // the leaving entry's own predecessor
+  logic leave_replayed3;
+  logic new3;
+  logic insert3;
+  logic park3;
+  logic park_data3;
+  logic fixed3;  // the predecessor does not depend on the lookup
+  logic data3;  // the replaying reader is the predecessor if it may link
+  wait_idx_t other3;
+
   always_comb begin
-    pred_valid3 = wait_valid_i && !st3_q.op.wait_held;
-    pred3 = wait_tail_i;
-    if (leave_i && leave_idx_i == pred3) begin
-      pred_valid3 = pred_valid3 && leave_pred_valid_i;
-      pred3 = leave_pred_i;
-    end
-    if ((free_i && free_idx_i == pred3) || (free_data_i && free_data_idx_i == pred3)) begin
-      pred_valid3 = 1'b0;
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      freeing3[entry] = (free_i && free_idx_i == wait_idx_t'(entry)) ||
+          (free_data_i && free_data_idx_i == wait_idx_t'(entry));
     end
 
-    // The entry being written is not in the lookup yet, and is the newest of its line
-    if (insert_valid_i && insert_line_i == st3_q.op.req.addr && !st3_q.op.wait_held) begin
-      pred_valid3 = 1'b1;
-      pred3 = insert_idx_i;
+    leave_live3 = leave_pred_valid_i && !freeing3[leave_pred_i];
+    leave_replayed3 = wait_replayed_i[leave_pred_i];
+
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      if (leave_i && leave_idx_i == wait_idx_t'(entry)) begin
+        tail_live3[entry] = leave_live3;
+        tail_link3[entry] = !leave_live3 || leave_replayed3;
+      end else begin
+        tail_live3[entry] = !freeing3[entry];
+        tail_link3[entry] = freeing3[entry] || wait_replayed_i[entry];
+      end
     end
-    if (park_new_i && park_line_i == st3_q.op.req.addr && !st3_q.op.wait_held) begin
-      pred_valid3 = 1'b1;
-      pred3 = park_idx_i;
-    end else if (park_data_new_i && park_data_line_i == st3_q.op.req.addr &&
-                 !st3_q.op.wait_held && (!pred_valid3 || wait_replayed_i[pred3])) begin
-      pred_valid3 = 1'b1;
-      pred3 = park_data_idx_i;
+  end
+
+  // Line compares against stage-5 and insert records
+  assign new3 = !st3_q.op.wait_held;
+  assign insert3 = insert_valid_i && insert_line_i == st3_q.op.req.addr && new3;
+  assign park3 = park_new_i && park_line_i == st3_q.op.req.addr && new3;
+  assign park_data3 = park_data_new_i && park_data_line_i == st3_q.op.req.addr && new3;
+
+  // The entry being written is not in the lookup yet, and is the newest of its
+  // line. A park at stage 5 comes after both.
+  always_comb begin
+    fixed3 = 1'b0;
+    data3  = 1'b0;
+    other3 = park_data_idx_i;
+    if (park3) begin
+      fixed3 = 1'b1;
+      other3 = park_idx_i;
+    end else if (insert3) begin
+      fixed3 = 1'b1;
+      if (park_data3 && wait_replayed_i[insert_idx_i]) begin
+        data3 = 1'b1;
+      end else begin
+        other3 = insert_idx_i;
+      end
+    end else begin
+      data3 = park_data3;
     end
   end
 
@@ -418,7 +483,7 @@ module hdc_tag_pipe
     set_trk_q <= set_trk_i;
     vb_hit_q <= vb_hit3;
     vb_idx_q <= vb_idx3;
-    devmem_q <= devmem3;
+    devmem_q <= devmem3_q;
     plru_q <= plru_bits3;
     wait_pass_q <= wait_pass_i;
     devmem_ways_q <= devmem_ways3;
@@ -426,11 +491,29 @@ module hdc_tag_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pred_valid4_q <= 1'b0;
-      pred4_q <= '0;
+      wait_valid_q <= 1'b0;
+      wait_tail_q <= '0;
+      new_q <= 1'b0;
+      tail_live_q <= '0;
+      tail_link_q <= '0;
+      leave_q <= 1'b0;
+      leave_idx_q <= '0;
+      leave_pred_q <= '0;
+      fixed_q <= 1'b0;
+      data_q <= 1'b0;
+      other_q <= '0;
     end else begin
-      pred_valid4_q <= pred_valid3;
-      pred4_q <= pred3;
+      wait_valid_q <= wait_valid_i;
+      wait_tail_q <= wait_tail_i;
+      new_q <= new3;
+      tail_live_q <= tail_live3;
+      tail_link_q <= tail_link3;
+      leave_q <= leave_i;
+      leave_idx_q <= leave_idx_i;
+      leave_pred_q <= leave_pred_i;
+      fixed_q <= fixed3;
+      data_q <= data3;
+      other_q <= other3;
     end
   end
 
@@ -447,6 +530,9 @@ module hdc_tag_pipe
   logic [WAYS-1:0] raw_invalid4;
   logic victim_ok4;
   way_t victim_way4;
+  logic lookup_valid4;
+  wait_idx_t lookup_pred4;
+  logic from_data4;
   logic pred_valid4;
   wait_idx_t pred4;
   logic needs_victim4;
@@ -585,9 +671,22 @@ module hdc_tag_pipe
         (st4_q.op.pass.by_way ? (raw_way_state4 != MESI_I) : hit4);
   end
 
+  // Predecessor from the stage-3 lookup
   always_comb begin
-    pred_valid4 = pred_valid4_q;
-    pred4 = pred4_q;
+    logic take_other;
+    take_other = fixed_q || (data_q && (!wait_valid_q || tail_link_q[wait_tail_q]));
+    lookup_valid4 = wait_valid_q && new_q && tail_live_q[wait_tail_q];
+    lookup_pred4 = (leave_q && leave_idx_q == wait_tail_q) ? leave_pred_q : wait_tail_q;
+    from_data4 = data_q && take_other;
+    if (take_other) begin
+      lookup_valid4 = 1'b1;
+      lookup_pred4 = other_q;
+    end
+  end
+
+  always_comb begin
+    pred_valid4 = lookup_valid4;
+    pred4 = lookup_pred4;
     if (leave_i && leave_idx_i == pred4) begin
       pred_valid4 = pred_valid4 && leave_pred_valid_i;
       pred4 = leave_pred_i;
@@ -712,7 +811,8 @@ module hdc_tag_pipe
   `HDC_ASSERT_NEVER(ram_write_set_a, ram_we && ram_set_q != (init_busy_q ? init_set_q : st5_o.set))
   `HDC_COVER(order_hold_new_c, order_hold4 && !st4_q.op.wait_held)
   `HDC_COVER(order_hold_released_c, order_hold4 && st4_q.op.wait_held)
-  `HDC_COVER(pred_from_data_park_c, park_data_new_i && pred_valid3 && pred3 == park_data_idx_i)
+  `HDC_COVER(pred_from_data_park_c, st4_q.valid && from_data4)
+  `HDC_ASSERT_NEVER(lookup_copy_a, st3_q.valid && lookup_line_q != st3_q.op.req.addr)
   `HDC_ASSERT_NEVER(write_without_slot_a, tag_we_i && !(st5_o.valid && st5_o.tag_slot))
   `HDC_ASSERT_KNOWN(stage_valid_known_a, {st1_q.valid, st2_q.valid, st3_q.valid, st4_q.valid,
                                           st5_o.valid})
