@@ -99,10 +99,12 @@ arbiter picks it a cycle ahead, and the tag pipeline runs five stages:
 The wait buffer's tail lookup is the last of the stage-3 lookups to settle,
 because it compares the line with every entry. Its result (hit and tail
 entry) goes straight into stage-4 flops, and the predecessor is selected from
-them at the start of stage 4. What the leaves, frees, inserts and parks of the
-stage-3 cycle do to each entry as a tail is worked out in stage 3 from inputs
-that do not depend on the lookup, and is registered beside it. Stage 4 then
-applies the events of its own cycle as before. The wait-buffer and tracker
+them at the start of stage 4. What the leaves and inserts of the stage-3
+cycle do to each entry as a tail is worked out in stage 3 from inputs that do
+not depend on the lookup, and is registered beside it. The frees and the park
+of that cycle come from stage 5 and are late too, so they are registered as
+they come and applied to every entry at stage 4 before the tail selects.
+Stage 4 then applies the events of its own cycle as before. The wait-buffer and tracker
 lookups read their own copy of the stage-3 line address, so their wide
 compares do not load the flops that feed the compares inside the tag
 pipeline. The operation's own device-memory test is made at stage 2 and

@@ -334,7 +334,13 @@ module hdc_tag_pipe
   wait_idx_t wait_tail_q;
   logic new_q;
   logic [WAIT_ENTRIES-1:0] tail_live_q;
-  logic [WAIT_ENTRIES-1:0] tail_link_q;
+  logic [WAIT_ENTRIES-1:0] tail_replayed_q;
+  logic free_q;
+  wait_idx_t free_idx_q;
+  logic free_data_q;
+  wait_idx_t free_data_idx_q;
+  logic park_q;
+  wait_idx_t park_idx_q;
   logic leave_q;
   wait_idx_t leave_idx_q;
   wait_idx_t leave_pred_q;
@@ -393,14 +399,12 @@ module hdc_tag_pipe
   //
   // The wait buffer's tail lookup arrives late in stage 3, so it is registered
   // as it comes and the predecessor is selected at the start of stage 4. What
-  // the stage-3 leaves, frees, inserts and parks do to each entry as a tail is
-  // worked out here from inputs that do not depend on the lookup, and is
-  // registered beside it.
-  logic [WAIT_ENTRIES-1:0] freeing3;
+  // the stage-3 leaves and inserts do to each entry as a tail is worked out
+  // here from inputs that do not depend on the lookup, and is registered beside
+  // it. The frees and the park of stage 5 are late as well, so they are
+  // registered as they come and applied at stage 4.
   logic [WAIT_ENTRIES-1:0] tail_live3;  // entry as tail still gives a predecessor
-  logic [WAIT_ENTRIES-1:0] tail_link3;  // a replaying reader may link behind it
-  logic leave_live3;  // the leaving entry's own predecessor
-  logic leave_replayed3;
+  logic [WAIT_ENTRIES-1:0] tail_replayed3;
   logic new3;
   logic insert3;
   logic park3;
@@ -411,20 +415,12 @@ module hdc_tag_pipe
 
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      freeing3[entry] = (free_i && free_idx_i == wait_idx_t'(entry)) ||
-          (free_data_i && free_data_idx_i == wait_idx_t'(entry));
-    end
-
-    leave_live3 = leave_pred_valid_i && !freeing3[leave_pred_i];
-    leave_replayed3 = wait_replayed_i[leave_pred_i];
-
-    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       if (leave_i && leave_idx_i == wait_idx_t'(entry)) begin
-        tail_live3[entry] = leave_live3;
-        tail_link3[entry] = !leave_live3 || leave_replayed3;
+        tail_live3[entry] = leave_pred_valid_i;
+        tail_replayed3[entry] = wait_replayed_i[leave_pred_i];
       end else begin
-        tail_live3[entry] = !freeing3[entry];
-        tail_link3[entry] = freeing3[entry] || wait_replayed_i[entry];
+        tail_live3[entry] = 1'b1;
+        tail_replayed3[entry] = wait_replayed_i[entry];
       end
     end
   end
@@ -435,16 +431,12 @@ module hdc_tag_pipe
   assign park3 = park_new_i && park_line_i == st3_q.op.req.addr && new3;
   assign park_data3 = park_data_new_i && park_data_line_i == st3_q.op.req.addr && new3;
 
-  // The entry being written is not in the lookup yet, and is the newest of its
-  // line. A park at stage 5 comes after both.
+  // The entry being written is not in the lookup yet, and is the newest of its line
   always_comb begin
     fixed3 = 1'b0;
     data3  = 1'b0;
     other3 = park_data_idx_i;
-    if (park3) begin
-      fixed3 = 1'b1;
-      other3 = park_idx_i;
-    end else if (insert3) begin
+    if (insert3) begin
       fixed3 = 1'b1;
       if (park_data3 && wait_replayed_i[insert_idx_i]) begin
         data3 = 1'b1;
@@ -495,7 +487,13 @@ module hdc_tag_pipe
       wait_tail_q <= '0;
       new_q <= 1'b0;
       tail_live_q <= '0;
-      tail_link_q <= '0;
+      tail_replayed_q <= '0;
+      free_q <= 1'b0;
+      free_idx_q <= '0;
+      free_data_q <= 1'b0;
+      free_data_idx_q <= '0;
+      park_q <= 1'b0;
+      park_idx_q <= '0;
       leave_q <= 1'b0;
       leave_idx_q <= '0;
       leave_pred_q <= '0;
@@ -507,7 +505,13 @@ module hdc_tag_pipe
       wait_tail_q <= wait_tail_i;
       new_q <= new3;
       tail_live_q <= tail_live3;
-      tail_link_q <= tail_link3;
+      tail_replayed_q <= tail_replayed3;
+      free_q <= free_i;
+      free_idx_q <= free_idx_i;
+      free_data_q <= free_data_i;
+      free_data_idx_q <= free_data_idx_i;
+      park_q <= park3;
+      park_idx_q <= park_idx_i;
       leave_q <= leave_i;
       leave_idx_q <= leave_idx_i;
       leave_pred_q <= leave_pred_i;
@@ -671,14 +675,40 @@ module hdc_tag_pipe
         (st4_q.op.pass.by_way ? (raw_way_state4 != MESI_I) : hit4);
   end
 
-  // Predecessor from the stage-3 lookup
+  // Predecessor from the stage-3 lookup. The registered frees are applied to
+  // every entry before the tail selects, so they add no depth behind it.
+  logic [WAIT_ENTRIES-1:0] freeing4;
+  logic [WAIT_ENTRIES-1:0] tail_live4;
+  logic [WAIT_ENTRIES-1:0] tail_link4;  // a replaying reader may link behind it
+
+  always_comb begin
+    logic leave_freed;
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      freeing4[entry] = (free_q && free_idx_q == wait_idx_t'(entry)) ||
+          (free_data_q && free_data_idx_q == wait_idx_t'(entry));
+    end
+    leave_freed = (free_q && free_idx_q == leave_pred_q) ||
+        (free_data_q && free_data_idx_q == leave_pred_q);
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      if (leave_q && leave_idx_q == wait_idx_t'(entry)) begin
+        tail_live4[entry] = tail_live_q[entry] && !leave_freed;
+      end else begin
+        tail_live4[entry] = tail_live_q[entry] && !freeing4[entry];
+      end
+      tail_link4[entry] = !tail_live4[entry] || tail_replayed_q[entry];
+    end
+  end
+
   always_comb begin
     logic take_other;
-    take_other = fixed_q || (data_q && (!wait_valid_q || tail_link_q[wait_tail_q]));
-    lookup_valid4 = wait_valid_q && new_q && tail_live_q[wait_tail_q];
     lookup_pred4 = (leave_q && leave_idx_q == wait_tail_q) ? leave_pred_q : wait_tail_q;
-    from_data4 = data_q && take_other;
-    if (take_other) begin
+    lookup_valid4 = wait_valid_q && new_q && tail_live4[wait_tail_q];
+    take_other = fixed_q || (data_q && (!(wait_valid_q && new_q) || tail_link4[wait_tail_q]));
+    from_data4 = data_q && take_other && !park_q;
+    if (park_q) begin
+      lookup_valid4 = 1'b1;
+      lookup_pred4 = park_idx_q;
+    end else if (take_other) begin
       lookup_valid4 = 1'b1;
       lookup_pred4 = other_q;
     end
