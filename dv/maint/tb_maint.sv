@@ -488,6 +488,19 @@ module tb_maint;
     end
     for (int bank = 0; bank < BANKS; bank++) check(scrub_count[bank] == 0, "scrub while disabled");
 
+    // Short ranges at every alignment, fast banks
+    // A bank takes each pass at once and finishes it in a cycle, so it is
+    // free again right after the cursor steps, while the limit compare of
+    // the stepped cursor is still on its way. No pass may go past the limit.
+    ready_rate  = 100;
+    max_latency = 1;
+    victim_rate = 0;
+    for (int offset = 0; offset < 2 * BANKS; offset++) begin
+      for (int size = 1; size <= 2 * BANKS + 1; size++) begin
+        run_command(1'b0, 1'b0, line_addr_t'(42'h2000 + offset), line_addr_t'(size));
+      end
+    end
+
     // Flip passes alone, then during a command
     ready_rate  = 70;
     max_latency = 10;

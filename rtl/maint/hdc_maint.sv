@@ -63,6 +63,16 @@ module hdc_maint
     return high_below || (high_equal && low_below);
   endfunction
 
+  // Increment by a prefix AND of the low bits, so the carry takes log steps
+  function automatic row_t row_step(row_t row);
+    row_t ones_below;
+    ones_below = {row[ROW_W-2:0], 1'b1};
+    for (int span = 1; span < int'(ROW_W); span = span * 2) begin
+      ones_below = ones_below & ((ones_below << span) | ~(row_t'('1) << span));
+    end
+    return row ^ ones_below;
+  endfunction
+
   typedef enum logic [1:0] {
     PASS_COMMAND = 2'd0,
     PASS_FLIP    = 2'd1,
@@ -111,15 +121,19 @@ module hdc_maint
   assign flip_accept = flip_pass_valid_i && flip_pass_ready_o;
 
   // RANGE SETUP
-  // The range cursors are set from the registered base in the cycle after the start, so the
-  // sum of the first row stays off the start's path. No command pass is chosen in that cycle.
+  // The range cursors are set from the registered base in the two cycles after the start, so the
+  // sum of the first row stays off the start's path and the registered limit compare below sees
+  // the first row. No command pass is chosen in those cycles.
   logic setup_q;
+  logic setup_first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      setup_first_q <= 1'b0;
       setup_q <= 1'b0;
     end else begin
-      setup_q <= start;
+      setup_first_q <= start;
+      setup_q <= start || setup_first_q;
     end
   end
 
@@ -141,6 +155,7 @@ module hdc_maint
     // Range cursor, the bank's lines of [base, limit) in ascending order
     row_t row_q;
     cursor_t cursor;
+    logic range_left_q;  // cursor below the limit, a cycle late
     row_t first_row;
 
     // Whole-cache cursor
@@ -161,9 +176,7 @@ module hdc_maint
     logic pick_scrub;
 
     assign cursor = {row_q, BANK_SEL};
-    assign command_left[bank] = busy_q && (whole_q ? whole_left_q : (!setup_q && cursor_below(
-        cursor, {1'b0, limit_q}
-    )));
+    assign command_left[bank] = busy_q && (whole_q ? whole_left_q : (!setup_q && range_left_q));
     assign flip_left[bank] = flip_active_q && !flip_line_q[PAGE_LINE_W];
 
     // The first line of the bank at or above the base
@@ -242,7 +255,18 @@ module hdc_maint
       end else if (setup_q) begin
         row_q <= first_row;
       end else if (load && pick_command) begin
-        row_q <= row_q + row_t'(1);
+        row_q <= row_step(row_q);
+      end
+    end
+
+    // The limit compare is registered to keep it off the step of the cursor. It lags the
+    // cursor by a cycle, which is safe because a stepped cursor has just loaded the pass
+    // register, so the bank picks no pass in the next cycle.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        range_left_q <= 1'b0;
+      end else begin
+        range_left_q <= cursor_below(cursor, {1'b0, limit_q});
       end
     end
 
