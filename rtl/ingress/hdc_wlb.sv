@@ -338,8 +338,14 @@ module hdc_wlb
   assign open_go = open_take_o;
 
   // ISSUE HEAD
-  // Like the gather head, the line at the issue pointer sits in a register,
-  // so that the ordering checks start from flops.
+  // The next lines in issue order are copied from the slot table into a
+  // short queue, indexed by the low bits of the order pointers. The take only
+  // moves the issue pointer, so that it selects no data. The copy is made in
+  // the cycle after the open, ahead of the earliest cycle the line can be
+  // written.
+  localparam int unsigned AHEAD = 4;
+  localparam int unsigned AHEAD_W = $clog2(AHEAD);
+
   typedef struct packed {
     logic [SLOT_W-1:0]  slot;
     line_addr_t         line;
@@ -347,38 +353,34 @@ module hdc_wlb
     logic [BURST_W-1:0] entry;
   } issue_t;
 
-  issue_t              issue_head_q;
-  issue_t              issue_open;
-  issue_t              issue_next;
-  logic   [ PTR_W-1:0] issue_next_ptr;
-  logic   [SLOT_W-1:0] issue_next_slot;
+  issue_t              ahead_q   [AHEAD];
+  logic   [ PTR_W-1:0] fill_ptr_q;
+  logic                fill;
+  logic   [SLOT_W-1:0] fill_slot;
+  issue_t              issue_head_entry;
 
-  assign issue_open = '{slot: free_slot, line: open_line_i, id: open_id_i, entry: open_entry_i};
-  assign issue_next_ptr = issue_ptr_q + PTR_W'(1);
-  assign issue_next_slot = ring_q[issue_next_ptr[SLOT_W-1:0]].slot;
-
-  always_comb begin
-    if (issue_next_ptr == open_ptr_q) begin
-      issue_next = issue_open;
-    end else begin
-      issue_next.slot  = issue_next_slot;
-      issue_next.line  = line_q[issue_next_slot];
-      issue_next.id    = id_q[issue_next_slot];
-      issue_next.entry = entry_q[issue_next_slot];
-    end
-  end
+  assign fill = (fill_ptr_q != open_ptr_q) && ((fill_ptr_q - issue_ptr_q) != PTR_W'(AHEAD));
+  assign fill_slot = ring_q[fill_ptr_q[SLOT_W-1:0]].slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_head_q <= '0;
-    end else if (issue_take_i) begin
-      issue_head_q <= issue_next;
-    end else if (issue_ptr_q == open_ptr_q) begin
-      issue_head_q <= issue_open;
+      fill_ptr_q <= '0;
+      for (int index = 0; index < int'(AHEAD); index++) begin
+        ahead_q[index] <= '0;
+      end
+    end else if (fill) begin
+      fill_ptr_q <= fill_ptr_q + PTR_W'(1);
+      ahead_q[fill_ptr_q[AHEAD_W-1:0]] <= '{
+          slot: fill_slot,
+          line: line_q[fill_slot],
+          id: id_q[fill_slot],
+          entry: entry_q[fill_slot]
+      };
     end
   end
 
-  assign issue_head = issue_head_q.slot;
+  assign issue_head_entry = ahead_q[issue_ptr_q[AHEAD_W-1:0]];
+  assign issue_head = issue_head_entry.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,10 +471,10 @@ module hdc_wlb
   assign issue_valid_o = (issue_ptr_q != written_ptr_q) &&
                          !(revisit_open_q && (issue_head == revisit_slot_q));
   assign issue_slot_o = issue_head;
-  assign issue_line_o = issue_head_q.line;
-  assign issue_id_o = issue_head_q.id;
+  assign issue_line_o = issue_head_entry.line;
+  assign issue_id_o = issue_head_entry.id;
   assign issue_partial_o = partial_q[issue_head];
-  assign issue_entry_o = issue_head_q.entry;
+  assign issue_entry_o = issue_head_entry.entry;
 
   // Completions reach the burst counts a cycle late, which only delays B
   logic               line_done_q;
@@ -629,11 +631,13 @@ module hdc_wlb
   `HDC_ASSERT(gather_ready_a, gather_ready_q == (gather_ptr_q != open_ptr_q))
   `HDC_ASSERT(idle_first_beat_a, !gather_ready_q |-> (beat_q == '0))
   `HDC_ASSERT(gather_head_a, gather_ready |-> (gather_head_q == ring_q[gather_ptr_q[SLOT_W-1:0]]))
-  `HDC_ASSERT(issue_head_a, (issue_ptr_q != open_ptr_q) |-> (issue_head_q == issue_t
+  `HDC_ASSERT(issue_head_a, (fill_ptr_q != issue_ptr_q) |-> (issue_head_entry == issue_t
                             '{slot: ring_q[issue_ptr_q[SLOT_W-1:0]].slot,
                             line: line_q[ring_q[issue_ptr_q[SLOT_W-1:0]].slot],
                             id: id_q[ring_q[issue_ptr_q[SLOT_W-1:0]].slot],
                             entry: entry_q[ring_q[issue_ptr_q[SLOT_W-1:0]].slot]}))
+  `HDC_ASSERT(ahead_order_a, (open_ptr_q - fill_ptr_q) <= (open_ptr_q - issue_ptr_q))
+  `HDC_ASSERT(written_ahead_a, (issue_ptr_q != written_ptr_q) |-> (fill_ptr_q != issue_ptr_q))
   `HDC_ASSERT(done_busy_a, done_i |-> busy_q[done_slot_i])
   `HDC_ASSERT(take_valid_a, issue_take_i |-> issue_valid_o)
   `HDC_ASSERT(out_room_a, read_valid_q |-> out_ready)
