@@ -96,18 +96,26 @@ module hdc_bias_miss
   logic              alloc;
   mshr_t             free_index;
 
+  // A free miss register follows the word of stage 2, so its matches are made
+  // from that word. The miss decision from the cache RAM then reaches neither
+  // the word nor its matches.
+  logic s2_flip_word_match;
+  logic s2_pin_index_match;
+
+  assign s2_flip_word_match = s2_word_i == flip_cache_i.word_index;
+  assign s2_pin_index_match = s2_word_i[INDEX_W-1:0] == pin_index;
+
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : gen_flip_match
-    table_word_idx_t next_word;
-
-    assign next_word = (alloc && (free_index == mshr_t'(mshr))) ? s2_word_i : mshr_q[mshr].word;
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         flip_word_match_q[mshr] <= 1'b0;
         pin_index_match_q[mshr] <= 1'b0;
+      end else if (!mshr_q[mshr].valid) begin
+        flip_word_match_q[mshr] <= s2_flip_word_match;
+        pin_index_match_q[mshr] <= s2_pin_index_match;
       end else begin
-        flip_word_match_q[mshr] <= next_word == flip_cache_i.word_index;
-        pin_index_match_q[mshr] <= next_word[INDEX_W-1:0] == pin_index;
+        flip_word_match_q[mshr] <= mshr_q[mshr].word == flip_cache_i.word_index;
+        pin_index_match_q[mshr] <= mshr_q[mshr].word[INDEX_W-1:0] == pin_index;
       end
     end
   end
@@ -316,9 +324,11 @@ module hdc_bias_miss
       if (!rst_ni) begin
         mshr_q[mshr] <= '0;
       end else begin
+        if (!mshr_q[mshr].valid) begin
+          mshr_q[mshr].word <= s2_word_i;
+        end
         if (alloc && (free_index == mshr_t'(mshr))) begin
           mshr_q[mshr].valid <= 1'b1;
-          mshr_q[mshr].word <= s2_word_i;
           mshr_q[mshr].read_sent <= 1'b0;
           mshr_q[mshr].returned <= 1'b0;
           mshr_q[mshr].data_valid <= 1'b0;
