@@ -208,10 +208,14 @@ updated a cycle or more behind the handshakes:
   arbiter over the 16 IDs reads one ready flop per ID, and the granted ID
   selects its head slot. The output queue behind the buffer holds three
   lines, so one line per cycle leaves without R ready in the pick.
-- The write line buffer keeps the heads of its gather and issue orders in
-  registers. The buffer row of the line being gathered is written with
-  every W beat, and the line can be issued from the cycle after its last
-  beat. A write completion reaches its burst's count a cycle late and the
+- The write line buffer keeps the head of its gather order in a register.
+  The next four lines of its issue order are copied from the slot table
+  into a small queue in the cycle after their open, and the issue head is
+  read from that queue by the low bits of the issue pointer. The issue take
+  then only steps the pointer and selects no data. The buffer row of the
+  line being gathered is written with every W beat, and the line can be
+  issued from the cycle after its last beat. A write completion reaches its
+  burst's count a cycle late and the
   burst's done flag is registered, which delays B by two cycles.
 - Reads and writes take turns for the line operation output. A write does
   not wait for the ordering checks of a read in the same cycle, only for its
@@ -854,7 +858,9 @@ long paths:
   off the choice of answer.
 - The matches of the miss registers and of the table read register with the
   flipping word are registered. The word is fixed from the start of a flip,
-  long before the pin or the bit change.
+  long before the pin or the bit change. A free miss register follows the
+  word of stage 2, together with its matches, so the miss decision from the
+  cache RAM reaches neither.
 - The window and table-position sums use a parallel-prefix carry tree, and
   the table write address is registered.
 
@@ -878,9 +884,15 @@ sums of their base and size registers, which software writes at least one
 transfer ahead of their use.
 
 A range command sets each bank's cursor from the registered base in the
-cycle after the start, and no command pass is chosen in that cycle. The
-range compares of the cursors and of the victim view are made in two halves
-of the line address.
+two cycles after the start, and no command pass is chosen in those cycles.
+The compare of a cursor with the limit is registered, so the step of the
+cursor does not wait for it, and the step itself is an increment with a
+parallel-prefix carry. The registered result lags the cursor by a
+cycle, which is harmless because a step loads the bank's pass register and
+the bank picks no pass in the next cycle. A range command therefore issues
+its first pass one cycle later than a whole-cache command. The range
+compares of the cursors and of the victim view are made in two halves of
+the line address.
 
 The error log forms the four results of a byte clear of each counter from
 its registers, and the register write only picks one of them, because the
