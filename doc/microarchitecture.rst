@@ -858,9 +858,9 @@ long paths:
   off the choice of answer.
 - The matches of the miss registers and of the table read register with the
   flipping word are registered. The word is fixed from the start of a flip,
-  long before the pin or the bit change. A free miss register follows the
-  word of stage 2, together with its matches, so the miss decision from the
-  cache RAM reaches neither.
+  long before the pin or the bit change. The missed word of stage 2 is
+  compared beside the held words, and the allocation only picks a result,
+  so the miss decision from the cache RAM does not run through a compare.
 - The window and table-position sums use a parallel-prefix carry tree, and
   the table write address is registered.
 

@@ -96,9 +96,8 @@ module hdc_bias_miss
   logic              alloc;
   mshr_t             free_index;
 
-  // A free miss register follows the word of stage 2, so its matches are made
-  // from that word. The miss decision from the cache RAM then reaches neither
-  // the word nor its matches.
+  // Both the held word and the missed word are compared before the allocation
+  // is known, so the late miss from the cache RAM only picks a result.
   logic s2_flip_word_match;
   logic s2_pin_index_match;
 
@@ -106,11 +105,15 @@ module hdc_bias_miss
   assign s2_pin_index_match = s2_word_i[INDEX_W-1:0] == pin_index;
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : gen_flip_match
+    logic allocated;
+
+    assign allocated = alloc && (free_index == mshr_t'(mshr));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         flip_word_match_q[mshr] <= 1'b0;
         pin_index_match_q[mshr] <= 1'b0;
-      end else if (!mshr_q[mshr].valid) begin
+      end else if (allocated) begin
         flip_word_match_q[mshr] <= s2_flip_word_match;
         pin_index_match_q[mshr] <= s2_pin_index_match;
       end else begin
@@ -324,11 +327,9 @@ module hdc_bias_miss
       if (!rst_ni) begin
         mshr_q[mshr] <= '0;
       end else begin
-        if (!mshr_q[mshr].valid) begin
-          mshr_q[mshr].word <= s2_word_i;
-        end
         if (alloc && (free_index == mshr_t'(mshr))) begin
           mshr_q[mshr].valid <= 1'b1;
+          mshr_q[mshr].word <= s2_word_i;
           mshr_q[mshr].read_sent <= 1'b0;
           mshr_q[mshr].returned <= 1'b0;
           mshr_q[mshr].data_valid <= 1'b0;
