@@ -9,12 +9,15 @@ COV_TOP_TIMEOUT ?= 3600
 COV_UNIT_TIMEOUT ?= 1800
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# The generated models are compiled at -O0. The benches ask for -O2 through
-# -CFLAGS, which the generated makefile places after its own level, and only
-# the standard flag variable comes later, so the level is set there. At -O2
-# the top level takes over an hour to compile on a loaded machine, and the
-# level changes nothing the design does.
-COV_FLAGS := --coverage-line --coverage-user -j 4 -MAKEFLAGS "CFG_CXXFLAGS_STD=-O0"
+# The generated models are compiled at -O1 with their files and functions split
+# at 5,000 statements, which cost least in build plus run time over the whole
+# list (Coverage, Build options). The benches ask for -O2 through -CFLAGS,
+# which the generated makefile places ahead of the standard flag variable,
+# so the level is set there.
+COV_OPT ?= -O1
+COV_BUILD_JOBS ?= 4
+COV_FLAGS := --coverage-line --coverage-user --output-split 5000 --output-split-cfuncs 5000 \
+  -j $(COV_BUILD_JOBS) -MAKEFLAGS "CFG_CXXFLAGS_STD=$(COV_OPT)"
 COV_WRITER := $(abspath dv/coverage/hdc_cov_writer.sv dv/coverage/hdc_cov_dump.cpp)
 
 # Cover modules each bench can elaborate, from the packages it compiles
