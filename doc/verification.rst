@@ -2664,9 +2664,9 @@ How the builds are made:
   shipped RTL is unchanged. A writer bound into the top of every bench
   writes the counts of each run from a final block, or from Verilator's exit
   callback when an assertion stops the run.
-- The generated models are compiled at ``-O0``, because at ``-O2`` the top
-  level did not finish compiling within the hour on a loaded 8-core machine.
-  Top-level tests get 3,600 s and unit tests 1,800 s.
+- The generated models are compiled at ``-O1`` with ``--output-split 5000
+  --output-split-cfuncs 5000`` (see Build options below). Top-level tests get
+  3,600 s and unit tests 1,800 s.
 
 How the figures are counted:
 
@@ -2895,14 +2895,109 @@ no test reaches from code that the remaining tests reach.
 the known failure ``bank-snoop-parked-lock-drop`` and is held unreachable
 (see Planned tests).
 
-The top level of the large build ran a directed test of 8,572 cycles at 156
-cycles a second with coverage and at 197 without, both compiled at ``-O0``
-on a machine with a load of about ten.
+Build options
+~~~~~~~~~~~~~
 
-``tb_bias`` does not build under Verilator, which refuses the assignment of
-an ``int unsigned`` array to an ``int`` array (lines 953 and 965), so
-``link_bias_large`` and ``link_bias_small`` fail to build. The RTL is not at
-fault there.
+We built the top level with coverage at several optimization levels, with
+Verilator's default output splitting and with files and functions split at
+5,000 statements (``--output-split 5000 --output-split-cfuncs 5000``). Each
+build ran on one job beside one other job, at a load average of 10 to 19 on
+8 cores, so wall times are loose and CPU times are the better guide. Rates
+are simulated cycles per second of CPU time on ``random_light`` seed 11, and
+of wall time in parentheses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 8 14 27 27
+
+   * - Build
+     - Splitting
+     - Level
+     - Verilation
+     - C++ compile, CPU (wall)
+     - Rate
+   * - small
+     - default
+     - ``-O0``
+     - 97 s
+     - 328 s (373 s)
+     - 394 (336)
+   * - small
+     - 5,000
+     - ``-O2``
+     - 65 s
+     - unfinished after 1,824 s wall
+     - not run
+   * - large
+     - default
+     - ``-O0``
+     - 195 s
+     - not measured
+     - 156 (wall, an earlier directed test)
+   * - large
+     - 5,000
+     - ``-O1``
+     - 137 s
+     - unfinished after 37 min wall
+     - not run
+
+The small ``-O2`` build was stopped with 258 of its 290 objects done, because
+each of its two largest initial-value files took several minutes alone. The
+large ``-O1`` build was still compiling when these notes were written, and
+its time went mostly to eight initial-value files of about 2 MB each
+(``__Slow``), at several minutes each. The
+other cells of the matrix (``-O1`` of the small build, ``-O2`` of the large
+one and the other splitting of each level) were not measured. Splitting
+cut the verilation by a third and keeps every object small enough to spread
+over the make jobs. The bias unit's bench shows the gain at ``-O1`` on a
+unit: ``link_bias_small`` ran its 367 ns in 4.2 s wall at ``-O1`` against
+12.7 s at ``-O0``, and built in 86 s.
+
+The coverage build now uses ``-O1`` with splitting at 5,000 statements. We
+did not yet measure the top-level rate at ``-O1``, so the estimate below
+takes the gain of the bias unit's bench (3.1 times in wall time, 3.7 in CPU
+time) for the top level as well, and it must be checked on the first full
+run. It also rests on these figures:
+
+- ``make test`` takes about 44 minutes on 8 jobs. We put all of it on the
+  277 top-level tests, at the simulator's 100 cycles a second of CPU time in
+  the large build and 348 in the small one, with equal cycles per test in
+  both. That gives about 11,700 cycles a test, 1.66 million cycles in the
+  large build and 1.58 million in the small one, which overstates the top
+  level because the unit tests share those 44 minutes.
+- The large top level takes about 50 minutes of CPU time to compile at
+  ``-O1``, the small one about 18 minutes (in proportion to their generated
+  code), and each of the 22 SystemVerilog bench builds 86 s. At ``-O0`` we
+  took the large compile as three times the small one's 328 s and each bench
+  build as 70 s, as measured on the bias unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Build option
+     - Job time
+     - 8 jobs
+     - 2 jobs
+   * - ``-O0``, default splitting (before)
+     - about 18,500 s
+     - about 39 min
+     - about 155 min
+   * - ``-O1``, split at 5,000 (now)
+     - about 11,300 s
+     - about 25 min
+     - about 95 min
+
+On 8 jobs the large build is the critical path, about 15 minutes to verilate
+and compile on its 4 make jobs before its first test. ``-O1`` pays for its
+longer compile when the top-level rate gains more than about 1.2 times.
+Compiling only the initial-value files at ``-O0`` would remove most of the
+extra compile time, but the benches' own ``-O2`` sits between the two
+levels that the generated makefile sets, so that was not tried.
+
+``tb_bias`` builds and passes in the coverage build in both design builds
+(``link_bias_small`` and ``link_bias_large``), and its testbench is
+unchanged.
 
 Verilator and the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
