@@ -2938,15 +2938,15 @@ of wall time in parentheses.
      - 5,000
      - ``-O1``
      - 137 s
-     - unfinished after 37 min wall
+     - unfinished after 40 min wall
      - not run
 
 The small ``-O2`` build was stopped with 258 of its 290 objects done, because
 each of its two largest initial-value files took several minutes alone. The
-large ``-O1`` build was still compiling when these notes were written, and
-its time went mostly to eight initial-value files of about 2 MB each
-(``__Slow``), at several minutes each. The
-other cells of the matrix (``-O1`` of the small build, ``-O2`` of the large
+large ``-O1`` build was stopped with 649 objects done and four left, after a
+second job had helped it for its last 12 minutes. Its time went mostly to
+eight initial-value files (``__Slow``) of about 2 MB each, at several
+minutes each. The other cells of the matrix (``-O1`` of the small build, ``-O2`` of the large
 one and the other splitting of each level) were not measured. Splitting
 cut the verilation by a third and keeps every object small enough to spread
 over the make jobs. The bias unit's bench shows the gain at ``-O1`` on a
