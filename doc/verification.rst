@@ -2965,8 +2965,8 @@ run. It also rests on these figures:
   both. That gives about 11,700 cycles a test, 1.66 million cycles in the
   large build and 1.58 million in the small one, which overstates the top
   level because the unit tests share those 44 minutes.
-- The large top level takes about 50 minutes of CPU time to compile at
-  ``-O1``, the small one about 18 minutes (in proportion to their generated
+- The large top level takes about 50 minutes of job time to compile at
+  ``-O1`` (its stopped build had used 49), the small one about 18 minutes (in proportion to their generated
   code), and each of the 22 SystemVerilog bench builds 86 s. At ``-O0`` we
   took the large compile as three times the small one's 328 s and each bench
   build as 70 s, as measured on the bias unit.
