@@ -2664,8 +2664,8 @@ How the builds are made:
   shipped RTL is unchanged. A writer bound into the top of every bench
   writes the counts of each run from a final block, or from Verilator's exit
   callback when an assertion stops the run.
-- The generated models are compiled at ``-O1`` with ``--output-split 5000
-  --output-split-cfuncs 5000`` (see Build options below). Top-level tests get
+- The generated models are compiled at ``-O0`` with Verilator's default
+  output splitting (see Build options below). Top-level tests get
   3,600 s and unit tests 1,800 s.
 
 How the figures are counted:
@@ -2953,11 +2953,12 @@ over the make jobs. The bias unit's bench shows the gain at ``-O1`` on a
 unit: ``link_bias_small`` ran its 367 ns in 4.2 s wall at ``-O1`` against
 12.7 s at ``-O0``, and built in 86 s.
 
-The coverage build now uses ``-O1`` with splitting at 5,000 statements. We
-did not yet measure the top-level rate at ``-O1``, so the estimate below
-takes the gain of the bias unit's bench (3.1 times in wall time, 3.7 in CPU
-time) for the top level as well, and it must be checked on the first full
-run. It also rests on these figures:
+The coverage build stays at ``-O0`` with the default splitting, because no
+``-O1`` or ``-O2`` build of the top level was seen to finish (``COV_OPT`` and
+``COV_SPLIT`` in ``dv/coverage/rules.mk`` select others). The ``-O1`` row of
+the estimate below takes the gain of the bias unit's bench (3.1 times in
+wall time, 3.7 in CPU time) for the top level as well, which is not
+measured. Both rows also rest on these figures:
 
 - ``make test`` takes about 44 minutes on 8 jobs. We put all of it on the
   277 top-level tests, at the simulator's 100 cycles a second of CPU time in
@@ -2979,11 +2980,11 @@ run. It also rests on these figures:
      - Job time
      - 8 jobs
      - 2 jobs
-   * - ``-O0``, default splitting (before)
+   * - ``-O0``, default splitting (in use)
      - about 18,500 s
      - about 39 min
      - about 155 min
-   * - ``-O1``, split at 5,000 (now)
+   * - ``-O1``, split at 5,000 (estimate only, not in use)
      - about 11,300 s
      - about 25 min
      - about 95 min

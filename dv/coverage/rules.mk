@@ -9,14 +9,15 @@ COV_TOP_TIMEOUT ?= 3600
 COV_UNIT_TIMEOUT ?= 1800
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# The generated models are compiled at -O1 with their files and functions split
-# at 5,000 statements, which cost least in build plus run time over the whole
-# list (Coverage, Build options). The benches ask for -O2 through -CFLAGS,
-# which the generated makefile places ahead of the standard flag variable,
-# so the level is set there.
-COV_OPT ?= -O1
+# The generated models are compiled at -O0 with Verilator's default splitting,
+# the one setting whose top-level build was seen to finish (Coverage, Build
+# options). The benches ask for -O2 through -CFLAGS, which the generated
+# makefile places ahead of the standard flag variable, so the level is set
+# there. COV_OPT and COV_SPLIT try other settings.
+COV_OPT ?= -O0
+COV_SPLIT ?=
 COV_BUILD_JOBS ?= 4
-COV_FLAGS := --coverage-line --coverage-user --output-split 5000 --output-split-cfuncs 5000 \
+COV_FLAGS := --coverage-line --coverage-user $(COV_SPLIT) \
   -j $(COV_BUILD_JOBS) -MAKEFLAGS "CFG_CXXFLAGS_STD=$(COV_OPT)"
 COV_WRITER := $(abspath dv/coverage/hdc_cov_writer.sv dv/coverage/hdc_cov_dump.cpp)
 
