@@ -757,3 +757,48 @@ in the synthesis report before the change lands. It was timed only with the
 ingress and the crossbar synthesized alone, whose port budgets stand in for
 the bank's response register and the R register, and not yet in a run of
 ``make synth``.
+
+Review of the second timing round
+---------------------------------
+
+The second round of timing changes (the wait buffer's leave from
+registers stored a cycle early, the reorder buffer's pick by ID from ready
+flags worked out a cycle ahead, the host memory engine's one-hot selects,
+registered window base and allocator outcome, and the bias unit's answer
+selects) was given, with the requirements and the interface specification,
+to a reviewer who had no part in it. The reviewer worked these cases
+through the RTL and the notes, and ran the unit tests named below with
+assertions on:
+
+- a leave and an insert in one cycle, which cannot meet because one stage-5
+  operation either frees or parks, and a leave in the park cycle, which
+  still takes the leaving entry's own predecessor;
+- a replaying reader placed from the line-order sets while an older
+  replayed reader frees, and while a passed self-snoop leaves in front of a
+  follower;
+- an ID pushed in the cycle its last line is picked, a bypass pick beside a
+  main pick, a fill in the pick cycle, and a freed slot opened again;
+- the one-hot selects with no request, the reordered completion count, the
+  prepared allocator picks, the page-number subtraction (against plain
+  modular subtraction on 20,000 random pairs) and the one-cycle-late
+  window base, which the specification makes harmless because the window
+  never changes with an access in flight;
+- the per-waiter bias bit and the flip's fetch word while its waiter waits.
+
+No case failed, so the round adds no row. Bank tests ``random`` and
+``random-mix`` (small build, seeds 11 to 16), the park and self-snoop bank
+tests of both builds, the ingress ``rob_order``, ``id_order``, ``reset``,
+``random`` and ``hold`` tests, the host memory ``window``, ``random``,
+``reset``, ``limits``, ``backpressure``, ``order`` and ``pair`` tests and
+``link_bias_small`` (seeds 1 and 7) passed. Two cases were left open and
+are listed as weaknesses in the README:
+
+- No test lands a passed self-snoop's leave in the same cycle as a reader's
+  replay from the data stages. A test written for it never reached the
+  case, because the self-snoop did not pass while every port tracker was
+  held, and it was not kept.
+- When a younger entry frees at stage 5 in the cycle a reader replays, the
+  entry behind it loses its link and is left as a head with the reader in
+  its line-order set, so it might be released ahead of the reader. This
+  behaviour predates the round, and whether stage 5 makes it unreachable is
+  not proved.
