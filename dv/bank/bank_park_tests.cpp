@@ -365,3 +365,50 @@ bool test_park_leave(Env& env) { return park_leave_runs(env, 1, 16); }
 
 // The same with the first read of the line arriving in the self-snoop's own cycle
 bool test_park_leave_same_cycle(Env& env) { return park_leave_runs(env, 0, 0); }
+
+// TWO SELF-SNOOPS OF ONE LINE AHEAD OF PARKED REQUESTS
+// As above, with a second self-snoop read of the line sent in the first
+// one's cycle and port requests of the line 0 to 16 cycles later. Both
+// self-snoops must answer while the trackers are held.
+
+bool test_park_leave_two(Env& env) {
+  start(env);
+  fixed_timing(env);
+  env.knobs.watchdog = 10000;
+  const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
+  uint64_t index = 0;
+  unsigned answered = 0;
+
+  for (unsigned offset = 0; offset <= 16; offset++) {
+    if (!hold_trackers(env, index)) return false;
+    unsigned set = unsigned((7 * index + 3) % sets);
+    uint64_t line = env.dev_line(set, 6000 + index, true);
+    index++;
+
+    std::vector<Op*> ops;
+    ops.push_back(&env.read(line, 0));
+    env.steps(40);
+
+    uint64_t at = env.now() + 4;
+    SelfSnoop& first = env.self_snoop(line, false, env.rng.line(), hdc::kFullMask, false, at);
+    SelfSnoop& second = env.self_snoop(line, false, env.rng.line(), hdc::kFullMask, false, at);
+    ops.push_back(&env.read(line, 1 % ports, true, at + offset));
+    ops.push_back(&env.read(line, 2 % ports, true, at + offset + 1));
+    ops.push_back(&env.write_random(line, 3 % ports, offset % 2 == 0, at + offset + 2));
+
+    bool answered_now = env.run_until([&] { return first.rsp_cycle != 0 && second.rsp_cycle != 0; }, 4000,
+                                      "both self-snoops while the port trackers are held");
+    env.chk.check(answered_now, "offset %u: a self-snoop did not answer while the port trackers were held", offset);
+    for (const Op* op : ops)
+      env.chk.check(!op->done, "offset %u: a request of line %llx finished while every port tracker waits for GO", offset,
+                    (unsigned long long)op->addr);
+    answered += answered_now ? 1 : 0;
+
+    release_trackers(env);
+    if (!env.drain(kDrain)) return false;
+    env.chk.check(all_done(ops) && first.state == SelfSnoop::kDone && second.state == SelfSnoop::kDone,
+                  "offset %u: a parked request or a self-snoop did not complete", offset);
+  }
+  env.chk.info("%u of 17 runs with both self-snoops answered ahead of the parked requests", answered);
+  return finish(env);
+}

@@ -725,6 +725,7 @@ bool test_park_release_insert(Env& env);
 bool test_park_full(Env& env);
 bool test_park_leave(Env& env);
 bool test_park_leave_same_cycle(Env& env);
+bool test_park_leave_two(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -771,6 +772,7 @@ int main(int argc, char** argv) {
       {"park-order", test_park_order},
       {"park-leave", test_park_leave},
       {"park-leave-same-cycle", test_park_leave_same_cycle},
+      {"park-leave-two", test_park_leave_two},
       {"park-release", test_park_release},
       {"park-full-replays", test_park_full_replays},
       {"park-full", test_park_full},
