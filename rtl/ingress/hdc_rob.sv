@@ -97,10 +97,10 @@ module hdc_rob
   logic       [ SLOTS-1:0] id_head;  // head of the granted ID
   logic       [SLOT_W-1:0] pick_slot;
   logic       [SLOT_W-1:0] grant_slot;
+  logic       [ SLOTS-1:0] fill_onehot_q;  // fill_slot_i decoded
   logic       [SLOT_W-1:0] pick_slot_q;
   logic                    pick;
   logic                    bypass;  // fill of the next cycle straight to R
-  logic                    bypassed;  // the fill frees its slot without the buffer
   logic                    bypass_q;  // this cycle's fill went to R from the pick
   logic       [SLOT_W-1:0] bypass_slot_q;
   logic       [ SLOTS-1:0] check_match;
@@ -210,10 +210,10 @@ module hdc_rob
           busy_q[slot]   <= 1'b1;
           filled_q[slot] <= 1'b0;
         end else begin
-          if ((pick && grant[slot]) || (bypassed && (fill_slot_i == SLOT_W'(slot)))) begin
+          if ((pick && grant[slot]) || (bypass_q && fill_onehot_q[slot])) begin
             busy_q[slot] <= 1'b0;
           end
-          if (fill_i && (fill_slot_i == SLOT_W'(slot))) begin
+          if (fill_onehot_q[slot]) begin
             filled_q[slot] <= 1'b1;
           end
         end
@@ -310,15 +310,26 @@ module hdc_rob
   assign credit   = (int'(queue_count) + int'(read_valid_q)) < int'(QUEUE_DEPTH);
   assign pick     = (|id_ready) && credit;
   assign bypass   = early_i && head[early_slot_i] && r_idle && !pick;
-  assign bypassed = fill_i && bypass_q;
 
   // READY IDS
   // The arbiter takes turns among IDs, not slots, and reads one flop per ID
   // that says its head has data. Each flop is worked out a cycle ahead for
   // both outcomes of the pick (the head stays, or the second entry takes its
   // place), and the grant only selects, so the order list and the arbiter
-  // stay out of each other's cycle.
-  logic [SLOTS-1:0] fill_onehot;
+  // stay out of each other's cycle. The slot of each ready head is kept the
+  // same way, so the buffer address is a select by the grant.
+  //
+  // The fill's slot is decoded from the crossbar's pick and registered, so
+  // the mask is a flop in the cycle of the fill. The crossbar loads its
+  // response register on every pick, which makes the two agree.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_onehot_q <= '0;
+    end else begin
+      fill_onehot_q <= early_i ? (SLOTS'(1) << early_slot_i) : '0;
+    end
+  end
+
   logic [SLOTS-1:0] filled_next;
   logic [SLOTS-1:0] kept_busy;
   logic [SLOTS-1:0] stay_ready;
@@ -326,10 +337,12 @@ module hdc_rob
   logic [  IDS-1:0] id_stay;
   logic [  IDS-1:0] id_second;
   logic [  IDS-1:0] id_ready_q;
+  logic [SLOT_W-1:0] stay_slot [IDS];
+  logic [SLOT_W-1:0] second_slot [IDS];
+  logic [SLOT_W-1:0] head_slot_q [IDS];  // slot of the ID's head, while it is ready
 
-  assign fill_onehot  = fill_i ? (SLOTS'(1) << fill_slot_i) : '0;
-  assign filled_next  = (filled_q | fill_onehot) & ~stage_onehot_q;
-  assign kept_busy    = (busy_q & ~(bypassed ? fill_onehot : '0)) | stage_onehot_q;
+  assign filled_next  = (filled_q | fill_onehot_q) & ~stage_onehot_q;
+  assign kept_busy    = (busy_q & ~(bypass_q ? fill_onehot_q : '0)) | stage_onehot_q;
   assign stay_ready   = stay_head & filled_next & kept_busy;
   assign second_ready = second & filled_next & kept_busy;
 
@@ -340,6 +353,15 @@ module hdc_rob
     end
     assign id_stay[id]   = |(stay_ready & of_id);
     assign id_second[id] = |(second_ready & of_id);
+
+    always_comb begin
+      stay_slot[id]   = '0;
+      second_slot[id] = '0;
+      for (int slot = 0; slot < int'(SLOTS); slot++) begin
+        stay_slot[id]   = stay_slot[id] | ((stay_ready[slot] && of_id[slot]) ? SLOT_W'(slot) : '0);
+        second_slot[id] = second_slot[id] | ((second_ready[slot] && of_id[slot]) ? SLOT_W'(slot) : '0);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,6 +371,12 @@ module hdc_rob
       for (int id = 0; id < int'(IDS); id++) begin
         id_ready_q[id] <= (pick && id_grant[id]) ? id_second[id] : id_stay[id];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int id = 0; id < int'(IDS); id++) begin
+      head_slot_q[id] <= (pick && id_grant[id]) ? second_slot[id] : stay_slot[id];
     end
   end
 
@@ -367,16 +395,18 @@ module hdc_rob
 
   // An ID has one head, so the granted ID selects its slot. The buffer reads
   // only on a pick, so its address needs no gating. The registered slot is
-  // encoded from the gated grant instead, which leaves the address pins of
-  // the buffer a net of their own.
+  // selected by the gated grant instead, which leaves the address pins of the
+  // buffer a net of their own.
   always_comb begin
     pick_slot  = '0;
     grant_slot = '0;
+    for (int id = 0; id < int'(IDS); id++) begin
+      pick_slot  = pick_slot | (id_grant[id] ? head_slot_q[id] : '0);
+      grant_slot = grant_slot | ((pick && id_grant[id]) ? head_slot_q[id] : '0);
+    end
     for (int slot = 0; slot < int'(SLOTS); slot++) begin
       id_head[slot] = head[slot] && id_grant[entry_id[slot]];
       grant[slot]   = pick && id_head[slot];
-      pick_slot     = pick_slot | (id_head[slot] ? SLOT_W'(slot) : '0);
-      grant_slot    = grant_slot | (grant[slot] ? SLOT_W'(slot) : '0);
     end
   end
 
@@ -590,6 +620,11 @@ module hdc_rob
     end
   end
   `HDC_ASSERT(id_ready_a, id_ready_q == id_ready_reference)
+  for (genvar id = 0; id < IDS; id++) begin : gen_head_slot_check
+    `HDC_ASSERT(head_slot_a,
+                id_ready_q[id] |-> (ready[head_slot_q[id]] && (entry_id[head_slot_q[id]] == axi_id_t'(id))))
+  end
+  `HDC_ASSERT(fill_onehot_a, fill_onehot_q == (fill_i ? (SLOTS'(1) << fill_slot_i) : '0))
   `HDC_ASSERT(head_busy_a, ((head | second) & ~busy_q) == '0)
   `HDC_ASSERT(bypass_alone_a, !(bypass && pick))
   `HDC_ASSERT(bypass_fill_a, bypass_q |-> (fill_i && (fill_slot_i == bypass_slot_q)))
