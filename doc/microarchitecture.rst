@@ -206,7 +206,7 @@ updated a cycle or more behind the handshakes:
   burst compares only the page.
 - The reorder buffer picks among IDs rather than slots. A round-robin
   arbiter over the 16 IDs reads one ready flop per ID, and the granted ID
-  selects its head slot. The output queue behind the buffer holds three
+  selects its head slot from a register per ID. The output queue behind the buffer holds three
   lines, so one line per cycle leaves without R ready in the pick.
 - The write line buffer keeps the head of its gather order in a register.
   The next four lines of its issue order are copied from the slot table
@@ -241,9 +241,14 @@ no slot index is encoded or compared on the way from the arbiter to the head
 bits. The ready flop of each ID is worked out a cycle ahead for both
 outcomes of the pick, the head staying or the second slot taking its place,
 from the data flags and the fill of that cycle, and the grant only chooses
-between the two. The next line of a picked ID can therefore be picked in
-the following cycle, as before. The look-ahead has to be right in these
-cases, which ``ingress_rob_order`` counts and requires:
+between the two. The slot of each ready head is registered beside its flop
+in the same way, so the buffer's read address is a select of 16 registers by
+the grant. The fill's slot mask is decoded from the crossbar's pick and
+registered, so it is a flop in the cycle of the fill. This is exact because
+the crossbar loads its response register on every pick. The next line of a
+picked ID can therefore be picked in the following cycle, as before. The
+look-ahead has to be right in these cases, which ``ingress_rob_order``
+counts and requires:
 
 - an ID receives a new line in the cycle its only line is picked, and the
   new line becomes head,
@@ -318,7 +323,12 @@ Order is kept as follows.
 - R data of one ID stays in AR order. The reorder buffer appends a read to
   its ID's order at issue, in split order, and sends an ID's lines only from
   the head. B stays in AW order per ID through the burst table's own order,
-  which already took completions in any order.
+  which already took completions in any order. That order list finds the
+  successor of a B pick by its back pointer, and whether a pushed burst
+  starts an empty list is worked out for every ID from the one-hot grant
+  and selected by the push ID, so the grant is never compared with a tail.
+  ``ingress_b_order`` requires a burst that joins its ID in the cycle the
+  last burst of that ID takes B, and back-to-back B of one ID.
 
 The change brings these hazards, each with its cover:
 

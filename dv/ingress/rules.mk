@@ -14,7 +14,7 @@ INGRESS_TESTS := ingress_random_large ingress_random_small ingress_reset_large i
 	ingress_bank_block_large ingress_bank_block_small ingress_id_order_large ingress_id_order_small \
 	ingress_raw_block_large ingress_raw_block_small \
 	ingress_ar_rate_large ingress_ar_rate_small ingress_one_bank_large ingress_one_bank_small \
-	ingress_rob_order_large ingress_rob_order_small
+	ingress_rob_order_large ingress_rob_order_small ingress_b_order_large ingress_b_order_small
 TESTS += $(INGRESS_TESTS)
 
 # One simulator build per build of the design, shared by its tests. Tests run
@@ -68,3 +68,5 @@ $(eval $(call INGRESS_TEST,ingress_one_bank_large,large,one_bank,61))
 $(eval $(call INGRESS_TEST,ingress_one_bank_small,small,one_bank,62))
 $(eval $(call INGRESS_TEST,ingress_rob_order_large,large,rob_order,63))
 $(eval $(call INGRESS_TEST,ingress_rob_order_small,small,rob_order,64))
+$(eval $(call INGRESS_TEST,ingress_b_order_large,large,b_order,65))
+$(eval $(call INGRESS_TEST,ingress_b_order_small,small,b_order,66))

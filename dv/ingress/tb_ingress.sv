@@ -104,6 +104,10 @@ module tb_ingress
     output logic rob_second_fill_o,  // fill of the line behind the picked head of its ID
     output logic rob_two_pops_o,     // a pick and a bypassed line leave their lists together
 
+    // B channel order list of port 0
+    output logic b_refill_o,   // push to an ID in the cycle its last burst takes B
+    output logic b_promote_o,  // a B pick makes the next burst of its ID the head
+
     output logic [PORTS-1:0]                  err_valid_o,
     output logic [PORTS-1:0][            1:0] err_cls_o,
     output logic [PORTS-1:0][            3:0] err_src_o,
@@ -282,5 +286,17 @@ module tb_ingress
   assign rob_second_fill_o = rob_fill && rob_pick && gen_port[0].u_ingress.u_rob.second[rob_fill_slot]
       && gen_port[0].u_ingress.u_rob.id_grant[gen_port[0].u_ingress.u_rob.entry_id[rob_fill_slot]];
   assign rob_two_pops_o = rob_pick && gen_port[0].u_ingress.u_rob.bypass_q;
+
+  // B ORDER PROBES
+  logic b_pop;
+  logic [$bits(gen_port[0].u_ingress.u_b.u_order.push_tail)-1:0] b_push_tail;
+
+  assign b_pop = gen_port[0].u_ingress.u_b.u_order.pop_i;
+  assign b_push_tail = gen_port[0].u_ingress.u_b.u_order.push_tail;
+  assign b_refill_o = gen_port[0].u_ingress.u_b.u_order.push_i && b_pop
+      && gen_port[0].u_ingress.u_b.u_order.member_q[b_push_tail]
+      && (gen_port[0].u_ingress.u_b.u_order.entry_id_q[b_push_tail] == gen_port[0].u_ingress.u_b.u_order.push_id_i)
+      && (gen_port[0].u_ingress.u_b.u_order.pop_entry_i == b_push_tail);
+  assign b_promote_o = b_pop && (gen_port[0].u_ingress.u_b.u_order.successor != '0);
 
 endmodule

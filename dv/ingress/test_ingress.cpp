@@ -1290,6 +1290,55 @@ int test_rob_order(Bench& bench) {
   return finish(bench, "ingress_rob_order");
 }
 
+// Single-line writes of two or three IDs with B often stalled, so bursts of
+// one ID take B back to back and new bursts join a list in the cycle its last
+// burst takes B. B order per ID is checked by the master, the data by the
+// image, and the test counts both cases in the B channel's order list.
+int test_b_order(Bench& bench) {
+  bench.reset(3, 3);
+  for (auto& bank : bench.banks) {
+    bank->knobs.min_delay = 2;
+    bank->knobs.max_delay = 12;
+    bank->knobs.req_stall = 0;
+  }
+
+  struct Phase {
+    double b_stall, addr_idle;
+    unsigned ids;
+  };
+  const Phase phases[] = {{0.7, 0.0, 2}, {0.3, 0.0, 3}, {0.0, 0.0, 2}, {0.2, 0.6, 1}, {0.0, 0.8, 2}};
+  uint64_t refill = 0, promote = 0;
+  std::vector<AxiTxnPtr> writes;
+  for (const Phase& phase : phases) {
+    if (bench.chk.stop()) break;
+    bench.masters[0]->knobs.b_stall = phase.b_stall;
+    bench.masters[0]->knobs.addr_idle = phase.addr_idle;
+    for (unsigned i = 0; i < 400; i++) {
+      uint64_t line = bench.rng.below(kRegionBytes / kLineBytes);
+      writes.push_back(line_write(bench, 0, unsigned(bench.rng.below(phase.ids)), line));
+      bench.masters[0]->push(writes.back());
+    }
+    uint64_t end = bench.chk.cycle + 200000;
+    while (!bench.idle() && bench.chk.cycle < end && !bench.chk.stop() && !bench.stalled) {
+      bench.cycle();
+      refill += bench.top->b_refill_o;
+      promote += bench.top->b_promote_o;
+    }
+    bench.run_until_idle(1000);
+  }
+
+  unsigned done = 0;
+  for (auto& txn : writes) done += txn->done;
+  printf("%zu writes, %u done; bursts joining a list as its last burst took B %llu, B picks that promoted the "
+         "next burst of their ID %llu\n",
+         writes.size(), done, (unsigned long long)refill, (unsigned long long)promote);
+  bench.chk.check(done == writes.size(), "%u of %zu writes completed", done, writes.size());
+  bench.chk.check(refill > 0, "no burst joined its ID's list in the cycle the last burst took B");
+  bench.chk.check(promote > 0, "no B pick promoted the next burst of its ID");
+  bench.check_image();
+  return finish(bench, "ingress_b_order");
+}
+
 // One port streams reads and writes to one bank whose ready is low half of
 // the time, so the bank's list often holds one node as the next arrives
 int test_one_bank(Bench& bench, unsigned bursts) {
@@ -1346,6 +1395,7 @@ int main(int argc, char** argv) {
   if (test == "ar_rate") return test_ar_rate(bench);
   if (test == "one_bank") return test_one_bank(bench, bursts);
   if (test == "rob_order") return test_rob_order(bench);
+  if (test == "b_order") return test_b_order(bench);
   printf("FAIL unknown test %s\n", test.c_str());
   return 1;
 }

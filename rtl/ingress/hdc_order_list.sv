@@ -54,10 +54,18 @@ module hdc_order_list #(
 
   // EMPTY LIST
   // The tail of an ID stays valid while its entry is a member of that ID; a
-  // tail popped in this cycle leaves the list empty.
+  // tail popped in this cycle leaves the list empty. Whether a list is empty
+  // after the pops is worked out for every ID and then selected by the push,
+  // so the late pop does not wait for the tail lookup of the pushed ID.
+  logic [IDS-1:0] list_empty;
+
+  for (genvar id = 0; id < IDS; id++) begin : gen_empty
+    assign list_empty[id] = !member_q[tail_q[id]] || (entry_id_q[tail_q[id]] != ID_W'(id))
+        || (pop_i && pop_onehot_i[tail_q[id]]) || (alt_pop_i && (alt_pop_entry_i == tail_q[id]));
+  end
+
   assign push_tail = tail_q[push_id_i];
-  assign push_to_empty = !member_q[push_tail] || (entry_id_q[push_tail] != push_id_i)
-      || (pop_i && (pop_entry_i == push_tail)) || (alt_pop_i && (alt_pop_entry_i == push_tail));
+  assign push_to_empty = list_empty[push_id_i];
 
   // HEADS AND MEMBERSHIP
   always_ff @(posedge clk_i or negedge rst_ni) begin
