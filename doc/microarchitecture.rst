@@ -530,9 +530,7 @@ We keep the order of a line with these rules:
 
 The bank test of a self-snoop that leaves ahead of parked requests sends
 requests of the line 1 to 16 cycles after the self-snoop, so that their
-lookups, parks and inserts fall before, in and after the leave. Two more
-tests send the first request in the self-snoop's own cycle, and send two
-self-snoops of the line with requests 0 to 16 cycles later.
+lookups, parks and inserts fall before, in and after the leave.
 
 Port admission
 --------------
@@ -1349,13 +1347,6 @@ Inside the bank the three kinds are pipeline operations like any other:
   A parked self-snoop is offered ahead of the entries before it once every
   one of them is parked for a free tracker. It keeps its place in the line
   until it leaves, one cycle after it is freed at stage 5.
-  A port request that parks behind another entry of its line is recorded as
-  waiting on order. With a live predecessor it counts as waiting for a free
-  tracker in both pass tests (the stage-3 lookup and the wait-buffer offer),
-  because every entry of the chain ahead of it is tested too. Without this,
-  a port read that meets the self-snoop in its cycle and parks just ahead of
-  it holds the self-snoop until the trackers free, and a held tracker may
-  wait on host memory that waits on the self-snoop.
   A self-snoop write that finds no free tracker, kept trackers included,
   parks until one frees.
 - The trackers of self-snoop locks and flip steps send no pass and take no

@@ -339,25 +339,6 @@ module hdc_wait_buf
     end
   end
 
-  // TRACKER WAITERS
-  // A port request parked in order behind another entry of its line waits
-  // for whatever that entry waits for. It counts as waiting for a free
-  // tracker, because the chain ahead of it is tested entry by entry.
-  logic [WAIT_ENTRIES-1:0] order_wait;
-  logic [WAIT_ENTRIES-1:0] wants_tracker;
-  logic                    insert_wants_tracker;
-
-  always_comb begin
-    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      order_wait[entry] = park_q[entry].reason == WAIT_READY && pred_valid_q[entry] &&
-          !replayed_q[entry] && park_q[entry].op.kind inside {BOP_READ, BOP_WRITE};
-      wants_tracker[entry] = park_q[entry].reason == WAIT_ANY_TRACKER || order_wait[entry];
-    end
-    insert_wants_tracker = insert_rec_q.reason == WAIT_ANY_TRACKER ||
-        (insert_rec_q.reason == WAIT_READY && insert_pred_valid_q &&
-         insert_rec_q.op.kind inside {BOP_READ, BOP_WRITE});
-  end
-
   // LOOKUP
   logic [WAIT_ENTRIES-1:0] lookup_tails;
 
@@ -366,7 +347,8 @@ module hdc_wait_buf
     lookup_tail_o  = '0;
     lookup_pass_o  = 1'b1;
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      if (valid_q[entry] && park_q[entry].op.req.addr == lookup_line_i && !wants_tracker[entry]) begin
+      if (valid_q[entry] && park_q[entry].op.req.addr == lookup_line_i &&
+          park_q[entry].reason != WAIT_ANY_TRACKER) begin
         lookup_pass_o = 1'b0;
       end
       lookup_tails[entry] = valid_q[entry] && tail_q[entry] &&
@@ -376,7 +358,8 @@ module hdc_wait_buf
         lookup_tail_o  = wait_idx_t'(entry);
       end
     end
-    if (insert_valid_q && insert_rec_q.op.req.addr == lookup_line_i && !insert_wants_tracker) begin
+    if (insert_valid_q && insert_rec_q.op.req.addr == lookup_line_i &&
+        insert_rec_q.reason != WAIT_ANY_TRACKER) begin
       lookup_pass_o = 1'b0;
     end
   end
@@ -429,7 +412,8 @@ module hdc_wait_buf
   // before the self-snoop's own offer, so the self-snoop waits a round.
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      tracker_wait[entry] = valid_q[entry] && !flight_q[entry] && wants_tracker[entry];
+      tracker_wait[entry] = valid_q[entry] && !flight_q[entry] &&
+          park_q[entry].reason == WAIT_ANY_TRACKER;
     end
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       pass_ready[entry] = park_q[entry].op.kind == BOP_SELF_SNOOP &&
