@@ -371,7 +371,7 @@ bool test_park_leave_same_cycle(Env& env) { return park_leave_runs(env, 0, 0); }
 // one's cycle and port requests of the line 0 to 16 cycles later. Both
 // self-snoops must answer while the trackers are held.
 
-bool test_park_leave_two(Env& env) {
+static bool park_leave_two_runs(Env& env, bool odd_writes) {
   start(env);
   fixed_timing(env);
   env.knobs.watchdog = 10000;
@@ -391,7 +391,7 @@ bool test_park_leave_two(Env& env) {
 
     uint64_t at = env.now() + 4;
     SelfSnoop& first = env.self_snoop(line, false, env.rng.line(), hdc::kFullMask, false, at);
-    SelfSnoop& second = env.self_snoop(line, false, env.rng.line(), hdc::kFullMask, false, at);
+    SelfSnoop& second = env.self_snoop(line, odd_writes && offset % 2 == 1, env.rng.line(), hdc::kFullMask, false, at);
     ops.push_back(&env.read(line, 1 % ports, true, at + offset));
     ops.push_back(&env.read(line, 2 % ports, true, at + offset + 1));
     ops.push_back(&env.write_random(line, 3 % ports, offset % 2 == 0, at + offset + 2));
@@ -412,3 +412,8 @@ bool test_park_leave_two(Env& env) {
   env.chk.info("%u of 17 runs with both self-snoops answered ahead of the parked requests", answered);
   return finish(env);
 }
+
+bool test_park_leave_two(Env& env) { return park_leave_two_runs(env, false); }
+
+// The same with the second self-snoop a full-line write at odd offsets
+bool test_park_leave_two_write(Env& env) { return park_leave_two_runs(env, true); }

@@ -726,6 +726,7 @@ bool test_park_full(Env& env);
 bool test_park_leave(Env& env);
 bool test_park_leave_same_cycle(Env& env);
 bool test_park_leave_two(Env& env);
+bool test_park_leave_two_write(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -773,6 +774,7 @@ int main(int argc, char** argv) {
       {"park-leave", test_park_leave},
       {"park-leave-same-cycle", test_park_leave_same_cycle},
       {"park-leave-two", test_park_leave_two},
+      {"park-leave-two-write", test_park_leave_two_write},
       {"park-release", test_park_release},
       {"park-full-replays", test_park_full_replays},
       {"park-full", test_park_full},

@@ -60,7 +60,7 @@ BANK_DIRECTED += park-order park-release park-full-replays
 # A passed self-snoop that leaves while requests of its line park behind it
 BANK_DIRECTED += park-leave park-leave-same-cycle
 # Two self-snoops of the line, with port requests of it in their cycle and after
-BANK_DIRECTED += park-leave-two
+BANK_DIRECTED += park-leave-two park-leave-two-write
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))
