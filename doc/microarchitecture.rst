@@ -947,7 +947,9 @@ AND-OR under the one-hot grant, with no encoded index and multiplexer in
 between. The bank of every tracker is decoded once from its line, so a
 self-snoop or an unlock selects its bank's register in the same way, and a
 bank's count of outstanding self-snoops only chooses between two sums that
-are formed before the grant. HBM addresses are made relative to the window
+are formed before the grant. The self-snoop pick uses a registered copy of
+the decoded banks. A tracker asks for a self-snoop at the earliest two cycles
+after its line is written, so the copy is always current. HBM addresses are made relative to the window
 from a registered copy of DEVMEM_BASE, and only the page number is
 subtracted, through a parallel-prefix carry tree. The window registers do not
 change while an access is in flight, so the copy adds no cycle to any access.
@@ -1028,7 +1030,13 @@ The single write port is shared by host writes at acceptance and by fills.
 A fill owns the port unless a host write was held for it in the last
 contention, so neither waits more than one cycle. The fill gives that turn up
 whether or not the host write is taken, so the fill never waits for the host
-handshake. A merge enters the fill stage like any fill and reads the host
+handshake. The chosen write is registered with its row, data, mask and poison,
+and is encoded and written to the RAM in the next cycle, so the host request
+valid and data reach only flops. No read of a row is issued in the cycle
+after its write is chosen. A completion or an HBM write is picked into its
+register at the earliest in the cycle after its fill or host write, and reads
+the row one cycle later. The write register adds no cycle to any access,
+because no step waits for a row to land. A merge enters the fill stage like any fill and reads the host
 bytes from there in the next cycle. The read port serves that read first, and
 completions and HBM writes take turns for the rest, so the port is settled
 from flops. Every

@@ -166,6 +166,32 @@ void test_pair(Env& env) {
                 (unsigned long long)env.same_cycle_pairs);
 }
 
+void test_land(Env& env) {
+  World world(env);
+  world.start();
+  // Line buffer writes land a cycle after they are chosen. Every neighbour answers at its
+  // shortest latency, so each read of a row follows its fill or host write as closely as
+  // the engine allows.
+  env.knobs.bias_min = env.knobs.bias_max = 1;
+  env.knobs.ss_min = env.knobs.ss_max = 2;
+  env.knobs.hbm_min = env.knobs.hbm_max = 4;
+  for (unsigned round = 0; round < 48; round++) {
+    uint64_t line;
+    switch (round % 4) {
+      case 0: line = world.host_line(3, round); break;
+      case 1: line = world.device_line(3, round); break;
+      case 2: line = world.device_line(3, round); env.cache_modified(line, env.rng.line(), false); break;
+      default: line = world.outside_line(round); break;
+    }
+    if (round < 24) env.drain();
+    env.write(line, env.rng.line(), round % 3 ? hdc::kFullMask : 0x0f0f0f0f0f0f0f0full, false);
+    env.read(line);
+    env.read(line);
+  }
+  env.final_check();
+  env.chk.check(env.merges_seen >= 12, "%llu merges, expected 12 or more", (unsigned long long)env.merges_seen);
+}
+
 void test_hbm_errors(Env& env) {
   World world(env);
   world.start();
@@ -470,6 +496,7 @@ int main(int argc, char** argv) {
       {"merge", hm_tb::test_merge},
       {"order", hm_tb::test_order},
       {"pair", hm_tb::test_pair},
+      {"land", hm_tb::test_land},
       {"hbm-errors", hm_tb::test_hbm_errors},
       {"hbm-logged", hm_tb::test_hbm_logged},
       {"lb-flips", hm_tb::test_lb_flips},

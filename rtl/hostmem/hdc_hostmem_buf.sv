@@ -201,8 +201,11 @@ module hdc_hostmem_buf
   logic                   buffer_we;
   logic       [ROW_W-1:0] buffer_wtrk;
   lb_word_t               buffer_wword;
-  line_mask_t             write_mask;
-  logic                   write_poison;
+  logic                   write_we_q;
+  logic       [ROW_W-1:0] write_trk_q;
+  line_data_t             write_data_q;
+  line_mask_t             write_mask_q;
+  logic                   write_poison_q;
 
   assign host_block_o = f1_valid_q && !f1_pend_q && !f1_merge_q && !host_turn_q;
 
@@ -216,13 +219,29 @@ module hdc_hostmem_buf
     end
   end
 
-  assign buffer_we = host_we_i || f1_write;
-  assign buffer_wtrk = host_we_i ? host_trk_i : f1_q.trk[ROW_W-1:0];
-  assign buffer_wword.data = host_we_i ? host_data_i : f1_q.data;
-  assign write_mask = host_we_i ? host_mask_i : '1;
-  assign write_poison = host_we_i ? host_poison_i : f1_q.poison;
-  assign buffer_wword.mask = write_mask;
-  assign buffer_wword.poison = write_poison;
+  // The write is registered ahead of the RAM, so the host port's valid and data reach
+  // flops only. A row lands one cycle after its write is chosen. This is safe because no
+  // read of a row is issued in the cycle after its write, which read_before_land_a checks.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_we_q <= 1'b0;
+    end else begin
+      write_we_q <= host_we_i || f1_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_trk_q    <= host_we_i ? host_trk_i : f1_q.trk[ROW_W-1:0];
+    write_data_q   <= host_we_i ? host_data_i : f1_q.data;
+    write_mask_q   <= host_we_i ? host_mask_i : '1;
+    write_poison_q <= host_we_i ? host_poison_i : f1_q.poison;
+  end
+
+  assign buffer_we = write_we_q;
+  assign buffer_wtrk = write_trk_q;
+  assign buffer_wword.data = write_data_q;
+  assign buffer_wword.mask = write_mask_q;
+  assign buffer_wword.poison = write_poison_q;
 
   hdc_line_ecc_enc u_data_encode (
       .data_i (buffer_wword.data),
@@ -232,7 +251,7 @@ module hdc_hostmem_buf
   hdc_secded_enc #(
       .DATA_W(LB_META_W)
   ) u_meta_encode (
-      .data_i ({write_poison, write_mask}),
+      .data_i ({write_poison_q, write_mask_q}),
       .check_o(buffer_wword.meta_check)
   );
 
@@ -538,6 +557,7 @@ module hdc_hostmem_buf
   `HDC_ASSERT(merge_has_read_a, f1_merge_q |-> (read_kind_q == READ_MERGE))
   `HDC_ASSERT_NEVER(merge_from_hbm_a, hbm_rsp_ready_o && trk_write_i[hbm_rsp_i.id[ROW_W-1:0]])
   `HDC_ASSERT_NEVER(port_clash_a, host_we_i && host_block_o)
+  `HDC_ASSERT_NEVER(read_before_land_a, buffer_we && buffer_re && (buffer_wtrk == buffer_rtrk))
   `HDC_ASSERT_NEVER(fill_row_range_a, f1_valid_q && (32'(f1_q.trk) >= TRACKERS))
   `HDC_ASSERT_NEVER(
       read_row_range_a,

@@ -110,11 +110,22 @@ module hdc_hostmem_issue
 
   // BANK OF EACH TRACKER
   // Decoded once from the tracker addresses, so that a grant reaches a bank's registers
-  // through an AND-OR rather than an index encode, an address mux and a compare.
+  // through an AND-OR rather than an index encode, an address mux and a compare. The
+  // self-snoop pick takes a registered copy. A tracker asks for its self-snoop two cycles
+  // or more after its address is written, so the copy is always current when it is used.
   logic [TRACKERS-1:0][BANKS-1:0] trk_bank;
+  logic [TRACKERS-1:0][BANKS-1:0] trk_bank_q;
 
   for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_trk_bank
     assign trk_bank[trk] = BANKS'(1) << trk_addr_i[trk][BANK_BITS-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_bank_q <= '0;
+    end else begin
+      trk_bank_q <= trk_bank;
+    end
   end
 
   // One-hot selects over the tracker view
@@ -244,7 +255,7 @@ module hdc_hostmem_issue
 
   always_comb begin
     for (int unsigned trk = 0; trk < TRACKERS; trk++) begin
-      ss_want[trk] = ss_ask_i[trk] && |(trk_bank[trk] & ss_credit);
+      ss_want[trk] = ss_ask_i[trk] && |(trk_bank_q[trk] & ss_credit);
     end
   end
 
@@ -262,7 +273,7 @@ module hdc_hostmem_issue
   assign ss_trk = slot_of(ss_grant);
   assign ss_sent_o = ss_grant;
 
-  assign ss_load_bank = banks_of(trk_bank, ss_grant);
+  assign ss_load_bank = banks_of(trk_bank_q, ss_grant);
   assign ss_addr = addr_of(trk_addr_i, ss_grant);
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_ss
@@ -637,6 +648,9 @@ module hdc_hostmem_issue
     `HDC_ASSERT_STABLE(ss_stable_a, ss_valid_o[bank], ss_ready_i[bank], ss_o[bank])
     `HDC_ASSERT(ss_out_limit_a, 32'(ss_out_q[bank]) <= STAGE_DEPTH)
     `HDC_ASSERT_NEVER(stage_pop_unasked_a, stage_pop_i[bank] && (ss_out_q[bank] == '0))
+  end
+  for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_trk_checks
+    `HDC_ASSERT_NEVER(ss_bank_stale_a, ss_ask_i[trk] && (trk_bank_q[trk] != trk_bank[trk]))
   end
   `HDC_ASSERT_NEVER(unlock_two_a, !$onehot0(ss_unlock_valid_o))
   `HDC_ASSERT_NEVER(poison_overflow_a, poison_valid_i && !poison_room_o)
