@@ -728,6 +728,9 @@ bool test_park_leave_same_cycle(Env& env);
 bool test_park_leave_two(Env& env);
 bool test_park_leave_two_write(Env& env);
 
+// LINE BUFFER OFFER TESTS
+bool test_line_buffer_offer(Env& env);
+
 int main(int argc, char** argv) {
   std::string name;
   uint64_t seed = 1;
@@ -778,6 +781,7 @@ int main(int argc, char** argv) {
       {"park-release", test_park_release},
       {"park-full-replays", test_park_full_replays},
       {"park-full", test_park_full},
+      {"line-buffer-offer", test_line_buffer_offer},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

@@ -186,7 +186,13 @@ module hdc_bank_tb
     output logic [1:0]             err_data_cls_o,
     output logic [3:0]             err_data_src_o,
     output logic [LINE_ADDR_W-1:0] err_data_addr_o,
-    output logic                   fatal_o
+    output logic                   fatal_o,
+
+    // LINE BUFFER PROBES
+    output logic       probe_lb_take_low_o,
+    output logic       probe_lb_take_high_o,
+    output logic       probe_lb_release_o,
+    output logic [3:0] probe_lb_free_count_o
 );
 
   localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(hdc_cfg_pkg::hdc_build_e'(BUILD));
@@ -429,6 +435,11 @@ module hdc_bank_tb
   // PORT PROTOCOL CHECKS
   `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !init_done_o)
   `HDC_ASSERT(init_done_held_a, init_done_o |=> init_done_o)
+  assign probe_lb_take_low_o = u_bank.u_back.lb_take_low;
+  assign probe_lb_take_high_o = u_bank.u_back.lb_take_high_i;
+  assign probe_lb_release_o = u_bank.u_back.lb_release || u_bank.u_back.lb_release_fix;
+  assign probe_lb_free_count_o = u_bank.u_back.lb_free_count;
+
   `HDC_ASSERT(fatal_held_a, fatal_o |=> fatal_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp)
   `HDC_ASSERT_STABLE(pull_stable_a, pull_valid_o, pull_ready_i, pull)

@@ -10,7 +10,7 @@ BANK_TB_CPP := dv/bank/bank_tests.cpp dv/bank/bank_ecc.cpp dv/bank/bank_pass_tes
 	dv/bank/bank_env.cpp \
 	dv/bank/bank_engines.cpp dv/bank/bank_model.cpp \
 	dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
-BANK_TB_CPP += dv/bank/bank_park_tests.cpp
+BANK_TB_CPP += dv/bank/bank_park_tests.cpp dv/bank/bank_timing_tests.cpp
 # Protocol assertions bound into the bank, its tracker slice and trackers
 BANK_TB_SVA := -f dv/formal/sva_bank.f
 BANK_TB_DEPS := $(BANK_TB_RTL) $(wildcard rtl/lib/*.svh) rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
@@ -61,6 +61,8 @@ BANK_DIRECTED += park-order park-release park-full-replays
 BANK_DIRECTED += park-leave park-leave-same-cycle
 # Two self-snoops of the line, with port requests of it in their cycle and after
 BANK_DIRECTED += park-leave-two park-leave-two-write
+# Tracker takes of the line buffer offered a cycle ahead, beside stage-5 takes and releases
+BANK_DIRECTED += line-buffer-offer
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))
