@@ -2291,8 +2291,10 @@ waits on a tracker that has already performed, and
 ``hostmem-backpressure-large`` stops on a hang, so ``mutate.py addtest``
 added that test to the row. The unchanged engine passes it.
 
-The table holds 72 rows, 38 in control logic and 34 in data paths, and
-every unit runs in CI.
+The table holds 71 rows, 37 in control logic and 34 in data paths, and
+every unit runs in CI. Row 76 left the table through ``mutate.py prune``
+when the host memory allocator's handshake outcome was registered and its
+line went.
 
 Row 32 (the fatal flag of a tag row with one bad way) passed the bank's
 random tests and is killed by ``top_tag_uncorrectable_small``, which
