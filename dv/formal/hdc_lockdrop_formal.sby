@@ -36,7 +36,7 @@ dv/formal/hdc_formal_cuts.sv
 dv/formal/hdc_lockdrop_cuts.sv
 rtl/bank/hdc_line_buf.sv
 rtl/bank/hdc_plru.sv
-rtl/bank/hdc_wait_buf.sv
+hdc_wait_buf.sv build/formal/lockdrop-src/hdc_wait_buf.sv
 rtl/bank/hdc_tracker.sv
 rtl/bank/hdc_tracker_slice.sv
 hdc_tag_pipe.sv build/formal/lockdrop-src/hdc_tag_pipe.sv

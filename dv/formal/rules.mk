@@ -23,12 +23,13 @@ $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_COVERS)): formal-%:
 	@tail -n 1 $(FORMAL_BUILD)/$*.txt
 
 # The prover's reader has no $onehot, so the bank proof reads the tag pipeline
-# from a copy that counts ones instead.
+# and the wait buffer from copies that count ones instead.
 LOCKDROP_SRC := $(FORMAL_BUILD)/lockdrop-src
+LOCKDROP_COPIES := $(addprefix $(LOCKDROP_SRC)/,hdc_tag_pipe.sv hdc_wait_buf.sv)
 
-formal-lockdrop-bmc formal-lockdrop-cover: $(LOCKDROP_SRC)/hdc_tag_pipe.sv
+formal-lockdrop-bmc formal-lockdrop-cover: $(LOCKDROP_COPIES)
 
-$(LOCKDROP_SRC)/hdc_tag_pipe.sv: rtl/bank/hdc_tag_pipe.sv
+$(LOCKDROP_COPIES): $(LOCKDROP_SRC)/%.sv: rtl/bank/%.sv
 	@mkdir -p $(@D)
 	sed -E 's/\$$onehot\(([^()]+)\)/($$countones(\1) == 1)/g' $< > $@
 	! grep -n '\$$onehot(' $@
