@@ -3049,18 +3049,20 @@ What has been run
 -----------------
 
 For this release ``.ci/run`` ran once on a clean clone on an 8-core
-machine, in 59 minutes: ``make lint`` and ``make elab`` passed, ``make
-formal`` passed with its one listed failure, and ``make test`` ran 460
-tests, of which 454 passed, the two listed known failures failed, and four
-failed that are mended since (the random start of
-``link_victim_err_wait_{large,small}`` named no unit, and
-``top_write_slow_wdata_{large,small}`` counted a read miss's ownership
-request as the held write's). Those four pass when run alone on the final
-tree. ``make mutants`` accounted for 55 of 56 rows, and row 33, whose proof
-no longer closes, is waived since. ``.ci/run`` was not run again after
-those changes. ``make model`` ran both models, and ``make synth`` both
-builds. ``make coverage`` ran twice on subsets, 83 tests before the range-flush
-drain and 10 after the maintenance checks were changed, so its figures above
-are partial, and it is not part of CI. Not run:
-``make pnr``, a simulation of the synthesized netlist, and a timing of
-``.ci/run`` on two cores.
+machine, in 76 minutes, while synthesis runs shared the machine for the
+first 20 minutes of the tests. ``make lint`` and ``make elab`` passed.
+``make test`` ran 478 tests: 470 passed and the eight listed known failures
+failed. ``make mutants`` accounted for all 71 rows (killed, proved
+equivalent or waived). ``make formal`` failed on ``lockdrop-bmc``, whose
+prover could not read a ``$onehot`` of the wait buffer. The wait buffer now
+goes through the same one-count copy as the tag pipeline, and ``make
+formal`` then passed on its own on the final tree (four runs passed, the
+listed ``tracker-release`` failed). After that run only the bank check's
+file list and rules, the reason text of one known failure and the
+documents changed. ``make synth`` ran both builds on the final RTL.
+``make coverage`` ran twice on subsets, 83 tests before the range-flush
+drain and 10 after the maintenance checks were changed, so its figures
+above are partial, and it is not part of CI. Not run: ``make model``
+(the bank pipeline's stalls and bypasses did not change), ``make pnr``, a
+simulation of the synthesized netlist, and a timing of ``.ci/run`` on two
+cores.
