@@ -689,6 +689,11 @@ model here) must:
 - Process D2H messages and host memory completions in the cycle order in
   which the block presents them.
 
+The host may hold the H2D response or data of a device request or eviction
+until its own open host memory port accesses have completed, as a link
+controller with ordered queues does. The block never lets a host memory port
+access wait for a tracker that waits for the host (BI-E-10).
+
 Device memory (HBM master)
 --------------------------
 
@@ -1877,16 +1882,22 @@ BI-E-07
 
 BI-E-08
    A self-snoop may be ordered ahead of device requests to its line that
-   are parked without a tracker, within the limit of BI-E-10.
+   are parked without a tracker, within the limit of BI-E-10. The requests
+   that it passes keep their order among themselves and are performed after
+   it, so a device read that a host write passes returns the line with that
+   write, and a host read never sees a device write that it passes.
 
 BI-E-09
    No bias table read of a word is sent to HBM while a write of that word
    is outstanding.
 
 BI-E-10
-   A self-snoop is ordered ahead of a parked device request of its line only
-   while that request waits for a free tracker of its bank, never while it
-   waits behind another operation on the line.
+   A self-snoop never waits for a free tracker, directly or behind parked
+   device requests of its line. It is ordered ahead of every parked device
+   request of its line once the oldest of them waits for a free tracker of
+   its bank, and it passes none while the oldest waits behind an operation of
+   the line that holds a tracker, a lock or a victim entry. A host memory
+   access therefore never waits for a tracker that waits for the host.
 
 BI-E-11
    In a flip to device bias, no host read completion of the page with
