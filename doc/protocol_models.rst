@@ -9,7 +9,10 @@ the make target fails otherwise.
 
 What the models found is written as rules under Decisions, and the interface
 specification states each of them. Every counterexample became a directed case
-under ``dv/tests/cases``.
+under ``dv/tests/cases``, except the deadlock of decision 5, which needs every
+tracker of a bank busy and is met instead by the bank tests
+``bank-park-leave-same-cycle``, ``bank-park-leave-two`` and
+``bank-park-leave-two-write``.
 
 Message model
 -------------
@@ -19,7 +22,10 @@ six coherence channels and the host memory port.
 
 The host side contains a cache, a home and a directory. The home serves one
 transaction per line at a time, its own accesses included, and each of its
-host memory port accesses stays open until its completion arrives. A host
+host memory port accesses stays open until its completion arrives. The home
+takes no device request, eviction or flip request while any of its host
+memory port accesses is open, which is the most that the interface
+specification lets the host hold. A host
 memory line has its memory at the host. A device memory line has its memory in
 HBM, which the host reaches only through the host memory port. The host
 snoops the device when its directory shows a device copy, writes a dirty copy
@@ -40,10 +46,21 @@ per run (host data, snoop data, eviction data, host memory read completion or
 host memory write data), which replaces the data and sets its poison bit. A
 message that the receiving state does not expect fails an assertion.
 
-Each run exercises one line, chosen by the start state, and the two choices
-are searched in the same run. One line is a host memory line. The other is a
-device memory line of the flipping page. One tracker is enough, because a
-second request to a line parks behind the first.
+Each run of the first two start states exercises one line, and the start
+states are searched in the same run. One line is a host memory line. The
+other is a device memory line of the flipping page. One tracker is enough
+there, because a second request to a line parks behind the first.
+
+The third start state (parked requests) checks decision 5. The device
+memory line is device-bias and no flip runs. Accelerator requests of the
+host memory line take the one tracker and wait for the host. Reads, full
+writes and partial writes of the device memory line park in arrival order
+in two entries, and the oldest leaves when the line is free and, if it needs
+one, a tracker is free. A write always needs a tracker (a fill or the lock
+of a hit), and a read needs one only on a miss. The host reads and writes
+the device memory line over the host memory port, so its self-snoops meet
+the parked requests while the tracker waits for a GO that the host holds
+until those accesses complete.
 
 Data is modelled as the last written value. A write takes the other of two
 values, so any stale copy differs from the current one.
@@ -70,17 +87,19 @@ values, so any stale copy differs from the current one.
    * - progress (liveness)
      - from every reachable state a state is reachable in which the tracker,
        the home transaction and its snoop, the victim entry, the flip and the
-       host memory slots are idle
+       host memory slots are idle, and no device request is parked
 
 Rumur checks a liveness property by showing that from every reached state a
 state that satisfies it can be reached. The graph is finite, so under strong
 fairness, which delivers every message that stays deliverable, every tracker,
 snoop and flip retires within a bounded number of steps.
 
-Thirteen cover points show that the runs reach the races that matter, among
+Sixteen cover points show that the runs reach the races that matter, among
 them a snoop parked behind a GO, a snoop served from a dirty victim, a host
-write and a host read in flight during a flip, and poisoned data in each
-memory.
+write and a host read in flight during a flip, poisoned data in each
+memory, a host read and a host write behind two parked requests while the
+host holds the tracker's answer, and a host write that passed two parked
+requests.
 
 Bank pipeline model
 -------------------
@@ -175,30 +194,31 @@ Results
      - run time
      - result
    * - host_port
-     - 29,285
-     - 73,241
-     - 1 s
-     - no error, 13 of 13 covers
+     - 1,874,713
+     - 7,673,629
+     - 96 s
+     - no error, 16 of 16 covers
    * - bank_pipe
      - 704,760
      - 1,184,264
-     - 33 s
+     - 30 s
      - no error, 9 of 9 covers
 
-The figures were measured by one run of ``make model MODEL_THREADS=3`` with
+The figures were measured by one run of ``make model MODEL_THREADS=4`` with
 rumur 2025.02.02, on a machine that other jobs kept loaded (a load average
-of about 26 on eight cores), so the run times are upper bounds. An earlier
-run of the bank model under a load of about 35 took 127 s. The state
-and rule counts do not depend on the thread count. The bank model is
-generated with rumur's deadlock check off, because its last state is idle
-with no rule enabled. A hang shows as a failed liveness property.
+of about 40 on eight cores), so the run times are upper bounds. The
+one-line start states alone reach 29,285 states, and the parked-request
+start state makes up the rest. The state and rule counts do not depend on
+the thread count. The bank model is generated with rumur's deadlock check
+off, because its last state is idle with no rule enabled. A hang shows as a
+failed liveness property.
 
 Each check was shown to fail by a broken copy of the model, run by hand and not
-kept in the project. The covers were removed from these copies, because a
-missed cover is reported first. Two liveness properties of the message model
-(victim entry retires, host memory accesses complete) were not seen failing on
-their own: a victim entry or a host memory write that never retires also holds
-the home, and that property fails first.
+kept in the project. Covers were removed from the copies in which a missed
+cover would have been reported ahead of the check. Two liveness properties
+of the message model (victim entry retires, host memory accesses complete)
+were not seen failing on their own: a victim entry or a host memory write
+that never retires also holds the home, and that property fails first.
 
 .. list-table:: Broken variants of the message model
    :header-rows: 1
@@ -229,10 +249,18 @@ the home, and that property fails first.
      - liveness, tracker retires
    * - the device never answers SnpCur
      - liveness, host transaction and snoop retire
+   * - a self-snoop passes parked requests only while each of them waits
+       for a free tracker itself, the previous form of decision 5
+     - deadlock (decision 5)
+   * - requests that a host write passed do not wait for its HBM write
+     - cached copies are current
 
-Two changes to the message model failed nothing. Without the wait before step
-4 for host reads accepted before Hold, the home still orders its own read ahead
-of the ownership request. Snoops and evictions that use the page bit instead of the stored bit
+Three changes to the message model failed nothing. With the previous form
+of decision 5 and a host that never holds an answer for its own accesses,
+the model reaches about 2.2 million states with no error, so the hang of
+decision 5 needs that hold. Without the wait before step 4 for host reads
+accepted before Hold, the home still orders its own read ahead of the
+ownership request. Snoops and evictions that use the page bit instead of the stored bit
 also pass, because the flush empties the page before the bit changes.
 
 .. list-table:: Broken variants of the bank model
@@ -297,16 +325,25 @@ the rules that state it are named at its end.
    entry back at stage 5, a write to the same line one cycle behind takes the
    line lock, the read finds an uncorrectable error in the clean line and
    replays, and the write completes first. (HP-X-10)
-5. A host self-snoop passes a port request parked on its line only while that
-   request waits for a free tracker of its bank, never while it waits behind
-   another operation on the line. Passing removes the wait of a self-snoop
-   for port requests whose bank has every tracker waiting for the host, which
-   may in turn wait for the host-memory tracker that the self-snoop holds.
-   The first form of the rule let a self-snoop pass every parked request
-   that held no tracker, and a stream of host writes to one line could then
-   hold a parked port request back without limit. This rule is not
-   model-checked, because the bank model has no self-snoops. (BI-E-08,
-   BI-E-10)
+5. A host self-snoop never waits for a free tracker, directly or behind
+   parked port requests of its line. It passes every parked port request of
+   its line once the oldest of them waits for a free tracker of its bank,
+   and passes none while the oldest waits behind a fill, lock or victim
+   entry of the line, which never waits for the host on a device-bias line.
+   The passed requests keep their order and are performed after the
+   self-snoop, so a passed read returns the line with a host write, and a
+   host read does not see a passed device write. The host may hold its
+   answers to device requests until its own host memory port accesses
+   complete, as a link controller with ordered queues does. The previous
+   form of the rule let a self-snoop pass only requests that themselves
+   waited for a free tracker, and the model deadlocks: the host line's
+   request holds the tracker, two reads of a device-bias line park (the
+   second behind the first), a host read of that line waits behind the
+   second, and the host holds the tracker's GO until its read completes.
+   A stream of host writes still cannot hold a parked request back for
+   longer than the bank's trackers stay busy, because each write's lock
+   makes the oldest request wait behind the lock, so the next self-snoop
+   queues behind it. (BI-E-08, BI-E-10)
 6. An H2D snoop is never delivered ahead of an H2D response (GO or write-pull)
    that the host sent earlier for the same line. With the two channels
    unordered, a snoop overtakes the GO of a RdOwn, the device answers RspIHitI
@@ -349,9 +386,12 @@ What the models leave out
 
 The message model leaves out the following:
 
-- Two lines active at once. A run exercises one line, so a tracker or the
-  victim entry held by another line never delays this one. The bank model
-  covers contention for trackers and wait-buffer entries.
+- Two lines active at once, except in the parked-request run, where the
+  host memory line only holds the tracker. Elsewhere a tracker or the victim
+  entry held by another line never delays the line of the run.
+- More than two parked requests, more than one tracker and a second
+  self-snoop of one line at a time. The home serves one transaction per
+  line, so one host access of the line is open at a time.
 - More than one channel error per run, and HBM read errors.
 - Credits. Every channel slot holds one message and its sender waits for the
   slot, so credit starvation is not modelled.
@@ -368,8 +408,11 @@ The bank model leaves out the following, and the run time rules out more
 operations or entries:
 
 - Host self-snoops, their kept trackers and entries, maintenance, flip and
-  scrub passes. Decision 5 is therefore not model-checked and rests on the
-  argument given with it.
+  scrub passes. Decision 5 is checked only in the message model, at the
+  level of line order and tracker waits. The bank model is not up to the
+  stalls and bypasses of the present RTL around self-snoops (the pass test
+  at stage 5, a parked self-snoop offered ahead of its line, and their
+  links in the wait buffer), and none of that is model-checked.
 - Partial writes and the old-line read of a partial write hit, merged reads,
   response slots and the reorder buffer. Writes are full lines.
 - Tag errors and their replay, poison values (a dirty line with a data error

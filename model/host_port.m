@@ -3,11 +3,15 @@ const
   TRACKERS: 1;
   HOST_LINE: 0;
   DEVICE_LINE: 1;
+  PARK_ENTRIES: 2;  -- device requests parked on the device line
 
 -- TYPES
 type
   line_t: 0..1;
   tracker_t: scalarset(TRACKERS);
+  park_count_t: 0..PARK_ENTRIES;
+  park_index_t: 0..PARK_ENTRIES - 1;
+  park_op_t: enum { PARK_READ, PARK_WRITE_FULL, PARK_WRITE_PARTIAL };
   source_t: enum { SRC_TRACKER, SRC_VICTIM, SRC_FLIP };
   value_t: enum { D0, D1, DBAD };  -- DBAD is data damaged on a channel
   mesi_t: enum { I, S, E, M };
@@ -104,6 +108,7 @@ type
   hm_read_slot_t: record
     busy: boolean;
     looked_up: boolean;
+    ahead: park_count_t;  -- parked device requests that arrived first
     bias: bias_t;
     keep: boolean;
     before_hold: boolean;
@@ -112,6 +117,8 @@ type
   hm_write_slot_t: record
     busy: boolean;
     looked_up: boolean;
+    ahead: park_count_t;
+    passed: boolean;  -- looked up ahead of parked device requests
     bias: bias_t;
     full: boolean;
     fresh: boolean;
@@ -174,6 +181,9 @@ var
   latest: array [line_t] of value_t;  -- value of the last write, for the data checks
   damage_left: boolean;  -- one channel error per run
   active_line: line_t;   -- the line this run exercises
+  park_run: boolean;     -- both lines, device requests of the device line park
+  park_count: park_count_t;
+  park_op: array [park_index_t] of park_op_t;
 
 -- HELPERS
 function merge(old: data_t; full: boolean; value: value_t; poison: boolean): data_t;
@@ -250,6 +260,42 @@ end;
 function free_tracker_exists(): boolean;
 begin
   return exists t: tracker_t do !tracker[t].busy end;
+end;
+
+-- The host may hold its answers to the device while one of its own host memory accesses is open.
+function host_access_open(): boolean;
+begin
+  return hm_read_req | hm_read.busy | hm_read_cpl.valid |
+         hm_write_req.valid | hm_write.busy | hm_write_cpl;
+end;
+
+function accelerator_on(x: line_t): boolean;
+begin
+  if park_run then
+    return x = HOST_LINE;
+  end;
+  return x = active_line;
+end;
+
+-- PARKED DEVICE REQUESTS
+function park_head_needs_tracker(): boolean;
+begin
+  if park_count = 0 then
+    return false;
+  end;
+  return park_op[0] != PARK_READ | cache[DEVICE_LINE].state = I;
+end;
+
+-- A self-snoop passes the parked requests ahead of it when the oldest waits for a free tracker.
+function self_snoop_may_pass(ahead: park_count_t): boolean;
+begin
+  return ahead = 0 | (park_head_needs_tracker() & !free_tracker_exists());
+end;
+
+function self_snoop_first(): boolean;
+begin
+  return (hm_read.busy & !hm_read.looked_up & hm_read.ahead = 0) |
+         (hm_write.busy & !hm_write.looked_up & hm_write.ahead = 0);
 end;
 
 procedure clear_tracker(t: tracker_t);
@@ -346,10 +392,12 @@ begin
 end;
 
 -- START
-ruleset start_line: line_t do
-startstate
+procedure start(line: line_t; parking: boolean);
 begin
-  active_line := start_line;
+  active_line := line;
+  park_run := parking;
+  park_count := 0;
+  undefine park_op;
   undefine d2h_request;
   undefine h2d_response;
   clear_request(victim_request);
@@ -392,7 +440,11 @@ begin
   hm_read.busy := false;
   undefine hm_write;
   hm_write.busy := false;
-  page_bias := HOST_BIAS;
+  if parking then
+    page_bias := DEVICE_BIAS;
+  else
+    page_bias := HOST_BIAS;
+  end;
   flip_phase := F_IDLE;
   undefine flip_target;
   hbm.value := D0;
@@ -400,13 +452,25 @@ begin
   memory.value := D0;
   memory.poison := false;
 end;
+
+ruleset start_line: line_t do
+  startstate "one line"
+  begin
+    start(start_line, false);
+  end;
+end;
+
+-- The device line is device-bias and its requests park while the host line holds the tracker.
+startstate "parked requests"
+begin
+  start(DEVICE_LINE, true);
 end;
 
 -- ACCELERATOR REQUESTS
 ruleset x: line_t do
 
   rule "accelerator read hit"
-    x = active_line & cache[x].state != I & line_free(x) & !page_held(x)
+    accelerator_on(x) & cache[x].state != I & line_free(x) & !page_held(x)
   ==>
   begin
     assert current(cache[x].data, x) "stale read hit";
@@ -414,7 +478,7 @@ ruleset x: line_t do
 
   ruleset t: tracker_t do
     rule "accelerator read miss"
-      x = active_line & cache[x].state = I & line_free(x) & !page_held(x) & !tracker[t].busy
+      accelerator_on(x) & cache[x].state = I & line_free(x) & !page_held(x) & !tracker[t].busy
     ==>
     begin
       if x = HOST_LINE then
@@ -430,7 +494,7 @@ ruleset x: line_t do
     end;
 
     rule "accelerator read no-allocate miss"
-      x = HOST_LINE & x = active_line & cache[x].state = I & line_free(x) & !tracker[t].busy
+      x = HOST_LINE & accelerator_on(x) & cache[x].state = I & line_free(x) & !tracker[t].busy
     ==>
     begin
       allocate(t, T_RD_CURR, x, false, false);
@@ -440,7 +504,7 @@ ruleset x: line_t do
 
   ruleset full: boolean do
     rule "accelerator write hit"
-      x = active_line & (cache[x].state = E | cache[x].state = M) & line_free(x) & !page_held(x)
+      accelerator_on(x) & (cache[x].state = E | cache[x].state = M) & line_free(x) & !page_held(x)
     ==>
     begin
       cache[x].data := merge(cache[x].data, full, next_value(x), false);
@@ -449,7 +513,7 @@ ruleset x: line_t do
     end;
 
     rule "device-bias full write miss"
-      full & x = DEVICE_LINE & x = active_line & page_bias = DEVICE_BIAS & cache[x].state = I &
+      full & x = DEVICE_LINE & accelerator_on(x) & page_bias = DEVICE_BIAS & cache[x].state = I &
       line_free(x) & !page_held(x) & free_tracker_exists()
     ==>
     begin
@@ -461,7 +525,7 @@ ruleset x: line_t do
 
     ruleset t: tracker_t do
       rule "accelerator write miss"
-        x = active_line & (cache[x].state = I | cache[x].state = S) & line_free(x) & !page_held(x) &
+        accelerator_on(x) & (cache[x].state = I | cache[x].state = S) & line_free(x) & !page_held(x) &
         !tracker[t].busy & !(full & x = DEVICE_LINE & page_bias = DEVICE_BIAS)
       ==>
       begin
@@ -504,6 +568,67 @@ ruleset x: line_t do
       end;
     end;
     clear_cache(x);
+  end;
+end;
+
+-- PARKED DEVICE REQUESTS
+-- Requests of the device line queue in arrival order. A write always needs a tracker, as a lock on a
+-- hit, and a read needs one only on a miss.
+ruleset op: park_op_t do
+  rule "device request parks"
+    park_run & park_count < PARK_ENTRIES
+  ==>
+  begin
+    park_op[park_count] := op;
+    park_count := park_count + 1;
+  end;
+end;
+
+ruleset t: tracker_t do
+  rule "parked request leaves"
+    park_count > 0 & line_free(DEVICE_LINE) & !self_snoop_first() &
+    (!park_head_needs_tracker() | !tracker[t].busy)
+  ==>
+  var x: line_t;
+  begin
+    x := DEVICE_LINE;
+    switch park_op[0]
+    case PARK_READ:
+      if cache[x].state != I then
+        assert current(cache[x].data, x) "stale parked read hit";
+      else
+        allocate(t, T_FILL_HBM, x, false, false);
+        tracker[t].hbm_read := true;
+      end;
+    case PARK_WRITE_FULL:
+      cache[x].state := M;
+      cache[x].data := clean(next_value(x));
+      cache[x].bias := DEVICE_BIAS;
+      latest[x] := cache[x].data.value;
+    case PARK_WRITE_PARTIAL:
+      if cache[x].state = M | cache[x].state = E then
+        cache[x].data := merge(cache[x].data, false, next_value(x), false);
+        cache[x].state := M;
+        latest[x] := cache[x].data.value;
+      else
+        allocate(t, T_FILL_HBM, x, true, false);
+        tracker[t].hbm_read := true;
+      end;
+    end;
+
+    for i: park_index_t do
+      if i + 1 < park_count then
+        park_op[i] := park_op[i + 1];
+      end;
+    end;
+    undefine park_op[park_count - 1];
+    park_count := park_count - 1;
+    if hm_read.busy & !hm_read.looked_up & hm_read.ahead > 0 then
+      hm_read.ahead := hm_read.ahead - 1;
+    end;
+    if hm_write.busy & !hm_write.looked_up & hm_write.ahead > 0 then
+      hm_write.ahead := hm_write.ahead - 1;
+    end;
   end;
 end;
 
@@ -703,17 +828,19 @@ begin
   undefine hm_read;
   hm_read.busy := true;
   hm_read.looked_up := false;
+  hm_read.ahead := park_count;
   hm_read.before_hold := flip_phase = F_IDLE;
 end;
 
 rule "host memory read lookup"
   hm_read.busy & !hm_read.looked_up &
-  (page_bias = HOST_BIAS | line_free(DEVICE_LINE))
+  (page_bias = HOST_BIAS | (line_free(DEVICE_LINE) & self_snoop_may_pass(hm_read.ahead)))
 ==>
 var data: data_t;
 begin
   hm_read.bias := page_bias;
   hm_read.keep := page_bias = HOST_BIAS & flip_phase = F_IDLE;
+  undefine hm_read.ahead;
   if page_bias = HOST_BIAS then
     hm_read.looked_up := true;
   else
@@ -750,6 +877,8 @@ begin
   undefine hm_write;
   hm_write.busy := true;
   hm_write.looked_up := false;
+  hm_write.ahead := park_count;
+  hm_write.passed := false;
   hm_write.full := hm_write_req.full;
   hm_write.fresh := hm_write_req.fresh;
   hm_write.data := hm_write_req.data;
@@ -759,11 +888,13 @@ end;
 
 rule "host memory write lookup"
   hm_write.busy & !hm_write.looked_up &
-  (page_bias = HOST_BIAS | line_free(DEVICE_LINE))
+  (page_bias = HOST_BIAS | (line_free(DEVICE_LINE) & self_snoop_may_pass(hm_write.ahead)))
 ==>
 begin
   hm_write.bias := page_bias;
   hm_write.looked_up := true;
+  hm_write.passed := hm_write.ahead > 0;
+  undefine hm_write.ahead;
   if page_bias = DEVICE_BIAS then
     if cache[DEVICE_LINE].state = M then
       hm_write.data := merge(cache[DEVICE_LINE].data, hm_write.full, hm_write.data.value, hm_write.data.poison);
@@ -790,7 +921,7 @@ end;
 
 -- BIAS FLIP
 rule "flip command"
-  active_line = DEVICE_LINE & flip_phase = F_IDLE
+  active_line = DEVICE_LINE & !park_run & flip_phase = F_IDLE
 ==>
 begin
   flip_phase := F_DRAIN;
@@ -1226,7 +1357,7 @@ end;
 
 ruleset t: tracker_t do
   rule "device request at home"
-    d2h_request[t].valid & home[d2h_request[t].line].kind = H_IDLE
+    d2h_request[t].valid & home[d2h_request[t].line].kind = H_IDLE & !host_access_open()
   ==>
   var x: line_t;
   var op: req_op_t;
@@ -1248,7 +1379,7 @@ ruleset t: tracker_t do
 end;
 
 rule "flip request at home"
-  flip_request.valid & home[DEVICE_LINE].kind = H_IDLE
+  flip_request.valid & home[DEVICE_LINE].kind = H_IDLE & !host_access_open()
 ==>
 begin
   assert flip_request.op = RD_OWN_NO_DATA "flip sent other than RdOwnNoData";
@@ -1259,7 +1390,7 @@ begin
 end;
 
 rule "eviction at home"
-  victim_request.valid & home[victim_request.line].kind = H_IDLE
+  victim_request.valid & home[victim_request.line].kind = H_IDLE & !host_access_open()
 ==>
 var x: line_t;
 var op: req_op_t;
@@ -1350,6 +1481,7 @@ end;
 liveness "victim entry retires" !victim.busy;
 liveness "flip completes" flip_phase = F_IDLE;
 liveness "host memory accesses complete" !hm_read.busy & !hm_write.busy;
+liveness "parked requests leave" park_count = 0;
 
 -- REACHED
 cover "snoop parked behind a GO" exists t: tracker_t do
@@ -1366,3 +1498,10 @@ cover "device-bias line modified" cache[DEVICE_LINE].state = M & cache[DEVICE_LI
 cover "host-bias line modified" cache[DEVICE_LINE].state = M & cache[DEVICE_LINE].bias = HOST_BIAS;
 cover "write-pull of a host memory line" home[HOST_LINE].kind = H_DEVICE & home[HOST_LINE].phase = P_PULL;
 cover "write-pull drop" victim_response.valid & victim_response.op = WRITE_PULL_DROP;
+cover "self-snoop behind two parked requests with the tracker held for the host"
+  park_count = 2 & hm_write.busy & !hm_write.looked_up & hm_write.ahead = 2 &
+  exists t: tracker_t do tracker[t].busy & tracker[t].line = HOST_LINE & !tracker[t].has_go end;
+cover "host write passed parked requests" hm_write.busy & hm_write.passed & park_count = 2;
+cover "host read behind two parked requests with the host line request held"
+  hm_read.busy & !hm_read.looked_up & hm_read.ahead = 2 &
+  exists t: tracker_t do d2h_request[t].valid & d2h_request[t].line = HOST_LINE end;
