@@ -254,6 +254,8 @@ that never retires also holds the home, and that property fails first.
      - deadlock (decision 5)
    * - requests that a host write passed do not wait for its HBM write
      - cached copies are current
+   * - parked writes never leave
+     - deadlock
 
 Three changes to the message model failed nothing. With the previous form
 of decision 5 and a host that never holds an answer for its own accesses,
