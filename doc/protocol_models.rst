@@ -393,7 +393,8 @@ The message model leaves out the following:
   entry held by another line never delays the line of the run.
 - More than two parked requests, more than one tracker and a second
   self-snoop of one line at a time. The home serves one transaction per
-  line, so one host access of the line is open at a time.
+  line, so one host access of the line is open at a time. The lock of a
+  parked write that hits is taken and given back in one step.
 - More than one channel error per run, and HBM read errors.
 - Credits. Every channel slot holds one message and its sender waits for the
   slot, so credit starvation is not modelled.
