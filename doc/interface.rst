@@ -1391,12 +1391,13 @@ One line, two agents
        after the host write waits until HBM has acknowledged the write.
    * - Host memory read and write of one line
      - Handshake order, the write first when both are accepted in one cycle.
-   * - Host memory write and device port requests parked on one line
-     - A host access may be ordered ahead of device requests to its line
-       that arrived earlier, but only while they wait for a free tracker of
-       their bank. A device request that waits behind another operation on
-       its line is never passed, so a stream of host accesses to one line
-       cannot hold it back for longer than the bank's trackers stay busy.
+   * - Host memory access and device port requests parked on one line
+     - A host access is ordered ahead of every parked device request of its
+       line once the oldest of them waits for a free tracker of its bank
+       (BI-E-10), and the passed requests see it. It waits behind a request
+       that waits on a fill, lock or victim entry of the line, so a stream of
+       host accesses to one line cannot hold a device request back for
+       longer than the bank's trackers stay busy.
    * - Host memory access to a host-bias line and a device copy
      - Not resolved by the block. The host must first take the line back
        from the device by a snoop.
@@ -1678,7 +1679,9 @@ HP-E-23
 
 HP-E-24
    The host sends an H2D response whenever it holds a response credit,
-   whatever the state of its H2D data credits and data queue.
+   whatever the state of its H2D data credits and data queue. It may still
+   hold a response until its own open host memory port accesses have
+   completed, as the host's duties allow.
 
 HP-E-25
    From the GO-E of a flip's RdOwnNoData the host records the device as
