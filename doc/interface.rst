@@ -1393,8 +1393,8 @@ One line, two agents
      - Handshake order, the write first when both are accepted in one cycle.
    * - Host memory access and device port requests parked on one line
      - A host access is ordered ahead of every parked device request of its
-       line once the oldest of them waits for a free tracker of its bank
-       (BI-E-10), and the passed requests see it. It waits behind a request
+       line once the oldest of them waits for a bank resource that no
+       operation of the line holds (BI-E-10), and the passed requests see it. It waits behind a request
        that waits on a fill, lock or victim entry of the line, so a stream of
        host accesses to one line cannot hold a device request back for
        longer than the bank's trackers stay busy.
@@ -1895,12 +1895,14 @@ BI-E-09
    is outstanding.
 
 BI-E-10
-   A self-snoop never waits for a free tracker, directly or behind parked
-   device requests of its line. It is ordered ahead of every parked device
-   request of its line once the oldest of them waits for a free tracker of
-   its bank, and it passes none while the oldest waits behind an operation of
-   the line that holds a tracker, a lock or a victim entry. A host memory
-   access therefore never waits for a tracker that waits for the host.
+   A self-snoop never waits for a bank resource that no operation of its
+   line holds (a free tracker, a way of its set, a victim entry for its
+   set's eviction, or a line buffer), directly or behind parked device
+   requests of its line. It is ordered ahead of every parked device request
+   of its line once the oldest of them waits for such a resource, and it
+   passes none while the oldest waits behind an operation of the line that
+   holds a tracker, a lock or a victim entry. A host memory access therefore
+   never waits for a tracker or victim entry that waits for the host.
 
 BI-E-11
    In a flip to device bias, no host read completion of the page with
