@@ -5,8 +5,8 @@ release
 [options]
 prove: mode prove
 prove: depth 2
-release: mode bmc
-release: depth 16
+release: mode prove
+release: depth 8
 timeout 600
 
 [engines]
@@ -14,8 +14,8 @@ prove: smtbmc bitwuzla
 release: smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS --top hdc_tracker_formal hdc_cfg_pkg.sv hdc_pkg.sv hdc_bank_pkg.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tracker_formal.sv
-release: read_slang -D SYNTHESIS -D HDC_RELEASE_BOUND -D HDC_RELEASE_ONLY --top hdc_tracker_formal hdc_cfg_pkg.sv hdc_pkg.sv hdc_bank_pkg.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tracker_formal.sv
+prove: read_slang -D SYNTHESIS --top hdc_tracker_formal hdc_cfg_pkg.sv hdc_pkg.sv hdc_bank_pkg.sv hdc_rr_arb.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tracker_formal.sv
+release: read_slang -D SYNTHESIS -D HDC_RELEASE_BOUND -D HDC_RELEASE_ONLY --top hdc_tracker_formal hdc_cfg_pkg.sv hdc_pkg.sv hdc_bank_pkg.sv hdc_rr_arb.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tracker_formal.sv
 prep -top hdc_tracker_formal
 async2sync
 dffunmap
@@ -26,6 +26,7 @@ rtl/pkg/hdc_pkg.sv
 rtl/bank/hdc_bank_pkg.sv
 rtl/lib/hdc_assert.svh
 rtl/lib/hdc_first_index.svh
+rtl/lib/hdc_rr_arb.sv
 rtl/bank/hdc_tracker.sv
 rtl/bank/hdc_tracker_slice.sv
 dv/formal/hdc_tracker_formal.sv

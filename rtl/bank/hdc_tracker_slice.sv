@@ -267,19 +267,30 @@ module hdc_tracker_slice
   // RELEASES
   // Several trackers can free in one cycle, so each free is remembered until
   // its pulse has gone out. A waiting snoop may see a pulse late, never early.
+  // The pulse is picked round robin, because a fixed order let a tracker wait
+  // without bound while lower-numbered trackers kept freeing.
   trk_mask_t busy_last_q;
   trk_mask_t release_pending_q;
   trk_mask_t release_pending;
+  trk_mask_t release_grant;
   trk_idx_t  release_pick;
 
   assign release_pending = release_pending_q | (busy_last_q & ~busy);
 
+  hdc_rr_arb #(
+      .N(TRACKER_COUNT)
+  ) u_release_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (release_pending),
+      .gnt_o    (release_grant),
+      .advance_i(|release_pending)
+  );
+
   always_comb begin
     release_pick = '0;
-    for (int trk = TRACKER_COUNT - 1; trk >= 0; trk--) begin
-      if (release_pending[trk]) begin
-        release_pick = trk_idx_t'(trk);
-      end
+    for (int trk = 0; trk < TRACKER_COUNT; trk++) begin
+      if (release_grant[trk]) release_pick = release_pick | trk_idx_t'(trk);
     end
   end
 
@@ -291,10 +302,9 @@ module hdc_tracker_slice
       release_o <= '0;
     end else begin
       busy_last_q <= busy;
-      release_pending_q <= release_pending;
+      release_pending_q <= release_pending & ~release_grant;
       release_valid_o <= |release_pending;
       if (|release_pending) begin
-        release_pending_q[release_pick] <= 1'b0;
         release_o <= release_pick;
       end
     end
@@ -493,6 +503,34 @@ module hdc_tracker_slice
                    TRACKER_COUNT <= TRACKERS && (TRACKER_COUNT & (TRACKER_COUNT - 1)) == 0)
 
 `ifndef SYNTHESIS
+  // Release wait
+  // Cycles a pending pulse has not been picked. Round robin picks it before
+  // the count reaches the tracker count, so its pulse is out within that many
+  // cycles of the free.
+  localparam int unsigned RELEASE_WAIT_W = $clog2(TRACKER_COUNT + 1);
+
+  typedef logic [RELEASE_WAIT_W-1:0] release_wait_t;
+
+  release_wait_t [TRACKER_COUNT-1:0] release_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_wait_q <= '0;
+    end else begin
+      for (int trk = 0; trk < TRACKER_COUNT; trk++) begin
+        if (!release_pending[trk] || release_grant[trk]) begin
+          release_wait_q[trk] <= '0;
+        end else if (release_wait_q[trk] != release_wait_t'(TRACKER_COUNT)) begin
+          release_wait_q[trk] <= release_wait_q[trk] + release_wait_t'(1);
+        end
+      end
+    end
+  end
+
+  for (genvar trk = 0; trk < TRACKER_COUNT; trk++) begin : gen_release_wait
+    `HDC_ASSERT_NEVER(release_bound_a, release_wait_q[trk] == release_wait_t'(TRACKER_COUNT))
+  end
+
   // Write misses that fill from HBM leave a buffer for the read fills
   trk_mask_t write_fill_lb;
 
