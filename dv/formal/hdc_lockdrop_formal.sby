@@ -1,13 +1,17 @@
 [tasks]
+prove
 bmc
 cover
 
 [options]
+prove: mode prove
+prove: depth 3
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 20
 timeout 600
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla

@@ -222,6 +222,43 @@ module hdc_lockdrop_formal
     end
   end
 
+  // LINE DATA ONLY WHEN ASKED FOR
+  // Write data answers a pull, HBM data an HBM read and pool data a pool
+  // read, each once. Left free, they let a write lock issue its pass while its
+  // old line is still being read, and the drop then leaves that pass to free
+  // the tracker's next owner.
+  logic    [COUNT-1:0] trk_has_lb;
+  lb_idx_t [COUNT-1:0] trk_lb;
+  logic    [COUNT-1:0] trk_pull_sent;
+  logic    [COUNT-1:0] trk_wdata;
+  logic    [COUNT-1:0] trk_hbm_sent;
+  logic    [COUNT-1:0] trk_pool_sent;
+  logic    [COUNT-1:0] trk_fill;
+
+  for (genvar trk = 0; trk < COUNT; trk++) begin : gen_data
+    assign trk_has_lb[trk] = u_bank.u_trackers.gen_trk[trk].u_trk.has_lb_q;
+    assign trk_lb[trk] = u_bank.u_trackers.gen_trk[trk].u_trk.lb_q;
+    assign trk_pull_sent[trk] = u_bank.u_trackers.gen_trk[trk].u_trk.pull_sent_q;
+    assign trk_wdata[trk] = u_bank.u_trackers.gen_trk[trk].u_trk.wdata_q;
+    assign trk_hbm_sent[trk] = u_bank.u_trackers.gen_trk[trk].u_trk.hbm_sent_q;
+    assign trk_pool_sent[trk] = u_bank.u_trackers.gen_trk[trk].u_trk.pool_sent_q;
+    assign trk_fill[trk] = u_bank.u_trackers.gen_trk[trk].u_trk.fill_q;
+
+    always_comb begin
+      if (rst_ni && busy[trk] && trk_has_lb[trk]) begin
+        if (wdata_valid_i && trk_lb[trk] == wdata_i.lb) assume (trk_pull_sent[trk] && !trk_wdata[trk]);
+        if (pool_data_valid_i && trk_lb[trk] == pool_data_i.lb) assume (trk_pool_sent[trk] && !trk_fill[trk]);
+      end
+      if (rst_ni && hbm_rsp_valid_i && 32'(hbm_rsp_i.id) == trk) begin
+        assume (busy[trk] && trk_hbm_sent[trk] && !trk_fill[trk]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && hbm_rsp_valid_i) assume (32'(hbm_rsp_i.id) < COUNT);
+  end
+
   // SNOOPS PARKED ON A WRITE LOCK
   // A park is followed until its lock ends, by its pass or by a drop. A freed
   // tracker can be taken again before its release pulse, so the pulse would
@@ -252,6 +289,176 @@ module hdc_lockdrop_formal
     if (rst_ni && cancel) begin
       hp_x_10_lock_drop_unparked : assert (32'(cancel_idx) < COUNT &&
                                            !parked_q[cancel_idx[1:0]] && !parks[cancel_idx[1:0]]);
+    end
+  end
+
+  // INVARIANTS FOR THE INDUCTION
+  // An old-line read in a data stage belongs to the write lock that stage 5
+  // took with it one or two cycles before. Taking the lock replayed every
+  // operation of its set in stages 1 to 4, so none of them reaches stage 5
+  // unreplayed while the read is in flight, and no snoop is parked on the lock.
+  localparam int unsigned SET_LSB = CFG.bank_bits;
+  localparam int unsigned SET_W = CFG.set_bits;
+
+  data_op_t                           old_read       [2];
+  logic                               old_valid      [2];
+  logic       [                  1:0] old_trk        [2];
+  line_addr_t [COUNT-1:0]             trk_line;
+  logic       [      SET_W-1:0]       stage4_set;
+  logic       [      SET_W-1:0]       stage5_set;
+  logic                               stage4_valid;
+  logic                               stage4_replay;
+
+  assign old_read[0] = u_bank.u_back.u_data_path.dt1_q;
+  assign old_read[1] = u_bank.u_back.u_data_path.dt2_q;
+  assign stage4_valid = u_bank.u_front.u_tag_pipe.st4_q.valid;
+  assign stage4_replay = u_bank.u_front.u_tag_pipe.st4_q.replay;
+  assign stage4_set = u_bank.u_front.u_tag_pipe.st4_q.op.req.addr[SET_LSB+:SET_W];
+  assign stage5_set = u_bank.st5.op.req.addr[SET_LSB+:SET_W];
+
+  logic [COUNT-1:0] trk_old_wait;
+  logic [COUNT-1:0] trk_pass_out;
+
+  for (genvar trk = 0; trk < COUNT; trk++) begin : gen_line
+    assign trk_line[trk] = u_bank.u_trackers.gen_trk[trk].u_trk.req_q.addr;
+    assign trk_old_wait[trk] = u_bank.u_trackers.gen_trk[trk].u_trk.old_wait_q;
+    assign trk_pass_out[trk] = u_bank.u_trackers.gen_trk[trk].u_trk.pass_issued_q;
+  end
+
+  // A pass in the tag stages belongs to a busy tracker that issued it, and
+  // each tracker has at most one there
+  localparam int unsigned TAG_STAGES = 5;
+
+  logic     [TAG_STAGES-1:0] stage_pass;
+  trk_idx_t [TAG_STAGES-1:0] stage_trk;
+
+  assign stage_pass[0] = u_bank.u_front.u_tag_pipe.st1_q.valid &&
+                         u_bank.u_front.u_tag_pipe.st1_q.op.kind inside {BOP_INSTALL, BOP_WRITE_PASS};
+  assign stage_pass[1] = u_bank.u_front.u_tag_pipe.st2_q.valid &&
+                         u_bank.u_front.u_tag_pipe.st2_q.op.kind inside {BOP_INSTALL, BOP_WRITE_PASS};
+  assign stage_pass[2] = u_bank.u_front.u_tag_pipe.st3_q.valid &&
+                         u_bank.u_front.u_tag_pipe.st3_q.op.kind inside {BOP_INSTALL, BOP_WRITE_PASS};
+  assign stage_pass[3] = stage4_valid &&
+                         u_bank.u_front.u_tag_pipe.st4_q.op.kind inside {BOP_INSTALL, BOP_WRITE_PASS};
+  assign stage_pass[4] = u_bank.st5.valid && u_bank.st5.op.kind inside {BOP_INSTALL, BOP_WRITE_PASS};
+  assign stage_trk[0] = u_bank.u_front.u_tag_pipe.st1_q.op.trk;
+  assign stage_trk[1] = u_bank.u_front.u_tag_pipe.st2_q.op.trk;
+  assign stage_trk[2] = u_bank.u_front.u_tag_pipe.st3_q.op.trk;
+  assign stage_trk[3] = u_bank.u_front.u_tag_pipe.st4_q.op.trk;
+  assign stage_trk[4] = u_bank.st5.op.trk;
+
+  // Only trackers that install or write pass, and a write lock only once
+  // its old line is in
+  for (genvar trk = 0; trk < COUNT; trk++) begin : gen_pass_kind
+    always_comb begin
+      if (rst_ni && busy[trk] && trk_pass_out[trk]) begin
+        inv_pass_kind: assert (!(trk_kind[trk] inside {TRK_FREE, TRK_SELF_SNOOP, TRK_FLIP}) &&
+                               !trk_old_wait[trk]);
+      end
+    end
+  end
+
+  // A lock, a self-snoop or a flip reads no line data, and a write pulls its
+  // data only once its old line is in
+  for (genvar trk = 0; trk < COUNT; trk++) begin : gen_no_fill
+    always_comb begin
+      if (rst_ni && busy[trk]) begin
+        if (trk_kind[trk] inside {TRK_FREE, TRK_SELF_SNOOP, TRK_FLIP, TRK_WRITE_LOCK}) begin
+          inv_no_fill: assert (!trk_fill[trk] && !trk_hbm_sent[trk] && !trk_pool_sent[trk]);
+        end
+        if (trk_wdata[trk]) inv_wdata_pulled: assert (trk_pull_sent[trk]);
+        if (trk_pull_sent[trk]) inv_pull_after_old: assert (!trk_old_wait[trk]);
+        if (trk_old_wait[trk]) inv_old_wait_kind: assert (trk_kind[trk] == TRK_WRITE_LOCK);
+        if (u_bank.u_trackers.gen_trk[trk].u_trk.bias_wait_q) begin
+          inv_bias_wait_kind: assert (trk_kind[trk] == TRK_FREE);
+        end
+        inv_kind_legal: assert (32'(trk_kind[trk]) <= 32'(TRK_FLIP) && trk_kind[trk] != TRK_UPGRADE);
+      end
+    end
+  end
+
+  // Passes never park, so the wait buffer offers none
+  for (genvar entry = 0; entry < WAIT_ENTRIES; entry++) begin : gen_parked_op
+    always_comb begin
+      if (rst_ni) begin
+        inv_parked_not_pass: assert (!(u_bank.u_front.u_wait_buf.park_q[entry].op.kind inside
+                                       {BOP_INSTALL, BOP_WRITE_PASS}));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      inv_insert_not_pass: assert (!(u_bank.u_front.u_wait_buf.insert_rec_q.op.kind inside
+                                     {BOP_INSTALL, BOP_WRITE_PASS}));
+    end
+  end
+
+  for (genvar stage = 0; stage < TAG_STAGES; stage++) begin : gen_pass
+    always_comb begin
+      if (rst_ni && stage_pass[stage]) begin
+        inv_pass_owner: assert (32'(stage_trk[stage]) < COUNT && busy[stage_trk[stage][1:0]] &&
+                                trk_pass_out[stage_trk[stage][1:0]]);
+      end
+    end
+
+    for (genvar other = stage + 1; other < TAG_STAGES; other++) begin : gen_other
+      always_comb begin
+        if (rst_ni) begin
+          inv_pass_once: assert (!(stage_pass[stage] && stage_pass[other] &&
+                                   stage_trk[stage] == stage_trk[other]));
+        end
+      end
+    end
+  end
+
+  for (genvar stage = 0; stage < 2; stage++) begin : gen_old_read
+    assign old_valid[stage] = rst_ni && old_read[stage].valid && old_read[stage].kind == DT_OLD;
+    assign old_trk[stage] = old_read[stage].trk[1:0];
+
+    always_comb begin
+      if (old_valid[stage]) begin
+        inv_old_lock: assert (32'(old_read[stage].trk) < COUNT && busy[old_trk[stage]] &&
+                              trk_kind[old_trk[stage]] == TRK_WRITE_LOCK);
+        inv_old_line: assert (trk_line[old_trk[stage]] == old_read[stage].op.req.addr);
+        inv_old_waits: assert (trk_old_wait[old_trk[stage]] && !trk_pass_out[old_trk[stage]]);
+        inv_old_unparked: assert (!parked_q[old_trk[stage]]);
+        if (u_bank.st5.valid &&
+            stage5_set == old_read[stage].op.req.addr[SET_LSB+:SET_W]) begin
+          inv_old_stage5_replay: assert (u_bank.st5.replay);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (old_valid[0] && stage4_valid &&
+        stage4_set == old_read[0].op.req.addr[SET_LSB+:SET_W]) begin
+      inv_old_stage4_replay: assert (stage4_replay);
+    end
+  end
+
+  // Each tag stage carries the set of its line
+  always_comb begin
+    if (rst_ni) begin
+      inv_set_stage1: assert (u_bank.u_front.u_tag_pipe.st1_q.set ==
+                              set_t'(u_bank.u_front.u_tag_pipe.st1_q.op.req.addr[SET_LSB+:SET_W]));
+      inv_set_stage2: assert (u_bank.u_front.u_tag_pipe.st2_q.set ==
+                              set_t'(u_bank.u_front.u_tag_pipe.st2_q.op.req.addr[SET_LSB+:SET_W]));
+      inv_set_stage3: assert (u_bank.u_front.u_tag_pipe.st3_q.set ==
+                              set_t'(u_bank.u_front.u_tag_pipe.st3_q.op.req.addr[SET_LSB+:SET_W]));
+      inv_set_stage4: assert (u_bank.u_front.u_tag_pipe.st4_q.set == set_t'(stage4_set));
+      inv_set_stage5: assert (u_bank.st5.set == set_t'(stage5_set));
+    end
+  end
+
+  // Stage 5 takes a tracker only while one is free
+  always_comb begin
+    if (rst_ni) begin
+      inv_alloc_free: assert (!(u_bank.alloc && (&busy)));
+      if (u_bank.u_trackers.room_q) begin
+        inv_room: assert ($countones(busy) + CFG.self_snoop_trackers < COUNT);
+      end
     end
   end
 

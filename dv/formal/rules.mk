@@ -3,10 +3,10 @@
 SBY ?= sby
 FORMAL_BUILD := $(BUILD_DIR)/formal
 # Unit and task of each run
-FORMAL_RUNS := stage5-prove tracker-prove snoop-prove tracker-release lockdrop-bmc
+FORMAL_RUNS := stage5-prove tracker-prove snoop-prove tracker-release lockdrop-prove
 FORMAL_KNOWN := dv/formal/known_failures.txt
-# Reach checks of the bank proof, run by hand and left out of make formal
-FORMAL_COVERS := lockdrop-cover
+# Reach checks and the bounded run of the bank proof, run by hand and left out of make formal
+FORMAL_COVERS := lockdrop-cover lockdrop-bmc
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_RUNS))
@@ -27,7 +27,7 @@ $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_COVERS)): formal-%:
 LOCKDROP_SRC := $(FORMAL_BUILD)/lockdrop-src
 LOCKDROP_COPIES := $(addprefix $(LOCKDROP_SRC)/,hdc_tag_pipe.sv hdc_wait_buf.sv)
 
-formal-lockdrop-bmc formal-lockdrop-cover: $(LOCKDROP_COPIES)
+formal-lockdrop-prove formal-lockdrop-bmc formal-lockdrop-cover: $(LOCKDROP_COPIES)
 
 $(LOCKDROP_COPIES): $(LOCKDROP_SRC)/%.sv: rtl/bank/%.sv
 	@mkdir -p $(@D)
