@@ -9,8 +9,7 @@ module hdc_snoop_sva
     parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
     localparam int unsigned BANKS = CFG.banks,
     localparam int unsigned SLOTS = CFG.snoop_credits,
-    localparam int unsigned BANK_BITS = CFG.bank_bits,
-    localparam int unsigned WAKE_BOUND = 64  // release to the last message, given credits
+    localparam int unsigned BANK_BITS = CFG.bank_bits
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -129,12 +128,6 @@ module hdc_snoop_sva
   d2h_rsp_op_e [SLOTS-1:0] answer_q;
   logic        [SLOTS-1:0] waiting_q;
   trk_idx_t    [SLOTS-1:0] wait_trk_q;
-  logic        [SLOTS-1:0] woken_q;  // left PARKED on a release, not yet complete
-  age_t        [SLOTS-1:0] wake_age_q;
-  logic                    link_stall;
-
-  // The bound holds given D2H response and data credits, so it counts only cycles with both
-  assign link_stall = !rsp_ready_i || !data_ready_i;
 
   function automatic logic released(logic [BANKS-1:0] valid, trk_idx_t [BANKS-1:0] idx,
                                     logic [BANK_BITS-1:0] bank, trk_idx_t trk);
@@ -147,29 +140,15 @@ module hdc_snoop_sva
       answer_q   <= '0;
       waiting_q  <= '0;
       wait_trk_q <= '0;
-      woken_q    <= '0;
-      wake_age_q <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (entry_q[slot].state == SLOT_FREE) begin
           answered_q[slot] <= 1'b0;
           waiting_q[slot]  <= 1'b0;
-          woken_q[slot]    <= 1'b0;
-          wake_age_q[slot] <= '0;
         end
         if (waiting_q[slot] && released(bank_release_valid_i, bank_release_i,
                                         entry_q[slot].addr[BANK_BITS-1:0], wait_trk_q[slot])) begin
           waiting_q[slot] <= 1'b0;
-        end
-        if (entry_q[slot].state == SLOT_PARKED &&
-            released(bank_release_valid_i, bank_release_i, entry_q[slot].addr[BANK_BITS-1:0],
-                     entry_q[slot].trk)) begin
-          woken_q[slot]    <= 1'b1;
-          wake_age_q[slot] <= '0;
-        end else if (entry_q[slot].state == SLOT_PARKED) begin
-          woken_q[slot] <= 1'b0;
-        end else if (woken_q[slot] && !link_stall && wake_age_q[slot] != '1) begin
-          wake_age_q[slot] <= wake_age_q[slot] + 8'd1;
         end
       end
       for (int bank = 0; bank < BANKS; bank++) begin
@@ -249,12 +228,6 @@ module hdc_snoop_sva
     // HP-E-09, HP-E-10: the response is the answer of the unit that holds the line
     `HDC_ASSERT_NEVER(hp_e_09_response_is_answer_a,
                       rsp_fire && rsp_slot_q == SLOT && !(answered_q[slot] && rsp_o.op == answer_q[slot]))
-
-`ifdef HDC_SVA_REAL_BANKS
-    // HP-T-08: a snoop woken by a release sends its last message within the bound.
-    // Bank latency in the unit testbench is the model's choice, so this is checked with real banks only.
-    `HDC_ASSERT_NEVER(hp_t_08_wake_bound_a, woken_q[slot] && wake_age_q[slot] >= age_t'(WAKE_BOUND))
-`endif
   end
 
   // ENABLES AND NOTHING LOST OR DUPLICATED

@@ -9,6 +9,8 @@ SNOOP_SOURCES := +incdir+rtl/lib +incdir+dv/common rtl/pkg/hdc_cfg_pkg.sv rtl/pk
 SNOOP_SEED ?= 1
 # Protocol assertions bound into the engine
 SNOOP_SOURCES += -f dv/formal/sva_snoop.f
+# The testbench's banks answer at any time, so the engine's wake bound is left out
+SNOOP_SOURCES += +define+HDC_SNOOP_MODEL_BANKS
 
 # Each test runs one testbench in one build: NAME, testbench, build (0 large, 1 small), seed
 define snoop_test

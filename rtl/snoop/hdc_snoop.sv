@@ -549,6 +549,78 @@ module hdc_snoop
 
   `HDC_COVER(table_full_c, slot_free == '0)
   `HDC_COVER(two_frees_c, free_by_rsp && free_by_data)
+
+  // Wake to last message (HP-T-08)
+  // A woken snoop counts the cycles in which the link takes both a response
+  // and a line, from its release pulse to its last message. The engine sees
+  // the pulse and not the install or write, which can be up to a tracker
+  // count of cycles earlier, so the count is held to the 64 cycles from the
+  // pulse. The unit testbench's banks answer as late as it likes, so it
+  // leaves the bound out with HDC_SNOOP_MODEL_BANKS.
+  localparam int unsigned WAKE_BOUND = 64;
+  localparam int unsigned WAKE_AGE_W = 8;
+
+  typedef logic [WAKE_AGE_W-1:0] wake_age_t;
+
+  logic      woken_q         [SLOTS];
+  wake_age_t wake_age_q      [SLOTS];
+  wake_age_t wake_age_most;
+  wake_age_t wake_age_most_q;
+  logic      link_takes;
+
+  assign link_takes = rsp_ready_i && data_ready_i;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_wake
+    logic woken_now;
+
+    assign woken_now = (entry_q[slot].state == SLOT_PARKED && gen_slot[slot].wake) ||
+                       (entry_q[slot].state == SLOT_BANK && gen_slot[slot].bank_hit &&
+                        gen_slot[slot].bank_answer.result == SNR_WAIT &&
+                        gen_slot[slot].wake_on_answer);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        woken_q[slot] <= 1'b0;
+        wake_age_q[slot] <= '0;
+      end else if (entry_q[slot].state == SLOT_FREE) begin
+        woken_q[slot] <= 1'b0;
+      end else if (woken_now) begin
+        woken_q[slot] <= 1'b1;
+        wake_age_q[slot] <= '0;
+      end else if (entry_q[slot].state == SLOT_PARKED) begin
+        woken_q[slot] <= 1'b0;
+      end else if (woken_q[slot] && link_takes && wake_age_q[slot] != '1) begin
+        wake_age_q[slot] <= wake_age_q[slot] + wake_age_t'(1);
+      end
+    end
+
+`ifndef HDC_SNOOP_MODEL_BANKS
+    `HDC_ASSERT_NEVER(hp_t_08_wake_bound_a, woken_q[slot] && wake_age_q[slot] >= wake_age_t'(WAKE_BOUND))
+`endif
+  end
+
+  // Longest count seen, printed at the end of a run
+  always_comb begin
+    wake_age_most = wake_age_most_q;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (woken_q[slot] && wake_age_q[slot] > wake_age_most) wake_age_most = wake_age_q[slot];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_age_most_q <= '0;
+    end else begin
+      wake_age_most_q <= wake_age_most;
+    end
+  end
+
+  final begin
+    if (wake_age_most_q != '0) begin
+      $display("%m: longest release to last message of a woken snoop %0d cycles, bound %0d",
+               wake_age_most_q, WAKE_BOUND);
+    end
+  end
 `endif
 
   `HDC_ASSERT_INIT(slot_count_init_a, SLOTS >= 2 && SLOTS <= (1 << SNP_SLOT_W))
