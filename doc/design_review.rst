@@ -802,3 +802,61 @@ are listed as weaknesses in the README:
   its line-order set, so it might be released ahead of the reader. This
   behaviour predates the round, and whether stage 5 makes it unreachable is
   not proved.
+
+Three further cases came from the tracker and bank proofs and from the
+progress bound of HP-T-08. They are added here with their outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A bank sent the release pulses of freed trackers by fixed priority.
+       While trackers 0 and 1 took turns to free, tracker 2 freed once and
+       waited for its pulse without bound, and a snoop parked on tracker 2
+       waited with it (a 12-step trace at four trackers).
+     - High
+     - The pulse is picked round robin over the pending pulses, with the
+       priority moved past every pulse sent, so each goes out within the
+       tracker count of cycles of its free (rule HP-T-10).
+     - ``tracker-release`` proves the bound by induction at four trackers.
+       Assertion ``release_bound_a`` in the tracker slice at 32 trackers,
+       in the bank tests and the top-level tests.
+   * - 2
+     - The 64-cycle bound of HP-T-08 on the answer of a snoop that waits
+       for an install or a write was neither proved nor checked with the
+       real banks in the large build, where the bound modules are left out.
+     - Medium
+     - Partly fixed. The bound is asserted in the snoop engine itself. Each
+       woken snoop counts the cycles with both D2H credits from its release
+       pulse to its last message, which must stay below 64. The pulse comes
+       up to 33 cycles after the install, so the bound from the install is
+       not checked in full. Held to 31 cycles from the pulse, the count was
+       exceeded in ``top_snoops_behind_delayed_responses_small`` (56 cycles
+       at most). No proof was attempted again, because the progress
+       property did not close by induction and is too deep for a bounded
+       run.
+     - Assertion ``hp_t_08_wake_bound_a`` in every top-level test of both
+       builds, and ``release_bound_a`` in the tracker slice. The engine
+       prints the largest count of each run.
+   * - 3
+     - A snoop parks on the write lock of a partial write hit, and the write
+       drops the lock after a data error (the case of row 4 of the first
+       review). The bank tests never reached it and the bank check was
+       bounded at depth 20. A tie of the old-line read to its lock, left out
+       of an attempt at induction, had failed in a bounded run.
+     - Medium
+     - No change to the design. The failed tie came from the check, whose
+       free inputs gave a lock HBM data and write data it had not asked
+       for, so the lock issued its pass before the drop and the pass later
+       freed the tracker's next owner. With line data given only when asked
+       for, the case is proved unreachable: taking the lock replays its set
+       in stages 1 to 4, and the drop comes two cycles later.
+     - ``lockdrop-prove`` (induction, depth 3, one bank at four trackers).
+       ``bank-snoop-parked-lock-drop-large`` and ``-small`` stay known
+       failures, because they ask for the case.

@@ -1781,8 +1781,8 @@ Formal proofs
 -------------
 
 ``make formal`` proves the protocol rules that stage 5, the trackers and the
-snoop engine implement, and checks one whole bank for a snoop parked on a
-dropped write lock, with SymbiYosys reading the RTL through ``read_slang``.
+snoop engine implement, and proves of one whole bank that no snoop is
+parked on a dropped write lock, with SymbiYosys reading the RTL through ``read_slang``.
 The units are built at the formal configuration of the configuration
 package (``CFG_FORMAL``): four trackers in a bank, two sets in a bank, two
 banks, two ways and four snoop slots. No shipped build uses it.
@@ -1793,13 +1793,14 @@ The prover takes only immediate assertions, so every property is written
 against helper state in the wrapper, which follows each tracker, snoop tag
 and unit from the ports alone. The snoop wrapper follows one snoop tag,
 chosen freely by the prover and then fixed, so what it proves holds for every
-tag. The trackers and the snoop engine are proved by k-induction. The
-wrappers also hold invariants (``inv_*``) that tie the helper state to the
-units' registers and queues, which make the induction close at depth 2. They
-are proved with the rules. Stage 5 is combinational and is proved over free
+tag. The trackers, the snoop engine and the bank are proved by k-induction.
+The wrappers also hold invariants (``inv_*``) that tie the helper state to
+the units' registers and queues, which make the induction close at depth 2
+(3 for the bank and 8 for the release bound). They are proved with the
+rules. Stage 5 is combinational and is proved over free
 inputs in one step.
 
-The lock-drop run (``lockdrop-bmc``) needs a whole bank, because its argument
+The lock-drop run (``lockdrop-prove``) needs a whole bank, because its argument
 spans the tag stages, stage 5, the data stages and the tracker slice. The
 bank is built at ``CFG_FORMAL`` with 34 tag bits instead of 40, because the
 tag word holds no more. The tag RAM and the data array are cut, so every tag
@@ -1861,9 +1862,10 @@ Constraints
    * - Stage 5, for its own proof
      - A lookup names an existing victim entry. Every other input is free.
    * - Everything around the bank, for the lock-drop run
-     - The host memory engine unlocks only a busy self-snoop tracker. Every
-       other input is free, as are the tag rows and data syndromes of the
-       cut RAMs.
+     - The host memory engine unlocks only a busy self-snoop tracker. Write
+       data comes only for a pull, HBM data only for an HBM read and pool
+       data only for a pool read, each once. Every other input is free, as
+       are the tag rows and data syndromes of the cut RAMs.
 
 Results
 ~~~~~~~
@@ -1909,9 +1911,9 @@ Results
      - Snoop engine
      - Left out (see Findings)
    * - HP-T-08
-     - ``hp_t_08_wake_bound_a``
-     - Snoop engine, top level
-     - Assertion only, held in every run below
+     - ``hp_t_08_wake_bound_a`` (release pulse to last message, 64 cycles)
+     - Snoop engine, every top-level test of both builds
+     - Assertion only (see Findings)
    * - HP-T-09
      - ``hp_t_09_snpcur_keeps_state``
      - Stage 5
@@ -1921,9 +1923,9 @@ Results
      - Trackers
      - Proved by induction (depth 2)
    * - HP-T-10
-     - ``hp_t_10_release_bound`` (6 cycles)
+     - ``hp_t_10_release_bound`` (free to release pulse within the tracker count of cycles, 4)
      - Trackers
-     - Failed, trace at step 12 of a run bounded at depth 16
+     - Proved by induction (depth 8)
    * - HP-T-10
      - ``hp_t_10_wake``, ``hp_t_10_stay_parked``
      - Snoop engine
@@ -1931,7 +1933,7 @@ Results
    * - HP-T-10, HP-X-10
      - ``hp_x_10_lock_drop_unparked``
      - Bank
-     - Bounded at depth 20, held, open doubt (see Findings)
+     - Proved by induction (depth 3)
    * - HP-T-10
      - ``hp_t_10_wait_not_early_a``
      - Bank
@@ -2048,6 +2050,27 @@ With the bind modules in, these runs passed and no bound assertion fired:
   ``snoop_line_states``, ``snoop_dirty_victim`` and ``snoop_data_error`` in
   the large build.
 
+After the release pulses became round robin and the wake bound moved into
+the snoop engine, these runs passed with no assertion fired:
+
+- ``snoop_engine_small`` and ``snoop_engine_large``.
+- The snoop, self-snoop, park, merge, install-race, random and random-mix
+  bank tests of the large build (23), and 12 of them in the small build.
+  ``bank-snoop-victim-large`` first stopped at its 300 s wall-clock limit on
+  a loaded machine and passed when run again. ``bank-snoop-parked-lock-drop``
+  failed in both builds as listed.
+- Nineteen top-level snoop and self-snoop tests of the small build and
+  ``random_harsh_mixed`` (seed 5) while the wake count was held to 31
+  cycles, and ``snoops_behind_delayed_responses``, ``random_harsh_mixed``
+  (seed 5), ``random_stall_mixed`` (seed 41) and
+  ``snoop_after_go_write_miss`` with it held to 64.
+
+The largest wake counts the snoop engine printed were 56 cycles in
+``top_snoops_behind_delayed_responses_small``, 22 in
+``top_random_stall_mixed_seed41_small``, 16 in
+``top_snoop_after_go_write_miss_small`` and 12 in
+``top_random_harsh_mixed_seed5_small``.
+
 ``top_snoop_latency_loaded_large`` met its figure (16 cycles at the 99th
 percentile) and was then stopped by its 1800 s wall-clock limit while it
 drained, with no assertion fired in its 21,617 cycles. It ran on a machine
@@ -2055,10 +2078,11 @@ under a load of 20 to 50, and its time without the bind modules was not
 measured on that machine, so this run counts as failed and is to be run
 again.
 
-``hp_t_08_wake_bound_a`` fired in the snoop engine's own testbench, whose
-bank model answers up to 30 cycles late and sends snoops back at random. The
-64-cycle bound counts the real banks, so the assertion is compiled only into
-the top-level build (``HDC_SVA_REAL_BANKS``, set by ``dv/formal/sva.f``).
+``hp_t_08_wake_bound_a`` is written in the snoop engine itself, so every
+top-level test of both builds checks it. The snoop engine's own testbench
+answers from a bank model up to 30 cycles late and sends snoops back at
+random, so it compiles the engine with ``HDC_SNOOP_MODEL_BANKS``, which
+leaves this one assertion out.
 
 Rules left out
 ~~~~~~~~~~~~~~
@@ -2090,61 +2114,98 @@ in simulation:
 Findings
 ~~~~~~~~
 
-- A freed tracker can wait without bound for its release pulse. The slice
-  picks the pulse of the lowest-numbered pending tracker, so while lower
-  trackers keep freeing one a cycle, a higher one is passed over. The run
-  ``tracker-release`` reaches a pulse 7 cycles after its free at step 12,
-  with trackers 0 and 1 taken and freed by a dropped write lock and a
-  self-snoop unlock in turn. A snoop parked on that tracker is late by the
-  same amount, which bears on the 64-cycle bound of parked snoops. The run is
-  listed in ``dv/formal/known_failures.txt`` and does not fail
-  ``make formal``.
+- A freed tracker could wait without bound for its release pulse, while
+  the slice picked the lowest-numbered pending pulse. The bounded run of
+  ``tracker-release`` reached a pulse 7 cycles after its free at step 12,
+  with trackers 0 and 1 taken and freed in turn. The slice now picks the
+  pulse round robin (the library arbiter, with the priority moved past
+  every pulse sent), so a pending pulse goes out within the tracker count
+  of cycles. ``tracker-release`` proves this bound (4 cycles from the free
+  to the pulse at four trackers) by induction at depth 8. Three invariants
+  tie the wrapper's count to the slice (``inv_release``,
+  ``inv_release_owed``, ``inv_release_age``), and without the last one the
+  induction fails from a count left over from an earlier free. The run
+  closes at depth 5 and is given 8. With the fixed-priority pick put back
+  in a copy, the run fails, and a bounded run of the copy reaches a pulse
+  past the bound at step 10. The slice also checks the bound in simulation
+  (``release_bound_a``) at its full 32 trackers.
 - No snoop is parked on a partial write's lock when the write drops it after
   a data error (``hp_x_10_lock_drop_unparked``, the case of
-  ``bank-snoop-parked-lock-drop``). This holds in every run of the whole bank
-  up to depth 20. The data stages never stall, so the lock is dropped
-  exactly two cycles after stage 5 takes it, and the tracker is busy only in
-  those two cycles. A snoop looks trackers up in stage 3, so one that finds
-  the lock reaches stage 5 after the drop, when the tracker is free and the
-  answer is no WAIT. The snoops that reach stage 5 while the lock is held
-  looked up before it was taken, and the lock replays them as well. With
-  that replay removed from a copy of stage 5, the run still holds to depth
-  20, so the lookup timing alone keeps the case away. The property follows
-  each park until its lock ends, because a freed tracker can be taken again
-  before its release pulse. The bound assertion
-  ``hp_x_10_lock_drop_unparked_a`` still follows a park to the pulse.
-- The covers of ``lockdrop-cover`` (run by hand, 9 min with its traces)
-  show that the lock-drop run is not vacuous. They reach a dropped lock at
-  step 10, a snoop that found the lock in its lookup and was replayed at
-  step 11, and a WAIT on a write lock at step 13. Depth 20 thus checks
-  every drop that follows up to ten cycles of other traffic. States that need more traffic
-  ahead of the lock are not covered, which is why the result is bounded and
-  the test stays a known failure.
-- The lock-drop property does not close by induction. At depth 8 the
-  induction step starts from states that no run reaches. We tried
-  invariants that tie the old-line read in the data stages to its write
-  lock and to the replay flags of the tag stages, and left them out of the
-  wrapper, because the one that ties the read in the second data stage to
-  a busy write lock failed in a bounded run.
-- That failure is open, and it bears on the lock-drop result. Checked on
-  its own in a copy of the wrapper, the same tie (the tracker of an
-  old-line read in the second data stage is busy and a write lock) holds
-  to depth 12 and fails by depth 18. Its trace takes many minutes to write,
-  and its first 16 steps hold the tie, with two partial write locks taken
-  in steps 8 and 9 and the first dropped in step 10. In steps 14 and 15
-  stage 5 allocates tracker 0, which is still free in step 15. Either an
-  old-line read can outlive its lock, which a cancel would then drop from a
-  tracker's next owner, or the prover's view of the wrapper's hierarchical
-  names differs from its traces. Until that is settled, ``lockdrop-bmc`` is
-  a regression check and not yet evidence that the case is unreachable.
+  ``bank-snoop-parked-lock-drop``). ``lockdrop-prove`` proves this by
+  induction at depth 3. The data stages never stall, so the old-line read
+  that can drop the lock is in the first data stage one cycle after stage 5
+  takes the lock and in the second the cycle after. Taking the lock replays
+  every operation of its set in stages 1 to 4, so while the read is in a
+  data stage, every operation of the lock's set in stage 4 or stage 5 is
+  replayed and a snoop there is answered RETRY, never WAIT. A snoop parked
+  before the lock was taken waits on a tracker that was busy then, and the
+  lock takes only a free tracker. The invariants (``inv_*`` of the bank
+  wrapper) state these facts: an old-line read belongs to a busy write lock
+  of its line that has no pass out and no snoop parked on it, the replay
+  flags of stages 4 and 5, the set each tag stage carries, the passes in the
+  tag stages and their owners, the kinds of operation the wait buffer holds,
+  what a lock, a self-snoop and a flip may have read or pulled, and the
+  tracker room behind every allocation. The property follows each park
+  until its lock ends, because a freed tracker can be taken again before its
+  release pulse. The bound assertion ``hp_x_10_lock_drop_unparked_a`` still
+  follows a park to the pulse.
+- With the replay of a write lock's allocation removed from a copy of
+  stage 5, ``lockdrop-prove`` fails in its induction step on
+  ``inv_old_stage4_replay``. An earlier bounded run without that replay
+  still held the property to depth 20, because the lookup timing alone keeps
+  the case away, so the fault shows that this proof rests on the replay and
+  not that the case becomes reachable.
+- The covers of ``lockdrop-cover`` (run by hand, 4 min 20 s under load)
+  show that the lock-drop proof is not vacuous under its constraints. They
+  reach a dropped lock at step 10, a snoop that found the lock in its lookup
+  and was replayed at step 11, and a WAIT on a write lock at step 13. The
+  bounded run ``lockdrop-bmc`` (depth 20) is kept for runs by hand and was
+  not run again. The bank configuration writes its failure traces through
+  the simulator of the prover (``vcd_sim``), which takes seconds where the
+  solver took many minutes.
+- The bank test ``bank-snoop-parked-lock-drop`` asks for the case that the
+  proof rules out, so it stays a known failure. Reaching the case would take
+  a stall in the data stages, which the design does not have.
+- The tie that an earlier attempt at induction left out (the tracker of an
+  old-line read in the second data stage is a busy write lock) fails at
+  step 16 of a bounded run, and the trace explains it. A partial write
+  takes tracker 0 as its lock at step 8. At step 9 the free inputs deliver
+  an HBM fill with tracker 0's number and write data for the lock's line
+  buffer, neither of which the lock asked for. At step 10 the lock looks
+  filled and written, so it issues its write pass, and in the same cycle
+  its old-line read finds the error and drops the lock. The pass is left in
+  the tag stages with no owner. A second partial write takes tracker 0 at
+  step 14, the orphaned pass reaches stage 5 at step 15 and frees the new
+  lock, and its old-line read reaches the second data stage at step 16
+  naming a free tracker. In the bank, write data answers only a pull, which
+  a lock sends only after its old line is in, and HBM data answers only an
+  HBM read, which a lock never sends. The failure therefore comes from the
+  wrapper and not the design. The trace file holds each step twice, before
+  and after the clock edge, which explains the earlier reading of tracker 0
+  taken in two steps.
 - The progress bound of HP-T-08 for snoops (``hp_t_08_answer_bound``, 64
   cycles from arrival to the last message) does not close by induction and
   is far deeper than a bounded run can reach here, so it is not part of
   ``make formal``. The wrapper keeps it under ``HDC_PROGRESS``, with the
   bank latencies, ready gaps and release times that it needs (8, 2 and 16
-  cycles, and one WAIT or RETRY a snoop). The assertion ``hp_t_08_wake_bound_a`` (64 cycles from the
-  release to the last message, counting only cycles with both D2H credits)
-  runs in the top-level tests, where the banks are real.
+  cycles, and one WAIT or RETRY a snoop). We did not try it again after the
+  release pulses became fair.
+- The 64-cycle bound of HP-T-08 for a snoop that waits for an install or a
+  write is therefore checked as an assertion in the snoop engine
+  (``hp_t_08_wake_bound_a``). The engine sees the release pulse and not the
+  install, so each woken snoop counts the cycles from its pulse to its last
+  message in which the link takes both a response and a line, and the count
+  must stay below 64. The tracker frees the cycle after its install or write
+  pass and its pulse follows within the tracker count of cycles
+  (``release_bound_a``), so the two assertions together bound the answer at
+  64 plus 33 cycles after the install, not at 64. A first version held the
+  count to 31 cycles (64 less the tracker count and one), which would have
+  checked the bound of the specification, and it fired in
+  ``top_snoops_behind_delayed_responses_small``, where many snoops meet
+  port traffic on 48 lines. That run passes with the count held to 64, with
+  a largest count of 56 cycles. How late the pulses were in that run was
+  not measured, so whether the answer met 64 cycles from the install is not
+  known. The engine prints the largest count of a run at its end.
 
 Runs
 ~~~~
@@ -2166,7 +2227,7 @@ Runs
    * - ``tracker-prove``
      - Tracker slice, 4 trackers, 2 sets
      - Induction, depth 2
-     - 391
+     - 395
      - Proved
    * - ``snoop-prove``
      - Snoop engine, 4 slots, 2 banks
@@ -2175,24 +2236,25 @@ Runs
      - Proved
    * - ``tracker-release``
      - Tracker slice, 4 trackers, 2 sets
-     - Bounded, depth 16
-     - 4
-     - Failed at step 12, known
-   * - ``lockdrop-bmc``
+     - Induction, depth 8
+     - 17
+     - Proved
+   * - ``lockdrop-prove``
      - Whole bank, 4 trackers, 2 sets
-     - Bounded, depth 20
-     - 1
-     - Held
+     - Induction, depth 3
+     - 79
+     - Proved
 
-The assertion counts hold every loop instance and the invariants. The proved
-runs use k-induction in the SMT engine with Bitwuzla. The four runs
-without the bank took 1 min 39 s of wall time under ``make -j2 formal``
-(1 min 41 s of processor time) on a shared 8-core machine under a load of
-about 13, and 3 min 25 s under a load of about 20. With ``lockdrop-bmc``
-(114 s on its own) the five runs took 2 min 56 s under a load of about 15. Each run has a time-out of 600 s in its
-configuration and 900 s in make, and ``formal_report.py`` fails
-``make formal`` unless every run's status file reads PASS, or FAIL for a run
-on the known list.
+The assertion counts hold every loop instance and the invariants. Every
+run uses k-induction in the SMT engine, with Bitwuzla but for
+``tracker-release``, which uses Yices. The prover's own times were 1 s,
+43 s, 89 s, 6 s and 84 s, in the order of the table. ``make formal`` took
+9 min 50 s of wall time and 3 min 44 s of processor time with one job, on a
+shared 8-core machine under a load of about 30 that included three other
+runs of ours. It was not timed on a quiet machine. Each run has a time-out
+of 600 s in its configuration and 900 s in make, and ``formal_report.py``
+fails ``make formal`` unless every run's status file reads PASS, or FAIL for
+a run on the known list, which is now empty.
 
 To show that the constraints leave the proofs something to prove, we broke
 two lines in a copy of the RTL. With the snoop engine's wake skipped for
@@ -2411,7 +2473,7 @@ Measured targets
    * - Snoop response, every port saturated, 99th percentile
      - 48 cycles
      - ``top_snoop_latency_loaded_large``
-     - Passes, 16 cycles
+     - Passes, 20 cycles
    * - H2D data share, four ports streaming misses, 400 ns
      - 85%
      - ``top_host_bandwidth_large``
