@@ -562,21 +562,21 @@ module hdc_snoop
 
   typedef logic [WAKE_AGE_W-1:0] wake_age_t;
 
-  logic      woken_q         [SLOTS];
-  wake_age_t wake_age_q      [SLOTS];
-  wake_age_t wake_age_most;
-  wake_age_t wake_age_most_q;
-  logic      link_takes;
+  logic                    woken_q         [SLOTS];
+  wake_age_t               wake_age_q      [SLOTS];
+  wake_age_t               wake_age_most;
+  wake_age_t               wake_age_most_q;
+  logic        [SLOTS-1:0] woken_now;
+  int unsigned             woken_count_q;
+  logic                    link_takes;
 
   assign link_takes = rsp_ready_i && data_ready_i;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_wake
-    logic woken_now;
-
-    assign woken_now = (entry_q[slot].state == SLOT_PARKED && gen_slot[slot].wake) ||
-                       (entry_q[slot].state == SLOT_BANK && gen_slot[slot].bank_hit &&
-                        gen_slot[slot].bank_answer.result == SNR_WAIT &&
-                        gen_slot[slot].wake_on_answer);
+    assign woken_now[slot] = (entry_q[slot].state == SLOT_PARKED && gen_slot[slot].wake) ||
+                             (entry_q[slot].state == SLOT_BANK && gen_slot[slot].bank_hit &&
+                              gen_slot[slot].bank_answer.result == SNR_WAIT &&
+                              gen_slot[slot].wake_on_answer);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -584,7 +584,7 @@ module hdc_snoop
         wake_age_q[slot] <= '0;
       end else if (entry_q[slot].state == SLOT_FREE) begin
         woken_q[slot] <= 1'b0;
-      end else if (woken_now) begin
+      end else if (woken_now[slot]) begin
         woken_q[slot] <= 1'b1;
         wake_age_q[slot] <= '0;
       end else if (entry_q[slot].state == SLOT_PARKED) begin
@@ -595,7 +595,8 @@ module hdc_snoop
     end
 
 `ifndef HDC_SNOOP_MODEL_BANKS
-    `HDC_ASSERT_NEVER(hp_t_08_wake_bound_a, woken_q[slot] && wake_age_q[slot] >= wake_age_t'(WAKE_BOUND))
+    `HDC_ASSERT_NEVER(hp_t_08_wake_bound_a,
+                      woken_q[slot] && wake_age_q[slot] >= wake_age_t'(WAKE_BOUND))
 `endif
   end
 
@@ -610,16 +611,16 @@ module hdc_snoop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wake_age_most_q <= '0;
+      woken_count_q   <= 0;
     end else begin
       wake_age_most_q <= wake_age_most;
+      woken_count_q   <= woken_count_q + $countones(woken_now);
     end
   end
 
   final begin
-    if (wake_age_most_q != '0) begin
-      $display("%m: longest release to last message of a woken snoop %0d cycles, bound %0d",
-               wake_age_most_q, WAKE_BOUND);
-    end
+    $display("%m: %0d snoops woken, longest release to last message %0d cycles, bound %0d",
+             woken_count_q, wake_age_most_q, WAKE_BOUND);
   end
 `endif
 
