@@ -838,7 +838,7 @@ progress bound of HP-T-08. They are added here with their outcome.
        up to 33 cycles after the install, so the bound from the install is
        not checked in full. Held to 31 cycles from the pulse, the count was
        exceeded in ``top_snoops_behind_delayed_responses_small`` (56 cycles
-       at most). No proof was attempted again, because the progress
+       at most, 51 in the large build). No proof was attempted again, because the progress
        property did not close by induction and is too deep for a bounded
        run.
      - Assertion ``hp_t_08_wake_bound_a`` in every top-level test of both

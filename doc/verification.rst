@@ -2071,12 +2071,14 @@ The largest wake counts the snoop engine printed were 56 cycles in
 ``top_snoop_after_go_write_miss_small`` and 12 in
 ``top_random_harsh_mixed_seed5_small``.
 
-``top_snoop_latency_loaded_large`` met its figure (16 cycles at the 99th
-percentile) and was then stopped by its 1800 s wall-clock limit while it
-drained, with no assertion fired in its 21,617 cycles. It ran on a machine
-under a load of 20 to 50, and its time without the bind modules was not
-measured on that machine, so this run counts as failed and is to be run
-again.
+In the large build, which runs the assertions of the RTL but not the bind
+modules, ``top_snoop_latency_loaded_large`` passed in 29,873 cycles, with a
+99th percentile of 20 cycles (median 12, worst 23, over 1,200 snoops), the
+figure of the last full run before these changes. None of its snoops was
+woken, because it snoops only lines with no request in flight, so it gives
+no wake count. ``snoops_behind_delayed_responses`` woke 27 snoops there,
+the longest count 51 cycles, ``snoop_after_go_write_miss`` woke 3 (16
+cycles) and ``snoop_line_states`` none. All three passed.
 
 ``hp_t_08_wake_bound_a`` is written in the snoop engine itself, so every
 top-level test of both builds checks it. The snoop engine's own testbench
@@ -2203,7 +2205,7 @@ Findings
   checked the bound of the specification, and it fired in
   ``top_snoops_behind_delayed_responses_small``, where many snoops meet
   port traffic on 48 lines. That run passes with the count held to 64, with
-  a largest count of 56 cycles. How late the pulses were in that run was
+  a largest count of 56 cycles (51 in the large build). How late the pulses were in that run was
   not measured, so whether the answer met 64 cycles from the install is not
   known. The engine prints the largest count of a run at its end.
 
