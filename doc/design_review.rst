@@ -817,9 +817,9 @@ progress bound of HP-T-08. They are added here with their outcome.
      - Covered by
    * - 1
      - A bank sent the release pulses of freed trackers by fixed priority.
-       While trackers 0 and 1 took turns to free, tracker 2 freed once and
-       waited for its pulse without bound, and a snoop parked on tracker 2
-       waited with it (a 12-step trace at four trackers).
+       While trackers 0 and 1 took turns to free, a higher-numbered tracker
+       that had freed waited for its pulse without bound, and a snoop
+       parked on it waited with it (a 12-step trace at four trackers).
      - High
      - The pulse is picked round robin over the pending pulses, with the
        priority moved past every pulse sent, so each goes out within the
