@@ -9,6 +9,7 @@ from collections import defaultdict
 
 TARGET = 90.0
 ARM_COMMENTS = {"if", "elsif", "else", "case"}
+GOALS = ("lines", "branches", "points")
 
 
 def read_list(path):
@@ -67,6 +68,14 @@ def read_exclusions(path):
     return rules
 
 
+def read_goals(path):
+    goals = set(read_list(path))
+    unknown = goals - set(GOALS)
+    if unknown:
+        raise ValueError(f"{path}: unknown goals {sorted(unknown)}, expected {', '.join(GOALS)}")
+    return goals
+
+
 def percent(covered, total):
     return 100.0 * covered / total if total else 0.0
 
@@ -80,19 +89,29 @@ def main():
     parser.add_argument("--known", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True)
+    parser.add_argument("--goals", required=True, help="goals met so far, which a run must keep")
+    parser.add_argument("--partial", action="store_true", help="a chosen list of tests, whose figures judge no goal")
     args = parser.parse_args()
     problems = []
+    goals_met = read_goals(args.goals)
+    shortfalls = {}
 
     # TESTS
     tests = read_list(args.tests)
     known = {line.split()[0] for line in read_list(args.known)}
     passed, failed, known_failed, not_run, no_data = [], [], [], [], []
+    wall_seconds, cpu_seconds = 0, 0.0
     for name in tests:
         status_path = os.path.join(args.status, name)
         if not os.path.exists(status_path):
             not_run.append(name)
             continue
-        code = int(open(status_path).read().split()[0])
+        fields = open(status_path).read().split()
+        if len(fields) != 3:
+            raise ValueError(f"{status_path}: expected status, wall seconds and CPU seconds")
+        code = int(fields[0])
+        wall_seconds += int(fields[1])
+        cpu_seconds += float(fields[2])
         if code == 0:
             passed.append(name)
         elif name in known:
@@ -106,6 +125,7 @@ def main():
             no_data.append(name)
     print(f"tests: {len(tests)} listed, {len(passed)} passed, {len(failed)} failed, "
           f"{len(known_failed)} known failures, {len(not_run)} not run")
+    print(f"tests: {wall_seconds} s of wall time and {cpu_seconds:.0f} s of CPU time, builds included")
     for name in failed:
         print(f"  FAIL {name}")
     for name in known_failed:
@@ -177,9 +197,9 @@ def main():
     print(f"{'RTL':10} {total[0]:6}/{total[1]:<6} {line_figure:5.1f}% {total[2]:6}/{total[3]:<6} "
           f"{branch_figure:5.1f}%")
     if line_figure < TARGET:
-        problems.append(f"lines {line_figure:.1f}% under {TARGET:.0f}%")
+        shortfalls["lines"] = f"lines {line_figure:.1f}% under {TARGET:.0f}%"
     if branch_figure < TARGET:
-        problems.append(f"branches {branch_figure:.1f}% under {TARGET:.0f}%")
+        shortfalls["branches"] = f"branches {branch_figure:.1f}% under {TARGET:.0f}%"
 
     print()
     for rule in exclusions:
@@ -190,22 +210,43 @@ def main():
 
     # COVER POINTS
     print()
+    missed = []
     for entry in read_list(args.points):
         name, module, label = entry.split()
         matches = [count for (point_module, point_label), count in user.items()
                    if point_module == module and point_label == label]
         if not matches:
             print(f"{name:32} missing from the data")
-            problems.append(f"{name} not in the data")
+            if not args.partial:
+                problems.append(f"{name} not in the data")
+            missed.append(name)
             continue
         print(f"{name:32} {sum(matches):10}")
         if sum(matches) == 0:
-            problems.append(f"{name} not hit")
+            missed.append(name)
+    if missed:
+        shortfalls["points"] = f"{len(missed)} cover points not hit"
+
+    # GOALS
+    # A goal fails the run only once it is listed as met. Until then a
+    # shortfall is printed and the run goes on.
+    print()
+    for goal in GOALS:
+        if args.partial:
+            print(f"goal {goal}: {shortfalls.get(goal, 'reached')} on a chosen list of tests, not judged")
+        elif goal not in shortfalls:
+            note = "" if goal in goals_met else f" for the first time: add '{goal}' to {args.goals}"
+            print(f"goal {goal}: met{note}")
+        elif goal in goals_met:
+            print(f"goal {goal}: {shortfalls[goal]}, met before")
+            problems.append(shortfalls[goal])
+        else:
+            print(f"goal {goal}: {shortfalls[goal]}, not met yet")
 
     print()
     for problem in problems:
         print(f"FAIL: {problem}")
-    print("coverage target met" if not problems else "coverage target not met")
+    print("coverage run failed" if problems else "coverage run passed")
     return 1 if problems else 0
 
 

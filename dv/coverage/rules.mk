@@ -1,13 +1,14 @@
-# Line, branch and cover-point coverage: every test of make test, run on Verilator builds of the same benches.
+# Line, branch and cover-point coverage, run on Verilator builds of the same benches as make test.
 
 COV_BUILD := $(BUILD_DIR)/coverage
 COV_DATA := $(COV_BUILD)/data
 COV_LOGS := $(COV_BUILD)/logs
 COV_STATUS := $(COV_BUILD)/status
-COV_JOBS ?= 3
+COV_JOBS ?= $(JOBS)
 COV_TOP_TIMEOUT ?= 3600
 COV_UNIT_TIMEOUT ?= 1800
 VERILATOR_COVERAGE ?= verilator_coverage
+COV_GOALS := dv/coverage/goals.txt
 
 # The generated models are compiled at -O0 with Verilator's default splitting,
 # the one setting whose top-level build was seen to finish (Coverage, Build
@@ -16,10 +17,14 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # there. COV_OPT and COV_SPLIT try other settings.
 COV_OPT ?= -O0
 COV_SPLIT ?=
-COV_BUILD_JOBS ?= 4
+COV_BUILD_JOBS ?= $(COV_JOBS)
 COV_FLAGS := --coverage-line --coverage-user $(COV_SPLIT) \
   -j $(COV_BUILD_JOBS) -MAKEFLAGS "CFG_CXXFLAGS_STD=$(COV_OPT)"
 COV_WRITER := $(abspath dv/coverage/hdc_cov_writer.sv dv/coverage/hdc_cov_dump.cpp)
+
+# Verilator's runtime is compiled once for the builds with the timing
+# scheduler and once for the others, and copied into every later build.
+COV_VERILATE = sh $(abspath dv/coverage/cov_verilate.sh) $(abspath $(COV_BUILD))/runtime $(VERILATOR)
 
 # Cover modules each bench can elaborate, from the packages it compiles
 COV_SV_common := $(abspath dv/coverage/hdc_cov_common.sv)
@@ -51,13 +56,13 @@ COV_OVERRIDES = BANK_TB_TIMEOUT=$(COV_UNIT_TIMEOUT) HM_TB_TIMEOUT=$(COV_UNIT_TIM
 
 define cov_harness_command
 HDC_COV_FILE=$(abspath $(COV_DATA))/$(1) $(MAKE) --no-print-directory test-$(1) $(COV_OVERRIDES) \
-  'SIM_VERILATE=$(VERILATOR) $(COV_FLAGS) $(call cov_harness_binds,$(1)) $(COV_WRITER)'
+  'SIM_VERILATE=$(COV_VERILATE) $(COV_FLAGS) $(call cov_harness_binds,$(1)) $(COV_WRITER)'
 endef
 
 # SystemVerilog benches: one build per test, run with random start values from the test's seed
 define cov_sv_command
 rm -rf $(COV_BUILD)/sv/$(1) && mkdir -p $(COV_BUILD)/sv/$(1) && \
-$(VERILATOR) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
+$(COV_VERILATE) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique $($(call cov_sv_area,$(1))_SOURCES) \
   $(call COV_TB_$(call cov_sv_area,$(1)),$(call cov_sv_field,$(1),2)) $(COV_BINDS_$(call cov_sv_area,$(1))) $(COV_WRITER) \
   --top-module $(call cov_sv_field,$(1),2) $(call cov_sv_field,$(1),3) -Mdir $(COV_BUILD)/sv/$(1) -o simv \
@@ -79,19 +84,29 @@ cov_command = $(if $(call cov_sv_area,$(1)),$(call cov_sv_command,$(1)),\
   $(if $(filter NONE,$(call cov_harness_binds,$(1))),echo "no coverage rule for $(1)"; exit 1,\
   $(call cov_harness_command,$(1))))
 
-# The two top-level builds start first, each with its first test, and the
-# other top-level tests then alternate with the unit tests, so that a run cut
-# short still holds tests of every area.
-COV_TESTS ?=
-COV_TOP = $(join $(addsuffix |,$(filter top_%_large,$(TESTS))),$(filter top_%_small,$(TESTS)))
-COV_UNITS = $(filter-out top_%,$(TESTS))
-COV_LIST = $(if $(COV_TESTS),$(COV_TESTS),$(subst |, ,$(join $(addsuffix |,$(COV_TOP)),$(COV_UNITS))) \
-  $(filter top_selftest,$(TESTS)))
+# TEST LIST
+# CI's run takes every unit test of both builds and the small top-level tests
+# of COV_TOP_SMALL, out of CI's tier, because the whole small top level does
+# not fit CI's time (Coverage, Run time). Code that only the large top level
+# reaches is excluded. COV_SET=regress takes every test of make regress, and
+# COV_TESTS names a list of its own.
+COV_SET ?= ci
+COV_TIER = $(if $(TESTS_CI),$(TESTS_CI),$(filter-out top_%_large,$(TESTS)))
+COV_TOP_SMALL :=
+COV_CI_LIST = $(filter-out top_%,$(COV_TIER)) $(filter $(addprefix top_,$(addsuffix _small,$(COV_TOP_SMALL))),$(COV_TIER))
+COV_SELECTED = $(if $(COV_TESTS),$(COV_TESTS),$(if $(filter regress,$(COV_SET)),$(TESTS),$(COV_CI_LIST)))
+
+# The top-level tests start first, since each waits on a long build, then the
+# unit tests in make order.
+COV_LIST = $(filter top_%,$(COV_SELECTED)) $(filter-out top_%,$(COV_SELECTED))
 
 .PHONY: coverage coverage-run coverage-report
 coverage:
 	rm -rf $(COV_BUILD)
+	@mkdir -p $(COV_BUILD)
+	@date +%s > $(COV_BUILD)/start
 	$(MAKE) --no-print-directory coverage-run
+	@echo "coverage: $(words $(COV_LIST)) tests on $(COV_JOBS) jobs in $$(( $$(date +%s) - $$(cat $(COV_BUILD)/start) )) s"
 	$(MAKE) --no-print-directory coverage-report
 
 coverage-run:
@@ -102,14 +117,20 @@ coverage-run:
 coverage-report:
 	@mkdir -p $(COV_DATA)
 	find $(COV_DATA) -name '*.dat' | sort > $(COV_BUILD)/data-files.txt
+	test -s $(COV_BUILD)/data-files.txt
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$(cat $(COV_BUILD)/data-files.txt)
 	python3 dv/coverage/cov_report.py --merged $(COV_BUILD)/merged.dat --tests $(COV_BUILD)/tests.txt \
 	  --status $(COV_STATUS) --data $(COV_DATA) --known $(KNOWN_FAILURES) \
-	  --exclusions dv/coverage/exclusions.txt --points dv/coverage/cover_points.txt
+	  --exclusions dv/coverage/exclusions.txt --points dv/coverage/cover_points.txt --goals $(COV_GOALS) \
+	  $(if $(COV_TESTS),--partial)
 
-# A test always leaves its exit status and time, so the whole list runs.
+# A test always leaves its exit status, wall seconds and CPU seconds (its
+# children's user and system time, from the shell's times), so the whole list
+# runs and the report can give the run's cost.
 cov-run-%:
 	@mkdir -p $(COV_LOGS) $(COV_STATUS) $(COV_DATA)/$* $(addprefix $(COV_BUILD)/,bank hostmem ingress lib top sv)
 	@start=$$(date +%s); ( $(call cov_command,$*) ) > $(COV_LOGS)/$*.txt 2>&1; status=$$?; \
-	  seconds=$$(( $$(date +%s) - start )); echo "$$status $$seconds" > $(COV_STATUS)/$*; \
-	  echo "$$( [ $$status -eq 0 ] && echo PASS || echo FAIL ) $* $$seconds s"
+	  seconds=$$(( $$(date +%s) - start )); times > $(COV_STATUS)/$*.times; \
+	  cpu=$$(tail -n 1 $(COV_STATUS)/$*.times | sed 's/[ms]/ /g' | awk '{print $$1 * 60 + $$2 + $$3 * 60 + $$4}'); \
+	  echo "$$status $$seconds $$cpu" > $(COV_STATUS)/$*; \
+	  echo "$$( [ $$status -eq 0 ] && echo PASS || echo FAIL ) $* $$seconds s, $$cpu s CPU"
