@@ -12,6 +12,7 @@ bind tb_link hdc_cov_dump u_cov_dump ();
 bind tb_victim_buf hdc_cov_dump u_cov_dump ();
 bind tb_victim_queue hdc_cov_dump u_cov_dump ();
 bind tb_victim_hbm_queue hdc_cov_dump u_cov_dump ();
+bind tb_victim_err_wait hdc_cov_dump u_cov_dump ();
 bind tb_dmi hdc_cov_dump u_cov_dump ();
 bind tb_dmi_ecc hdc_cov_dump u_cov_dump ();
 bind tb_bias hdc_cov_dump u_cov_dump ();

@@ -69,7 +69,7 @@ endef
 define cov_sv_command
 rm -rf $(COV_BUILD)/sv/$(1) && mkdir -p $(COV_BUILD)/sv/$(1) && \
 $(COV_VERILATE) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique $($(call cov_sv_area,$(1))_SOURCES) \
+  --x-assign unique --x-initial unique $(COV_SOURCES_$(call cov_sv_area,$(1))) \
   $(call COV_TB_$(call cov_sv_area,$(1)),$(call cov_sv_field,$(1),2)) $(COV_BINDS_$(call cov_sv_area,$(1))) $(COV_WRITER) \
   --top-module $(call cov_sv_field,$(1),2) $(call cov_sv_field,$(1),3) -Mdir $(COV_BUILD)/sv/$(1) -o simv \
   > $(COV_BUILD)/sv/$(1)/build.log 2>&1 || { tail -n 40 $(COV_BUILD)/sv/$(1)/build.log; exit 1; }; \
@@ -79,6 +79,13 @@ HDC_COV_FILE=$(abspath $(COV_DATA))/$(1) timeout $(COV_UNIT_TIMEOUT) $(COV_BUILD
 status=$$?; tail -n 5 $(COV_BUILD)/sv/$(1)/run.log; \
 grep -q "^$(call cov_sv_field,$(1),2): PASS" $(COV_BUILD)/sv/$(1)/run.log && test $$status -eq 0
 endef
+
+# Sources of each SystemVerilog area. The snoop engine's bench leaves out its
+# protocol assertions, as the top level does.
+COV_SOURCES_LINK = $(LINK_SOURCES)
+COV_SOURCES_SNOOP = $(filter-out -f dv/formal/sva_snoop.f,$(SNOOP_SOURCES))
+COV_SOURCES_MAINT = $(MAINT_SOURCES)
+COV_SOURCES_ERRLOG = $(ERRLOG_SOURCES)
 
 # Testbench file of each SystemVerilog area, where its sources leave it out
 COV_TB_LINK = dv/link/$(1).sv
