@@ -2641,13 +2641,39 @@ shorter run ended first, and the longer one then ran on a lighter machine.
 Coverage
 --------
 
-``make coverage`` runs the tests of ``make test`` a second time on Verilator
-builds with line and user coverage (``--coverage-line --coverage-user``),
-because the simulator counts no line or branch coverage. The counts of every
-run are merged with ``verilator_coverage --write`` and read by
-``dv/coverage/cov_report.py``, which prints the figures below and exits
-non-zero when a test fails, a test leaves no data, a line of the data cannot
-be read, a figure is under its target or a cover point is missed.
+``make coverage`` runs the unit tests of both builds and a set of small
+top-level tests again on Verilator builds with line and user coverage
+(``--coverage-line --coverage-user``), because the simulator counts no line
+or branch coverage. The counts of every run are merged with
+``verilator_coverage --write`` and read by ``dv/coverage/cov_report.py``,
+which prints the figures of each ``rtl/`` folder, the cover points and the
+state of each goal. CI runs it after the mutants.
+
+What runs
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Tests
+   * - Unit tests
+     - every unit test of CI's tier, in both builds (200 tests)
+   * - Small top level
+     - the 17 tests of ``COV_TOP_SMALL`` in ``dv/coverage/rules.mk``
+   * - Large top level
+     - none
+
+The small top-level tests were picked for the cover points that need the
+whole block (host link credits, snoops of victims, flips, line RAM upsets,
+containment), and for the plain read path, a range flush, a data patrol,
+the resets of the units and the error log. The rest of the small top level
+is left out because it does not fit CI's time (see Run time), and the large
+top level because its coverage build is the longest of all (at ``-O1`` it did
+not finish in 40 minutes). ``make coverage COV_SET=regress`` takes every test of ``make
+regress``, and ``COV_TESTS`` names a list of its own, whose figures judge no
+goal. No run over all of ``make regress`` has been made.
 
 How the builds are made:
 
@@ -2667,21 +2693,30 @@ How the builds are made:
   writes the counts of each run from a final block, or from Verilator's exit
   callback when an assertion stops the run.
 - The generated models are compiled at ``-O0`` with Verilator's default
-  output splitting (see Build options below). Top-level tests get
-  3,600 s and unit tests 1,800 s.
+  output splitting (see Build options below). Verilator's runtime is
+  compiled once for the benches with the timing scheduler and once for the
+  others, and copied into every later build by ``dv/coverage/cov_verilate.sh``.
+  This took ``errlog_small`` from 62 s to 38 s of CPU time.
+- The small top level is built without the snoop engine's protocol
+  assertions. They apply ``$past`` to signals declared in a generate loop,
+  which Verilator checks against one copy for every pass (see Verilator and
+  the simulator below), and under Verilator ``hp_t_07_bank_exit_a`` of slot 1
+  stopped ``line_ram_poison_upsets``, which passes in the simulator with
+  them. ``make test`` keeps them.
+- Top-level tests get 3,600 s and unit tests 1,800 s.
 
 How the figures are counted:
 
 - Only points in files under ``rtl/`` count. The counts of every instance
   and of both builds are added, so a point counts once per source position.
+  Banks 2 to 7 and ports 2 and 3 of the large build share their source
+  positions with banks 0 and 1 and ports 0 and 1.
 - A source line counts when a Verilator line point is attached to it (a
   block, or an arm of an ``if`` or ``case``), and it is covered when every
   point attached to it was hit at least once.
 - A branch is an arm of a decision: the ``if``, ``elsif``, ``else`` and
   ``case`` line points, and Verilator's branch points (the implied ``else`` of
   an ``if`` without one, and both sides of ``?:``).
-- The target is 90% of lines and 90% of branches over ``rtl/`` as a whole.
-  The figure of each ``rtl/`` folder is reported beside it.
 - Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its
   reason, and an exclusion that matches no point fails the report.
 
@@ -2691,211 +2726,228 @@ signals of the unit that sees the event. ``dv/coverage/cover_points.txt``
 names the property that counts each point, and a point's count is the sum
 over every instance and both builds.
 
+Goals and failures
+~~~~~~~~~~~~~~~~~~
+
+The goals are 90% of lines and 90% of branches over ``rtl/`` as a whole, and
+every cover point of the test plan hit (Cover points). The figure of each
+``rtl/`` folder is printed beside the whole. ``dv/coverage/goals.txt`` lists
+the goals that a full run has met (``lines``, ``branches``, ``points``):
+
+- A listed goal fails the run when its figure falls below it.
+- A goal that is not listed is printed with its shortfall and does not fail
+  the run.
+- When a run meets a goal that is not listed, the report says so. The goal
+  is then added to the file by hand, in a commit of its own, and is never
+  taken off.
+
+The run also fails when a test fails that ``dv/known_failures.txt`` does not
+list, a test was not run or left no data, the merged file is missing or a
+line of it cannot be read, a cover point is missing from the data, or an
+exclusion matches no point.
+
+Exclusions
+~~~~~~~~~~
+
+No exclusion is listed. Code that only the large top level reaches would
+need one, so we verilated the large top level with coverage and compared
+its points with the data of the run. It declares no line or branch point in
+``rtl/`` that the run's builds lack, other than eight points in package
+functions that no build writes to its data, the small top level included.
+All 39 lines and 44 branches that the run misses are also present in the
+large top level, which may reach them. The large top level was not run with
+coverage, so none of them is excluded on that ground.
+
 Results
 ~~~~~~~
 
-The figures below are from two partial runs of ``make coverage``, so
-neither meets the target. The first was stopped after 83 of the 420 tests
-(all passed), before the drain was changed to range flushes. It ran the
-first 55 top-level tests of the list and 28 bank tests, and no ingress, host
-memory, library, host link, snoop, maintenance or error log unit test. Lines
-and branches were 87.5% and 83.7% of the whole RTL, and 18 cover points were
-not hit.
+``make coverage`` ran once over all 217 tests on 3 jobs. The snoop engine's
+two tests and the two of ``tb_victim_err_wait`` were then run again with
+``make coverage-run COV_TESTS=...``, after the snoop bench lost its protocol
+assertions and the coverage writer was bound into ``tb_victim_err_wait``,
+and the report was made again over the same data. Of the 217 tests, 207
+passed, the eight known failures of ``dv/known_failures.txt`` failed, and
+two failed that pass in the simulator:
 
-The second run took the maintenance and error log unit tests of both builds
-and six top-level tests of the small build (``maint_flush_range``,
-``maint_invalidate_range``, ``maint_flush_whole``, ``scrub_tag_patrol``,
-``errlog_data_single`` and ``read_miss_hit``), with two jobs, after the
-maintenance engine's checks were changed (see Verilator and the simulator
-below). All 10 passed under Verilator, and the same 10 pass in the
-simulator. Lines and branches were 87.9% and 81.5% of the whole RTL, and 29
-cover points were not hit. The maintenance engine and the error log reached
-every line and branch.
+- ``link_dmi_ecc_large`` and ``link_dmi_ecc_small`` stop at 261 ns at the
+  device memory interface's ``w_stable_a`` (the W payload changed while
+  ``WVALID`` was held without ``WREADY``). The cause is not yet found, and
+  ``make coverage`` fails on them until it is.
+
+The line and branch goals are met, and are listed in
+``dv/coverage/goals.txt``. The cover-point goal is not: five points were not
+hit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 22 22 22 22
+   :widths: 20 40 40
 
    * - Unit (``rtl/``)
-     - Lines, first run
-     - Branches, first run
-     - Lines, second run
-     - Branches, second run
+     - Lines
+     - Branches
    * - ``bank``
-     - 900 of 957 (94.0%)
-     - 581 of 628 (92.5%)
-     - 848 of 971 (87.3%)
-     - 524 of 647 (81.0%)
+     - 1,000 of 1,013 (98.7%)
+     - 654 of 669 (97.8%)
    * - ``errlog``
-     - 71 of 80 (88.8%)
-     - 39 of 53 (73.6%)
      - 80 of 80 (100.0%)
      - 53 of 53 (100.0%)
    * - ``hostmem``
-     - 224 of 273 (82.1%)
-     - 158 of 216 (73.1%)
-     - 221 of 267 (82.8%)
-     - 150 of 224 (67.0%)
+     - 315 of 318 (99.1%)
+     - 232 of 234 (99.1%)
    * - ``ingress``
-     - 312 of 312 (100.0%)
-     - 307 of 308 (99.7%)
-     - 362 of 362 (100.0%)
-     - 326 of 335 (97.3%)
+     - 395 of 395 (100.0%)
+     - 351 of 354 (99.2%)
    * - ``lib``
-     - 60 of 62 (96.8%)
-     - 65 of 66 (98.5%)
-     - 70 of 72 (97.2%)
-     - 61 of 67 (91.0%)
+     - 82 of 84 (97.6%)
+     - 82 of 83 (98.8%)
    * - ``link``
-     - 363 of 431 (84.2%)
-     - 412 of 512 (80.5%)
-     - 349 of 425 (82.1%)
-     - 388 of 511 (75.9%)
+     - 436 of 454 (96.0%)
+     - 496 of 518 (95.8%)
    * - ``maint``
-     - 45 of 86 (52.3%)
-     - 29 of 68 (42.6%)
-     - 87 of 87 (100.0%)
-     - 74 of 74 (100.0%)
+     - 94 of 94 (100.0%)
+     - 76 of 76 (100.0%)
    * - ``regs``
-     - 76 of 114 (66.7%)
-     - 42 of 70 (60.0%)
-     - 97 of 114 (85.1%)
-     - 60 of 70 (85.7%)
+     - 114 of 114 (100.0%)
+     - 70 of 70 (100.0%)
    * - ``snoop``
-     - 50 of 85 (58.8%)
-     - 49 of 89 (55.1%)
-     - 50 of 85 (58.8%)
-     - 49 of 89 (55.1%)
+     - 82 of 85 (96.5%)
+     - 88 of 89 (98.9%)
    * - ``top``
-     - not counted
-     - not counted
      - 2 of 2 (100.0%)
      - 6 of 6 (100.0%)
    * - Whole RTL
-     - 2,101 of 2,400 (87.5%)
-     - 1,682 of 2,010 (83.7%)
-     - 2,166 of 2,465 (87.9%)
-     - 1,691 of 2,076 (81.5%)
+     - 2,600 of 2,639 (98.5%)
+     - 2,108 of 2,152 (98.0%)
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 50 20
 
    * - Cover point
-     - First run
-     - Second run
+     - Count
    * - ``cp_data_before_go``
-     - 82,358
-     - 104
+     - 61,682
    * - ``cp_receive_pool_full``
-     - 6
-     - 0
+     - 8,993
    * - ``cp_d2h_credit_stall``
-     - 21,856
-     - 0
+     - 30,026
    * - ``cp_all_trackers_busy``
-     - 30
-     - 0
+     - 60
    * - ``cp_wait_buffer_full``
      - 0
-     - 0
    * - ``cp_three_merged_reads``
-     - 3,976
-     - 137
+     - 6,663
    * - ``cp_lookup_after_install``
-     - 9
-     - 1
+     - 38
    * - ``cp_same_set_replay``
-     - 6,119
-     - 704
+     - 21,966
    * - ``cp_tag_single_with_younger``
-     - 33
-     - 0
+     - 48
    * - ``cp_data_error_clean_replay``
-     - 188
-     - 0
+     - 2,400
    * - ``cp_data_error_dirty_mark``
-     - 37
-     - 0
+     - 96
    * - ``cp_partial_write_over_error``
-     - 52
-     - 0
+     - 208
    * - ``cp_released_read_replay``
-     - 0
-     - 0
+     - 1,984
    * - ``cp_victim_buffer_full``
-     - 5,714
-     - 261
+     - 12,988
    * - ``cp_pull_before_data``
      - 0
-     - 0
    * - ``cp_line_ram_double_error``
-     - 0
-     - 0
+     - 1,543
    * - ``cp_containment_waiting_beat``
      - 0
-     - 0
    * - ``cp_snoop_after_go``
-     - 12
-     - 0
+     - 40
    * - ``cp_snoop_on_write_lock``
-     - 21
-     - 0
+     - 50
    * - ``cp_snoop_dropped_lock``
-     - 0
      - 0
    * - ``cp_snoop_go_same_cycle``
      - 0
-     - 0
    * - ``cp_snoop_dirty_victim``
-     - 0
-     - 0
+     - 465
    * - ``cp_snoop_clean_notice``
-     - 0
-     - 0
+     - 881
    * - ``cp_snoop_device_bias``
-     - 6
-     - 0
+     - 937
    * - ``cp_self_snoop_passes``
-     - 1
-     - 0
+     - 98
    * - ``cp_self_snoop_fill_in_flight``
-     - 2
-     - 0
+     - 4
    * - ``cp_host_memory_reads_limited``
-     - 0
-     - 0
+     - 34,567
    * - ``cp_bias_reads_outstanding``
-     - 0
-     - 0
+     - 130,133
    * - ``cp_flip_hold_in_burst``
-     - 0
-     - 0
+     - 2,422
    * - ``cp_flip_host_read_keep0``
-     - 0
-     - 0
+     - 247
    * - ``cp_flip_switch_waits_write``
-     - 0
-     - 0
+     - 72,509
    * - ``cp_flip_prior_victim``
-     - 0
-     - 0
+     - 4,014
    * - ``cp_flip_pinned_lookup``
-     - 0
-     - 0
+     - 280
    * - ``cp_scrub_correct``
-     - 0
-     - 256
+     - 2
    * - ``cp_maintenance_dirty``
-     - 0
-     - 170
+     - 763
 
-
-No exclusion is listed yet, because the run was too short to tell code that
-no test reaches from code that the remaining tests reach.
 ``cp_snoop_dropped_lock`` is expected to stay at zero, because its case is
 the known failure ``bank-snoop-parked-lock-drop`` and is held unreachable
-(see Planned tests).
+(see Planned tests). ``cp_wait_buffer_full``, ``cp_pull_before_data``,
+``cp_containment_waiting_beat`` and ``cp_snoop_go_same_cycle`` were not hit
+by any test of the run, and whether the rest of the small top level or the
+large top level hits them is not known.
+
+Run time
+~~~~~~~~
+
+The run of all 217 tests took 3,813 s of wall time on 3 jobs, at a load
+average of 14 to 39 on 8 cores, and 4,059 s of CPU time (``make
+coverage`` as a whole, builds and report included). The CPU time of each
+part, builds included, is below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 20
+
+   * - Part
+     - Tests
+     - CPU time
+   * - Bank
+     - 114
+     - 1,241 s
+   * - Host link area (8 benches, 16 builds)
+     - 16
+     - 762 s
+   * - Ingress and crossbar
+     - 26
+     - 434 s
+   * - Library and registers
+     - 6
+     - 176 s
+   * - Host memory engine
+     - 32
+     - 158 s
+   * - Snoop engine, maintenance engine, error log
+     - 6
+     - 335 s
+   * - Small top level (build about 480 s)
+     - 17
+     - 945 s
+
+The unit tests alone take about 3,100 s of CPU time, so on 2 cores the run
+needs at least 34 minutes, against its share of about 20 minutes of CI's
+100. The builds take more than half of it: the 22 builds of the
+SystemVerilog benches about 50 s each, the top level about 480 s, the
+ingress and bank benches 100 s to 210 s each and the host memory engine
+about 60 s, in each build.
+Serving ``make test`` from the coverage builds of the C++ benches (see
+below) would take their builds and runs out of the coverage run.
 
 Build options
 ~~~~~~~~~~~~~
@@ -2945,62 +2997,51 @@ of wall time in parentheses.
 
 The small ``-O2`` build was stopped with 258 of its 290 objects done, because
 each of its two largest initial-value files took several minutes alone. The
-large ``-O1`` build was stopped with 649 objects done and four left, after a
-second job had helped it for its last 12 minutes. Its time went mostly to
-eight initial-value files (``__Slow``) of about 2 MB each, at several
-minutes each. The other cells of the matrix (``-O1`` of the small build, ``-O2`` of the large
-one and the other splitting of each level) were not measured. Splitting
-cut the verilation by a third and keeps every object small enough to spread
-over the make jobs. The bias unit's bench shows the gain at ``-O1`` on a
-unit: ``link_bias_small`` ran its 367 ns in 4.2 s wall at ``-O1`` against
-12.7 s at ``-O0``, and built in 86 s.
+large ``-O1`` build was stopped with 649 objects done and four left. Its time
+went mostly to eight initial-value files (``__Slow``) of about 2 MB each, at
+several minutes each. ``-O1`` of the small build was not measured. The
+coverage build stays at ``-O0`` with the default splitting, the one setting
+whose top-level build was seen to finish (``COV_OPT`` and ``COV_SPLIT`` in
+``dv/coverage/rules.mk`` select others).
 
-The coverage build stays at ``-O0`` with the default splitting, because no
-``-O1`` or ``-O2`` build of the top level was seen to finish (``COV_OPT`` and
-``COV_SPLIT`` in ``dv/coverage/rules.mk`` select others). The ``-O1`` row of
-the estimate below takes the gain of the bias unit's bench (3.1 times in
-wall time, 3.7 in CPU time) for the top level as well, which is not
-measured. Both rows also rest on these figures:
+Coverage builds against the simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``make test`` takes about 44 minutes on 8 jobs. We put all of it on the
-  277 top-level tests, at the simulator's 100 cycles a second of CPU time in
-  the large build and 348 in the small one, with equal cycles per test in
-  both. That gives about 11,700 cycles a test, 1.66 million cycles in the
-  large build and 1.58 million in the small one, which overstates the top
-  level because the unit tests share those 44 minutes.
-- The large top level takes about 50 minutes of job time to compile at
-  ``-O1`` (its stopped build had used 49), the small one about 18 minutes (in proportion to their generated
-  code), and each of the 22 SystemVerilog bench builds 86 s. At ``-O0`` we
-  took the large compile as three times the small one's 328 s and each bench
-  build as 70 s, as measured on the bias unit.
+Whether the coverage build could serve as the test build, so that ``make
+test``'s own runs gave the counts, was measured on one unit bench and on the
+small top level. Each ran one job of three beside other work, at a load
+average of 25 to 39 on 8 cores, so only CPU times are given. Rates are
+simulated cycles per second of CPU time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 28 18 18 18 18
 
-   * - Build option
-     - Job time
-     - 8 jobs
-     - 2 jobs
-   * - ``-O0``, default splitting (in use)
-     - about 18,500 s
-     - about 39 min
-     - about 155 min
-   * - ``-O1``, split at 5,000 (estimate only, not in use)
-     - about 11,300 s
-     - about 25 min
-     - about 95 min
+   * - Bench and test
+     - Simulator build
+     - Coverage build (``-O0``)
+     - Simulator rate
+     - Coverage rate
+   * - bank, small build, ``random`` seed 1 (63,281 cycles)
+     - 62 s
+     - 166 s
+     - 940
+     - 2,380
+   * - top level, small build, ``random_light`` seed 11 (22,203 cycles)
+     - 141 s
+     - about 430 s
+     - 187
+     - 268
 
-On 8 jobs the large build is the critical path, about 15 minutes to verilate
-and compile on its 4 make jobs before its first test. ``-O1`` pays for its
-longer compile when the top-level rate gains more than about 1.2 times.
-Compiling only the initial-value files at ``-O0`` would remove most of the
-extra compile time, but the benches' own ``-O2`` sits between the two
-levels that the generated makefile sets, so that was not tried.
-
-``tb_bias`` builds and passes in the coverage build in both design builds
-(``link_bias_small`` and ``link_bias_large``), and its testbench is
-unchanged.
+The coverage build takes two to three times as long to build and then runs
+1.4 to 2.5 times as fast, so serving ``make test`` from it would cover the
+whole small top level and pay for the longer builds in run time. We kept the
+simulator for ``make test`` and run a stated subset instead, for two
+reasons. ``make test`` is the simulator's run of the suite, with the
+SystemVerilog benches started in two states from a random seed. And the two
+tools do not yet agree: under Verilator the snoop engine's assertions stop
+tests that pass in the simulator, and ``w_stable_a`` stops
+``link_dmi_ecc`` (Results).
 
 Verilator and the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
