@@ -1,13 +1,14 @@
-# Line, branch and cover-point coverage: every test of make test, run on Verilator builds of the same benches.
+# Line, branch and cover-point coverage, run on Verilator builds of the same benches as make test.
 
 COV_BUILD := $(BUILD_DIR)/coverage
 COV_DATA := $(COV_BUILD)/data
 COV_LOGS := $(COV_BUILD)/logs
 COV_STATUS := $(COV_BUILD)/status
-COV_JOBS ?= 3
+COV_JOBS ?= $(JOBS)
 COV_TOP_TIMEOUT ?= 3600
 COV_UNIT_TIMEOUT ?= 1800
 VERILATOR_COVERAGE ?= verilator_coverage
+COV_GOALS := dv/coverage/goals.txt
 
 # The generated models are compiled at -O0 with Verilator's default splitting,
 # the one setting whose top-level build was seen to finish (Coverage, Build
@@ -16,10 +17,14 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # there. COV_OPT and COV_SPLIT try other settings.
 COV_OPT ?= -O0
 COV_SPLIT ?=
-COV_BUILD_JOBS ?= 4
+COV_BUILD_JOBS ?= $(COV_JOBS)
 COV_FLAGS := --coverage-line --coverage-user $(COV_SPLIT) \
   -j $(COV_BUILD_JOBS) -MAKEFLAGS "CFG_CXXFLAGS_STD=$(COV_OPT)"
 COV_WRITER := $(abspath dv/coverage/hdc_cov_writer.sv dv/coverage/hdc_cov_dump.cpp)
+
+# Verilator's runtime is compiled once for the builds with the timing
+# scheduler and once for the others, and copied into every later build.
+COV_VERILATE = sh $(abspath dv/coverage/cov_verilate.sh) $(abspath $(COV_BUILD))/runtime $(VERILATOR)
 
 # Cover modules each bench can elaborate, from the packages it compiles
 COV_SV_common := $(abspath dv/coverage/hdc_cov_common.sv)
@@ -45,20 +50,26 @@ cov_harness_binds = $(strip \
 
 # The make test rule of a harness bench runs with its build folder moved and
 # the simulator's build command replaced by a Verilator build with coverage.
+# The small top level leaves out the snoop engine's protocol assertions. They
+# apply $past to signals declared in a generate loop, the case that Verilator
+# checks against one copy for every pass (Verilator and the simulator), and
+# under Verilator hp_t_07_bank_exit_a of slot 1 stops line_ram_poison_upsets,
+# which passes in the simulator with them.
 COV_OVERRIDES = BANK_TB_TIMEOUT=$(COV_UNIT_TIMEOUT) HM_TB_TIMEOUT=$(COV_UNIT_TIMEOUT) BANK_TB_DIR=$(abspath $(COV_BUILD))/bank HM_TB_DIR=$(abspath $(COV_BUILD))/hostmem \
   INGRESS_BUILD=$(COV_BUILD)/ingress LIB_BUILD=$(COV_BUILD)/lib TOP_BUILD=$(COV_BUILD)/top \
-  TOP_TIMEOUT=$(COV_TOP_TIMEOUT)
+  TOP_TIMEOUT=$(COV_TOP_TIMEOUT) 'TOP_SVA_FLAGS_small=-f dv/formal/sva_bank.f'
+
 
 define cov_harness_command
 HDC_COV_FILE=$(abspath $(COV_DATA))/$(1) $(MAKE) --no-print-directory test-$(1) $(COV_OVERRIDES) \
-  'SIM_VERILATE=$(VERILATOR) $(COV_FLAGS) $(call cov_harness_binds,$(1)) $(COV_WRITER)'
+  'SIM_VERILATE=$(COV_VERILATE) $(COV_FLAGS) $(call cov_harness_binds,$(1)) $(COV_WRITER)'
 endef
 
 # SystemVerilog benches: one build per test, run with random start values from the test's seed
 define cov_sv_command
 rm -rf $(COV_BUILD)/sv/$(1) && mkdir -p $(COV_BUILD)/sv/$(1) && \
-$(VERILATOR) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique $($(call cov_sv_area,$(1))_SOURCES) \
+$(COV_VERILATE) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique $(COV_SOURCES_$(call cov_sv_area,$(1))) \
   $(call COV_TB_$(call cov_sv_area,$(1)),$(call cov_sv_field,$(1),2)) $(COV_BINDS_$(call cov_sv_area,$(1))) $(COV_WRITER) \
   --top-module $(call cov_sv_field,$(1),2) $(call cov_sv_field,$(1),3) -Mdir $(COV_BUILD)/sv/$(1) -o simv \
   > $(COV_BUILD)/sv/$(1)/build.log 2>&1 || { tail -n 40 $(COV_BUILD)/sv/$(1)/build.log; exit 1; }; \
@@ -68,6 +79,13 @@ HDC_COV_FILE=$(abspath $(COV_DATA))/$(1) timeout $(COV_UNIT_TIMEOUT) $(COV_BUILD
 status=$$?; tail -n 5 $(COV_BUILD)/sv/$(1)/run.log; \
 grep -q "^$(call cov_sv_field,$(1),2): PASS" $(COV_BUILD)/sv/$(1)/run.log && test $$status -eq 0
 endef
+
+# Sources of each SystemVerilog area. The snoop engine's bench leaves out its
+# protocol assertions, as the top level does.
+COV_SOURCES_LINK = $(LINK_SOURCES)
+COV_SOURCES_SNOOP = $(filter-out -f dv/formal/sva_snoop.f,$(SNOOP_SOURCES))
+COV_SOURCES_MAINT = $(MAINT_SOURCES)
+COV_SOURCES_ERRLOG = $(ERRLOG_SOURCES)
 
 # Testbench file of each SystemVerilog area, where its sources leave it out
 COV_TB_LINK = dv/link/$(1).sv
@@ -79,19 +97,37 @@ cov_command = $(if $(call cov_sv_area,$(1)),$(call cov_sv_command,$(1)),\
   $(if $(filter NONE,$(call cov_harness_binds,$(1))),echo "no coverage rule for $(1)"; exit 1,\
   $(call cov_harness_command,$(1))))
 
-# The two top-level builds start first, each with its first test, and the
-# other top-level tests then alternate with the unit tests, so that a run cut
-# short still holds tests of every area.
-COV_TESTS ?=
-COV_TOP = $(join $(addsuffix |,$(filter top_%_large,$(TESTS))),$(filter top_%_small,$(TESTS)))
-COV_UNITS = $(filter-out top_%,$(TESTS))
-COV_LIST = $(if $(COV_TESTS),$(COV_TESTS),$(subst |, ,$(join $(addsuffix |,$(COV_TOP)),$(COV_UNITS))) \
-  $(filter top_selftest,$(TESTS)))
+# TEST LIST
+# CI's run takes every unit test of both builds and the small top-level tests
+# of COV_TOP_SMALL, out of CI's tier, because the whole small top level does
+# not fit CI's time (Coverage, Run time). Code that only the large top level
+# reaches is excluded. COV_SET=regress takes every test of make regress, and
+# COV_TESTS names a list of its own.
+COV_SET ?= ci
+COV_TIER = $(if $(TESTS_CI),$(TESTS_CI),$(filter-out top_%_large,$(TESTS)))
+# Small top-level tests of the coverage run: the plain path, each cover point
+# that needs the host link, flips or the error paths of the whole block, and
+# maintenance, scrubbing, resets and the error log through the registers
+COV_TOP_SMALL := read_miss_hit h2d_pool_full_before_go one_d2h_credit snoop_dirty_victim \
+  snoop_clean_evict_notice snoop_flip_tracker_go flip_to_host_prior_victim flip_bias_entry_pinned \
+  flip_host_write_in_flight flip_drain_split_burst flip_to_device_host_reads line_ram_poison_upsets \
+  flip_during_containment maint_flush_range scrub_data_patrol reset_units_alone errlog_two_sources
+COV_CI_LIST = $(filter-out top_%,$(COV_TIER)) $(filter $(addprefix top_,$(addsuffix _small,$(COV_TOP_SMALL))),$(COV_TIER))
+COV_SELECTED = $(if $(COV_TESTS),$(COV_TESTS),$(if $(filter regress,$(COV_SET)),$(TESTS),$(COV_CI_LIST)))
+
+# The first test of each shared build starts first, the small top level's
+# ahead, so that the builds overlap and no job waits on another's build lock.
+COV_SHARED = top_%_small bank-%-large bank-%-small hostmem-%-large hostmem-%-small ingress_%_large ingress_%_small
+COV_FIRST = $(foreach pattern,$(COV_SHARED),$(firstword $(filter $(pattern),$(COV_SELECTED))))
+COV_LIST = $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_SELECTED))
 
 .PHONY: coverage coverage-run coverage-report
 coverage:
 	rm -rf $(COV_BUILD)
+	@mkdir -p $(COV_BUILD)
+	@date +%s > $(COV_BUILD)/start
 	$(MAKE) --no-print-directory coverage-run
+	@echo "coverage: $(words $(COV_LIST)) tests on $(COV_JOBS) jobs in $$(( $$(date +%s) - $$(cat $(COV_BUILD)/start) )) s"
 	$(MAKE) --no-print-directory coverage-report
 
 coverage-run:
@@ -102,14 +138,20 @@ coverage-run:
 coverage-report:
 	@mkdir -p $(COV_DATA)
 	find $(COV_DATA) -name '*.dat' | sort > $(COV_BUILD)/data-files.txt
+	test -s $(COV_BUILD)/data-files.txt
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$(cat $(COV_BUILD)/data-files.txt)
 	python3 dv/coverage/cov_report.py --merged $(COV_BUILD)/merged.dat --tests $(COV_BUILD)/tests.txt \
 	  --status $(COV_STATUS) --data $(COV_DATA) --known $(KNOWN_FAILURES) \
-	  --exclusions dv/coverage/exclusions.txt --points dv/coverage/cover_points.txt
+	  --exclusions dv/coverage/exclusions.txt --points dv/coverage/cover_points.txt --goals $(COV_GOALS) \
+	  $(if $(COV_TESTS),--partial)
 
-# A test always leaves its exit status and time, so the whole list runs.
+# A test always leaves its exit status, wall seconds and CPU seconds (its
+# children's user and system time, from the shell's times), so the whole list
+# runs and the report can give the run's cost.
 cov-run-%:
 	@mkdir -p $(COV_LOGS) $(COV_STATUS) $(COV_DATA)/$* $(addprefix $(COV_BUILD)/,bank hostmem ingress lib top sv)
 	@start=$$(date +%s); ( $(call cov_command,$*) ) > $(COV_LOGS)/$*.txt 2>&1; status=$$?; \
-	  seconds=$$(( $$(date +%s) - start )); echo "$$status $$seconds" > $(COV_STATUS)/$*; \
-	  echo "$$( [ $$status -eq 0 ] && echo PASS || echo FAIL ) $* $$seconds s"
+	  seconds=$$(( $$(date +%s) - start )); times > $(COV_STATUS)/$*.times; \
+	  cpu=$$(tail -n 1 $(COV_STATUS)/$*.times | sed 's/[ms]/ /g' | awk '{print $$1 * 60 + $$2 + $$3 * 60 + $$4}'); \
+	  echo "$$status $$seconds $$cpu" > $(COV_STATUS)/$*; \
+	  echo "$$( [ $$status -eq 0 ] && echo PASS || echo FAIL ) $* $$seconds s, $$cpu s CPU"
