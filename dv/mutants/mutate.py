@@ -8,11 +8,13 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 TABLE = os.path.join("dv", "mutants", "mutants.tsv")
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note", "next"]
 PROOFS = os.path.join("dv", "mutants", "equiv", "proofs.tsv")
 WAIVER_LIMIT = 2
 
@@ -72,7 +74,8 @@ def read_table():
 def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
         handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL.\n")
-        handle.write("# Rows are drawn by dv/mutants/mutate.py draw and never edited by hand.\n")
+        handle.write("# Rows are drawn or restored by dv/mutants/mutate.py and never edited by hand.\n")
+        handle.write("# The column next, where set, holds the line after the faulty one.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
@@ -167,13 +170,26 @@ def draw(args):
     return 0 if added == args.count else 1
 
 
+def next_code(lines, index):
+    """The first non-blank line after lines[index], stripped."""
+    for text in lines[index + 1:]:
+        if text.strip():
+            return text.strip()
+    return ""
+
+
 def locate(row, lines):
     """Index of the row's line in lines, or None when it is gone."""
     index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
+    following = row.get("next") or ""
+    if (index < len(lines) and lines[index].strip() == row["old"]
+            and (not following or next_code(lines, index) == following)):
         return index
-    # Edits above the line move it; a line that still stands once in its file is the same line.
+    # Edits above the line move it; a line that still stands once in its file is the same
+    # line, and a line whose text stands several times is told apart by the line after it.
     matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if following:
+        matches = [number for number in matches if next_code(lines, number) == following]
     return matches[0] if len(matches) == 1 else None
 
 
@@ -234,6 +250,116 @@ def addtest(args):
 def note(args):
     """Record why a survivor is waived or how it was proved equivalent."""
     return update_row(args.id, "note", lambda _: args.text)
+
+
+def first_test(args):
+    """Move one of a row's tests to the front, so the run tries the cheapest killing test first."""
+    def reordered(tests):
+        names = tests.split()
+        if args.test not in names:
+            raise SystemExit(f"row {args.id} does not name {args.test}")
+        return " ".join([args.test] + [name for name in names if name != args.test])
+    return update_row(args.id, "test", reordered)
+
+
+def last_version(row_id):
+    """The row as the last committed table that held it gave it."""
+    commits = subprocess.run(["git", "log", "--format=%H", "--", TABLE],
+                             capture_output=True, text=True, check=True).stdout.split()
+    for commit in commits:
+        text = subprocess.run(["git", "show", f"{commit}:{TABLE}"], capture_output=True,
+                              text=True, check=True).stdout
+        rows = csv.DictReader((line for line in text.splitlines() if not line.startswith("#")),
+                              delimiter="\t")
+        for row in rows:
+            if row["id"] == row_id:
+                return commit, row
+    return None, None
+
+
+def fault_edit(old, new):
+    """The fault as the text it takes out and puts in, with the text on either side."""
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while (suffix < min(len(old), len(new)) - prefix
+           and old[len(old) - 1 - suffix] == new[len(new) - 1 - suffix]):
+        suffix += 1
+    return old[:prefix], old[prefix:len(old) - suffix], new[prefix:len(new) - suffix], old[len(old) - suffix:]
+
+
+def shared_tail(left, right):
+    """How many characters at the end of left match the end of right."""
+    count = 0
+    while count < min(len(left), len(right)) and left[-1 - count] == right[-1 - count]:
+        count += 1
+    return count
+
+
+def shared_head(left, right):
+    count = 0
+    while count < min(len(left), len(right)) and left[count] == right[count]:
+        count += 1
+    return count
+
+
+def apply_edit(text, before, removed, added, after):
+    """text with the same fault, at the place whose surroundings best match the old line's.
+
+    None when no place takes it, or when two places match equally well.
+    """
+    scored = []
+    for start in range(len(text) - len(removed) + 1):
+        if text[start:start + len(removed)] != removed:
+            continue
+        score = shared_tail(before, text[:start]) + shared_head(after, text[start + len(removed):])
+        scored.append((score, start))
+    if not scored:
+        return None
+    scored.sort(reverse=True)
+    if len(scored) > 1 and scored[0][0] == scored[1][0]:
+        return None
+    start = scored[0][1]
+    return text[:start] + added + text[start + len(removed):]
+
+
+def restored_row(args):
+    """The dropped row's fault on the line that now does its job, as a new row."""
+    rows = read_table()
+    if any(row["id"] == args.id for row in rows):
+        raise SystemExit(f"row {args.id} is in the table")
+    if any(row["note"] == f"restores row {args.id}" for row in rows):
+        raise SystemExit(f"row {args.id} is restored already")
+    commit, old_row = last_version(args.id)
+    if old_row is None:
+        raise SystemExit(f"no committed table holds row {args.id}")
+    with open(args.file) as handle:
+        lines = handle.readlines()
+    index = args.line - 1
+    text = lines[index].strip()
+    code, sep, comment = text.partition("//")
+    new_code = apply_edit(code, *fault_edit(old_row["old"], old_row["new"]))
+    if new_code is None:
+        raise SystemExit(f"row {args.id}'s fault does not apply to {args.file}:{args.line} once")
+    return {"id": str(max([int(row["id"]) for row in rows] + [0]) + 1), "unit": old_row["unit"],
+            "file": args.file, "line": str(args.line), "kind": old_row["kind"], "old": text,
+            "new": new_code + sep + comment, "test": old_row["test"],
+            "note": f"restores row {args.id}", "next": next_code(lines, index)}
+
+
+def restore(args):
+    """Add a dropped row back, its fault on the line that now does the same job."""
+    row = restored_row(args)
+    print(f"row {row['id']} restores row {args.id}: {row['file']}:{row['line']}")
+    print(f"  old {row['old']}\n  new {row['new']}\n  test {row['test']}")
+    if args.trial:
+        row["id"] = "trial" + args.id
+        _, outcome = run_one(row, args.timeout)
+        print(f"trial of row {args.id}: {outcome}")
+        return 0
+    write_table(read_table() + [row])
+    return 0
 
 
 def _glob(pattern):
@@ -306,17 +432,42 @@ def prove(script, timeout):
     """Run one proof script from the top of the tree; only exit status 0 is a proof."""
     log_path = os.path.abspath(os.path.join("build", "mutants", "proof-" + script.replace("/", "_") + ".txt"))
     os.makedirs(os.path.dirname(log_path), exist_ok=True)
+    started = time.time()
     with open(log_path, "w") as log:
+        process = subprocess.Popen(["sh", script], stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            result = subprocess.run(["sh", script], stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            status = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return f"proof {script} timed out, undecided"
-    if result.returncode != 0:
+    if status != 0:
         return f"proof {script} failed or undecided, see {log_path}"
-    return f"proved equivalent by {script}"
+    return f"proved equivalent by {script} in {time.time() - started:.0f} s"
+
+
+def test_env(root):
+    """The environment of a mutant's tests, with the C++ compiler cache when it is installed.
+
+    Every copy compiles the same testbench sources, so the cache serves all but the first.
+    """
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env["CCACHE_DIR"] = os.path.abspath(os.path.join("build", "ccache"))
+        env["CCACHE_BASEDIR"] = os.path.dirname(root)
+        env["CCACHE_NOHASHDIR"] = "1"
+    return env
 
 
 def run_one(row, timeout):
+    started = time.time()
+    row, outcome = run_row(row, timeout)
+    return row, f"{outcome} [{time.time() - started:.0f} s]"
+
+
+def run_row(row, timeout):
     root = mutant_root(row)
     problem = apply_to_copy(row, root)
     if problem:
@@ -327,15 +478,30 @@ def run_one(row, timeout):
             return row, "does not build"
         # A row may name several tests; the first that fails kills the mutant.
         for test in row["test"].split():
+            process = subprocess.Popen(["make", "--no-print-directory", "test-" + test],
+                                       cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                       env=test_env(root), start_new_session=True)
             try:
-                result = subprocess.run(["make", "--no-print-directory", "test-" + test],
-                                        cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                        timeout=timeout)
+                status = process.wait(timeout=timeout)
             except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
                 return row, f"survived (wall-clock time-out in {test}, no kill)"
-            if result.returncode != 0:
+            if status != 0:
                 return row, f"killed by {test}"
     return row, "survived"
+
+
+def run_order(rows, proofs):
+    """Rows with a proof first, so the proof starts early, then the rows of the slow benches."""
+    def cost(row):
+        first = row["test"].split()[0] if row["test"].split() else ""
+        if row["id"] in proofs:
+            return 0
+        if first.startswith(("top_", "bank-")):
+            return 1
+        return 2
+    return sorted(rows, key=cost)
 
 
 def run(args):
@@ -346,32 +512,58 @@ def run(args):
         return 1
     proofs = read_proofs()
     waived = [row["id"] for row in read_table() if row["note"].startswith("waived")]
-    failed = 0
+    waivers_kept = waived[:WAIVER_LIMIT]
     if len(waived) > WAIVER_LIMIT:
-        print(f"rows {' '.join(waived)} are waived, more than the limit of {WAIVER_LIMIT}")
-        failed += 1
-    proved = {}
-    survivors = 0
+        print(f"rows {' '.join(waived)} are waived, more than the limit of {WAIVER_LIMIT}: "
+              f"rows {' '.join(waived[WAIVER_LIMIT:])} fail")
+    counts = {"killed": 0, "proved": 0, "waived": 0, "failed": 0}
+    started = time.time()
+    proof_runs = {}  # script to its future, one run per script
+    pending = {}     # proof future to the rows that wait on it
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda r: run_one(r, args.timeout), rows):
-            passed = outcome.startswith("killed")
-            # A survivor counts as equivalent only when its proof script passes in this run.
-            if outcome == "survived" and row["id"] in proofs:
-                script = proofs[row["id"]]
-                if script not in proved:
-                    proved[script] = prove(script, args.proof_timeout)
-                outcome = "survived, " + proved[script]
-                passed = proved[script].startswith("proved")
-            elif outcome == "survived":
-                passed = row["note"].startswith("waived")
-            print(f"mutant {row['id']:>3} {row['unit']:10} {row['file']}:{row['line']} "
-                  f"{row['test']}: {outcome}{' (' + row['note'] + ')' if row['note'] else ''}",
-                  flush=True)
-            if not passed:
-                survivors += 1
-    failed += survivors
-    print(f"{len(rows) - survivors} passed, {survivors} failed")
-    return 1 if failed else 0
+        futures = {pool.submit(run_one, row, args.timeout): row for row in run_order(rows, proofs)}
+        waiting = set(futures)
+        while waiting:
+            done, waiting = concurrent.futures.wait(waiting, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if future in pending:
+                    outcome = future.result()
+                    for row, test_outcome in pending.pop(future):
+                        verdict = "proved" if outcome.startswith("proved") else "failed"
+                        report(row, f"{test_outcome}, {outcome}", verdict, counts)
+                    continue
+                row, outcome = future.result()
+                if outcome.startswith("killed"):
+                    report(row, outcome, "killed", counts)
+                elif outcome.startswith("survived [") and row["id"] in proofs:
+                    # A survivor counts as equivalent only when its proof script passes in this run.
+                    script = proofs[row["id"]]
+                    if script not in proof_runs:
+                        proof_runs[script] = pool.submit(prove, script, args.proof_timeout)
+                        pending[proof_runs[script]] = []
+                        waiting.add(proof_runs[script])
+                    proof = proof_runs[script]
+                    if proof in pending:
+                        pending[proof].append((row, outcome))
+                    else:
+                        verdict = "proved" if proof.result().startswith("proved") else "failed"
+                        report(row, f"{outcome}, {proof.result()}", verdict, counts)
+                elif outcome.startswith("survived [") and row["id"] in waivers_kept:
+                    report(row, outcome, "waived", counts)
+                else:
+                    report(row, outcome, "failed", counts)
+    passed = counts["killed"] + counts["proved"] + counts["waived"]
+    print(f"mutants: {counts['killed']} killed, {counts['proved']} proved, {counts['waived']} waived, "
+          f"{counts['failed']} failed, in {time.time() - started:.0f} s")
+    print(f"{passed} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] else 0
+
+
+def report(row, outcome, verdict, counts):
+    counts[verdict] += 1
+    note = f" ({row['note']})" if row["note"] else ""
+    print(f"mutant {row['id']:>3} {row['unit']:10} {row['file']}:{row['line']} {verdict.upper()}: "
+          f"{outcome}{note}", flush=True)
 
 
 def main():
@@ -391,6 +583,15 @@ def main():
     addtest_parser = sub.add_parser("addtest")
     addtest_parser.add_argument("--id", required=True)
     addtest_parser.add_argument("--test", required=True)
+    first_parser = sub.add_parser("first")
+    first_parser.add_argument("--id", required=True)
+    first_parser.add_argument("--test", required=True)
+    restore_parser = sub.add_parser("restore")
+    restore_parser.add_argument("--id", required=True, help="id of the dropped row")
+    restore_parser.add_argument("--file", required=True, help="file of the line that now does its job")
+    restore_parser.add_argument("--line", type=int, required=True)
+    restore_parser.add_argument("--trial", action="store_true", help="run its tests on a copy, and add no row")
+    restore_parser.add_argument("--timeout", type=int, default=600)
     unit_parser = sub.add_parser("unit")
     unit_parser.add_argument("--id", required=True)
     unit_parser.add_argument("--out", required=True)
@@ -402,7 +603,8 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--proof-timeout", type=int, default=1800)
     args = parser.parse_args()
-    commands = {"draw": draw, "prune": prune, "addtest": addtest, "note": note, "unit": unit, "run": run}
+    commands = {"draw": draw, "prune": prune, "addtest": addtest, "note": note, "unit": unit, "run": run,
+                "first": first_test, "restore": restore}
     return commands[args.command](args)
 
 
