@@ -518,19 +518,28 @@ def run(args):
               f"rows {' '.join(waived[WAIVER_LIMIT:])} fail")
     counts = {"killed": 0, "proved": 0, "waived": 0, "failed": 0}
     started = time.time()
-    proof_runs = {}  # script to its future, one run per script
-    pending = {}     # proof future to the rows that wait on it
+    queue = run_order(rows, proofs)
+    proof_queue = []  # scripts to run, ahead of any row still queued
+    proof_runs = {}   # script to its outcome, once it has run
+    waiting = {}      # script to the rows and test outcomes that wait on it
+    running = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, args.timeout): row for row in run_order(rows, proofs)}
-        waiting = set(futures)
-        while waiting:
-            done, waiting = concurrent.futures.wait(waiting, return_when=concurrent.futures.FIRST_COMPLETED)
+        while queue or proof_queue or running:
+            while len(running) < args.jobs and (proof_queue or queue):
+                if proof_queue:
+                    script = proof_queue.pop(0)
+                    running[pool.submit(prove, script, args.proof_timeout)] = ("proof", script)
+                else:
+                    row = queue.pop(0)
+                    running[pool.submit(run_one, row, args.timeout)] = ("row", row)
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                if future in pending:
-                    outcome = future.result()
-                    for row, test_outcome in pending.pop(future):
-                        verdict = "proved" if outcome.startswith("proved") else "failed"
-                        report(row, f"{test_outcome}, {outcome}", verdict, counts)
+                kind, item = running.pop(future)
+                if kind == "proof":
+                    proof_runs[item] = future.result()
+                    for row, test_outcome in waiting.pop(item):
+                        verdict = "proved" if proof_runs[item].startswith("proved") else "failed"
+                        report(row, f"{test_outcome}, {proof_runs[item]}", verdict, counts)
                     continue
                 row, outcome = future.result()
                 if outcome.startswith("killed"):
@@ -538,16 +547,14 @@ def run(args):
                 elif outcome.startswith("survived [") and row["id"] in proofs:
                     # A survivor counts as equivalent only when its proof script passes in this run.
                     script = proofs[row["id"]]
-                    if script not in proof_runs:
-                        proof_runs[script] = pool.submit(prove, script, args.proof_timeout)
-                        pending[proof_runs[script]] = []
-                        waiting.add(proof_runs[script])
-                    proof = proof_runs[script]
-                    if proof in pending:
-                        pending[proof].append((row, outcome))
+                    if script in proof_runs:
+                        verdict = "proved" if proof_runs[script].startswith("proved") else "failed"
+                        report(row, f"{outcome}, {proof_runs[script]}", verdict, counts)
                     else:
-                        verdict = "proved" if proof.result().startswith("proved") else "failed"
-                        report(row, f"{outcome}, {proof.result()}", verdict, counts)
+                        if script not in waiting:
+                            waiting[script] = []
+                            proof_queue.append(script)
+                        waiting[script].append((row, outcome))
                 elif outcome.startswith("survived [") and row["id"] in waivers_kept:
                     report(row, outcome, "waived", counts)
                 else:
