@@ -66,6 +66,15 @@ MUTANT_UNITS ?= $(CI_MUTANT_UNITS)
 mutants:
 	python3 dv/mutants/mutate.py run --jobs $(JOBS) --units $(MUTANT_UNITS)
 
+# A mutant in one area is elaborated with that area alone under the top level, the other
+# areas' instances left unknown, since a one-line fault can break only its own module.
+# A mutant of the library, the packages or the top level is elaborated whole.
+MUTANT_AREAS := ingress bank link snoop hostmem maint errlog regs
+MUTANT_AREA = $(filter $(word 2,$(subst /, ,$(MUTANT_FILE))),$(MUTANT_AREAS))
+MUTANT_OTHERS = $(subst $(eval) ,|,$(filter-out $(MUTANT_AREA),$(MUTANT_AREAS)))
+
 mutant-build-check:
-	$(SLANG) -q --top $(TOP) -f rtl/hdc_large.f
-	$(SLANG) -q --top $(TOP) -f rtl/hdc_small.f
+	@mkdir -p $(BUILD_DIR)/mutant
+	$(if $(MUTANT_AREA),grep -v -E '^(-f )?rtl/($(MUTANT_OTHERS))/' rtl/hdc.f,cat rtl/hdc.f) > $(BUILD_DIR)/mutant/design.f
+	$(SLANG) -q --ignore-unknown-modules --top $(TOP) -f $(BUILD_DIR)/mutant/design.f -GBUILD=0
+	$(SLANG) -q --ignore-unknown-modules --top $(TOP) -f $(BUILD_DIR)/mutant/design.f -GBUILD=1
