@@ -16,7 +16,7 @@ rtl/pkg/hdc_cfg_pkg.sv
 rtl/pkg/hdc_pkg.sv
 rtl/bank/hdc_bank_pkg.sv
 rtl/bank/hdc_bank_data_path.sv
-rtl/bank/hdc_wait_buf.sv
+build/mutants_eq/hdc_wait_buf.sv
 rtl/lib/hdc_assert.svh
 rtl/lib/hdc_first_index.svh
 dv/mutants/equiv/hdc_park_data_chain.sv

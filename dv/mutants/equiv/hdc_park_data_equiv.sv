@@ -323,7 +323,8 @@ module hdc_park_data_equiv
   // INDUCTIVE INVARIANT
   // Both copies start from the same state, which holds for the rows and data
   // registers that reset leaves alone, and keep every register equal except the
-  // response flag of a wait-buffer record, which the release clears.
+  // response flag of a wait-buffer record or of the park register, which the
+  // release clears.
   `define HDC_SAME(name, gold, mutant) \
   always_comb begin \
     if (!started_q) assume (gold == mutant); \
@@ -361,6 +362,29 @@ module hdc_park_data_equiv
   `HDC_SAME(wait_tail, u_gold.u_wait_buf.tail_q, u_mutant.u_wait_buf.tail_q)
   `HDC_SAME(wait_taken, u_gold.u_wait_buf.taken_q, u_mutant.u_wait_buf.taken_q)
   `HDC_SAME(wait_valid, u_gold.u_wait_buf.valid_q, u_mutant.u_wait_buf.valid_q)
+  `HDC_SAME(wait_leave_mask, u_gold.u_wait_buf.leave_mask_q, u_mutant.u_wait_buf.leave_mask_q)
+  `HDC_SAME(insert_valid, u_gold.u_wait_buf.insert_valid_q, u_mutant.u_wait_buf.insert_valid_q)
+  `HDC_SAME(insert_held, u_gold.u_wait_buf.insert_held_q, u_mutant.u_wait_buf.insert_held_q)
+  `HDC_SAME(insert_mask, u_gold.u_wait_buf.insert_mask_q, u_mutant.u_wait_buf.insert_mask_q)
+  `HDC_SAME(insert_idx, u_gold.u_wait_buf.insert_idx_q, u_mutant.u_wait_buf.insert_idx_q)
+  `HDC_SAME(insert_pred_valid, u_gold.u_wait_buf.insert_pred_valid_q,
+            u_mutant.u_wait_buf.insert_pred_valid_q)
+  `HDC_SAME(insert_pred, u_gold.u_wait_buf.insert_pred_q, u_mutant.u_wait_buf.insert_pred_q)
+  `HDC_SAME(insert_data, u_gold.u_wait_buf.insert_data_q, u_mutant.u_wait_buf.insert_data_q)
+  `HDC_SAME(insert_data_idx, u_gold.u_wait_buf.insert_data_idx_q,
+            u_mutant.u_wait_buf.insert_data_idx_q)
+
+  // The park register holds the record on its way into the buffer, response flag included
+  always_comb begin
+    wait_park_t gold_insert;
+    wait_park_t mutant_insert;
+    gold_insert = u_gold.u_wait_buf.insert_rec_q;
+    mutant_insert = u_mutant.u_wait_buf.insert_rec_q;
+    gold_insert.op.rsp_res = 1'b0;
+    mutant_insert.op.rsp_res = 1'b0;
+    if (!started_q) assume (gold_insert == mutant_insert);
+    else assert (gold_insert == mutant_insert);
+  end
 
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
