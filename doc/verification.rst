@@ -2205,175 +2205,255 @@ Mutants
 
 The mutant table (``dv/mutants/mutants.tsv``) holds deliberate test bugs:
 one-line faults drawn by ``dv/mutants/mutate.py draw`` with ``shuf`` on a fixed
-seed, each with the test that must catch it. ``make mutants`` applies every
-row of the units in ``CI_MUTANT_UNITS`` to a copy of the committed tree and
-runs its tests, and a row is killed when one of them fails. A build error or
-a wall-clock time-out is never a kill.
+seed, each with the tests that must catch it. ``make mutants`` applies every
+row of the units in ``CI_MUTANT_UNITS`` to a copy of the committed tree,
+elaborates both builds of the copy, and runs the row's tests in their order.
+A row is killed when one of them fails. A build error or a wall-clock
+time-out is never a kill.
 
-The first draw gave 30 rows over the library, the registers, the ingress and
-crossbar, the bank and the host link area. Eight of them left the table
-because their lines are gone (``mutate.py prune``): rows 7, 8, 11 and 17,
-whose text now stands several times in its file, and rows 24, 25, 27 and 28,
-whose lines were rewritten. A second draw added 24 rows: one for the
-registers, three for the bank, one each for the host link and the victim
-buffer, two for the device memory interface, four each for the snoop engine
-and the host memory engine, three for the flip sequencer, three for the
-maintenance engine and two for the error log. Every unit of the table runs
-in CI.
+A row leaves the table only when its mutant does not build
+(``mutate.py prune --check-build``) or its line is gone (``mutate.py
+prune``). A line is found by its number and text, or by its text alone
+when that stands once in the file. A row may also name the line that
+follows its own (column ``next``), and a line whose text stands several
+times is then found by the pair. ``mutate.py restore`` brings a row that
+left back as a new row. It takes the row's last committed version, puts the
+same fault (the text taken out and put in, placed where the surrounding
+text matches best) on the line that now does that job, keeps its tests and
+notes which row it restores. ``restore --trial`` runs the restored fault
+against its tests on a copy and adds nothing.
 
-The timing work on the bank, the ingress, the host memory engine, the snoop
-engine, the victim buffer, the device memory interface and the bias unit
-rewrote the lines of eleven more rows, which left the table: rows 15, 21,
-26, 30, 37, 40, 41, 42, 43, 45 and 48. A third draw (seed 3) added 15 rows
-for the units they left: three for the snoop engine and two each for the
-host memory engine, the victim buffer, the device memory interface, the
-flip sequencer, the bias unit and the bank. Row 56 of that draw (a
-generate loop one pass past its end) does not build, and left the table
-through ``mutate.py prune --check-build``.
+Draws and departures
+~~~~~~~~~~~~~~~~~~~~
 
-The protection of the device memory interface's return RAM and of the snoop
-engine's output queue rewrote the lines of rows 38, 57 and 63, which left
-the table. A fourth draw (seed 4) added 15 rows over the new and changed
-modules: three for the device memory interface and two each for the snoop
-engine's data path, the host memory engine's tracker allocation, the link's
-D2H side, the ingress drain bitmaps, the bank's back end and the victim
-buffer's read side. Row 71 of that draw (a generate loop one pass past its
-end) does not build and left through ``mutate.py prune --check-build``. Row
-82 (the bank's fatal flag) passed the bank's random tests and row 81 (the
-response-room give-back of a read parked from the data stages) passed them
-too, so ``bank-tag-ecc-large`` and ``bank-ecc-granule-large`` were added to
-them, and each kills its row. Row 83 (the reset of the write-back queue's
-containment latch, inverted) passed the victim buffer tests until
-``link_victim_hbm_queue`` raised containment while a line is shown. Rows
-58, 59, 67 and 83 left the table later through ``mutate.py prune``, because
-the host memory engine, the bias unit and the victim buffer's read side
-rewrote their lines.
+Five draws gave rows 1 to 100 over every unit, half of each draw in
+control logic. Since rows 56 and 71, the draw blanks every ``for`` header
+before it looks for an operator, so no later draw moves a loop bound. Rows drawn
+earlier keep their loop-bound faults (rows 14, 16, 29 and 39, and the
+restored rows 101 and 102).
 
-Rows 56 and 71 moved a loop bound past its array. The draw now blanks every
-``for`` header before it looks for an operator, so a later draw never
-mutates a loop's bounds, and a one-line loop can still draw a fault in its
-body. Rows already in the table keep their text, including row 39. Half of
-each draw is still taken from control logic.
+No row's fault was redrawn or rewritten. Every row keeps the file, text,
+fault and line number it was drawn with, and only test lists changed:
+``mutate.py addtest`` gave rows 12, 13, 32, 81 and 96 a test that kills
+them, and ``mutate.py first`` reordered those of rows 12, 32, 81, 82, 86
+and 96.
 
-A fifth draw (seed 5) added 16 rows over the modules that the timing and
-admission work changed. It was made in seven groups, so that each row
-names the unit tests that reach its module, and each group is half control
-logic. All four rows of the bank group fell in the line buffers, so the
-bank front has none. ``mutate.py run --ids`` runs the named rows only, and
-these 16 were run alone with two jobs.
+Of the 100 drawn rows, 31 left the table:
 
-====  ===========================  =======  =====================================
-Row   Module                       Kind     Outcome
-====  ===========================  =======  =====================================
-85    ``hdc_xbar``                 data     killed by ``ingress_random_large``
-86    ``hdc_xbar_queue``           control  killed by ``ingress_one_bank_large``
-87    ``hdc_ingress_ar``           data     killed by ``ingress_random_large``
-88    ``hdc_ingress_ar``           control  killed by ``ingress_random_large``
-89    ``hdc_rr_arb_tree``          data     killed by ``hostmem-random-large-s1``
-90    ``hdc_rr_arb``               control  killed by ``lib_flow``
-91    ``hdc_line_buf``             control  killed by ``bank-random-large-s1``
-92    ``hdc_line_buf``             data     killed by ``bank-random-large-s1``
-93    ``hdc_line_buf``             control  killed by ``bank-random-large-s1``
-94    ``hdc_line_buf``             data     killed by ``bank-random-large-s1``
-95    ``hdc_hostmem_trk``          data     killed by ``hostmem-random-large-s1``
-96    ``hdc_hostmem_trk``          control  killed by ``hostmem-backpressure-large``
-97    ``hdc_victim_read``          data     killed by ``link_victim_large``
-98    ``hdc_victim_read``          control  killed by ``link_victim_large``
-99    ``hdc_dmi_return``           data     proved equivalent
-100   ``hdc_dmi_return``           control  killed by ``link_dmi_large``
-====  ===========================  =======  =====================================
+- Rows 56 and 71 moved a generate loop past its array and do not build.
+- Rows 7, 8, 11 and 17 left because their text stands several times in
+  their file, which the script then took for a line that is gone. Their
+  logic is still in the design.
+- Rows 15, 21, 24 to 28, 30, 37, 38, 40 to 43, 45, 48, 57 to 59, 63, 67, 76
+  and 83 left when the timing and protection work rewrote their lines.
 
-Row 89 is a fault of the two-level arbiter, which only the host memory
-engine uses, so ``lib_flow`` does not reach it. Row 96 never sets a
-tracker's performed flag. It passed the host memory engine's random and
-order tests. With read completions held back, a later access of the line
-waits on a tracker that has already performed, and
-``hostmem-backpressure-large`` stops on a hang, so ``mutate.py addtest``
-added that test to the row. The unchanged engine passes it.
+Row 37 had been called equivalent on an argument when it left, and its loop
+still stands in the device memory interface, only moved. Row 45 had been
+called equivalent on an argument too, and its loop now sets the step
+decode of every host memory tracker. Both are restored: row 101 restores
+row 37 and row 102 restores row 45.
 
-The table holds 71 rows, 37 in control logic and 34 in data paths, and
-every unit runs in CI. Row 76 left the table through ``mutate.py prune``
-when the host memory allocator's handshake outcome was registered and its
-line went.
+We looked for the line that now does the job of every other row that left,
+and ran its fault on a copy with ``restore --trial``. Every trial was
+killed, so none of these rows came back.
 
-Row 32 (the fatal flag of a tag row with one bad way) passed the bank's
-random tests and is killed by ``top_tag_uncorrectable_small``, which
-``mutate.py addtest`` added to it. The rows that are not killed are:
+====  ====================================  =================================
+Row   Line that does its job now            Trial outcome
+====  ====================================  =================================
+7     ``hdc_regs``, reset of the memory     killed by ``lib_regs``
+      window limit
+8     ``hdc_bank_stage5``, write hit park   killed by ``bank-random-large-s1``
+      on a line buffer
+11    ``hdc_bank_stage5``, read hit data    killed by ``bank-random-large-s1``
+      operation
+15    ``hdc_tracker``, HBM read request     killed by ``bank-random-large-s1``
+17    ``hdc_tracker_slice``, reset of the   killed by ``bank-random-large-s1``
+      pull request
+21    ``hdc_rob``, free slot flag           killed by ``ingress_random_large``
+25    ``hdc_victim_buf``, HBM write error   killed by ``link_victim_large``
+      event
+26    ``hdc_victim_buf``, request load      killed by ``link_victim_large``
+27    ``hdc_dmi``, bias reader ready        killed by ``link_dmi_large``
+28    ``hdc_dmi``, reset of the ready       killed by ``link_dmi_large``
+      enable
+30    ``hdc_bias_miss``, read sent flag     killed by ``link_bias_large``
+41    ``hdc_snoop``, reset of the victim    killed by ``snoop_engine_large``
+      buffer request
+42    ``hdc_snoop``, reset of the response  killed by ``snoop_engine_large``
+      register
+43    ``hdc_hostmem_alloc``, read           killed by ``hostmem-random-large-s1``
+      admission
+57    ``hdc_snoop_data``, error event       killed by ``snoop_engine_large``
+58    ``hdc_hostmem_order``, write order    killed by ``hostmem-random-large-s1``
+      wait
+59    ``hdc_hostmem``, busy reads of the    killed by ``hostmem-random-large-s1``
+      flip view
+63    ``hdc_dmi``, reset of the B register  killed by ``link_dmi_large``
+67    ``hdc_bias``, fatal table read        killed by ``link_bias_large``
+76    ``hdc_hostmem_alloc``, free trackers  killed by ``hostmem-limits-large``
+      of the next pick
+83    ``hdc_victim_read``, reset of the     killed by ``link_victim_hbm_queue_large``
+      containment latch
+====  ====================================  =================================
 
-- Rows 18, 19 and 22 are proved equivalent by SymbiYosys
-  (``dv/ingress/mutants_equiv.sh``, 37 s for the three).
-- Rows 36 and 33 are waived with their reasons in the table, the two
-  waivers the table allows. Row 16 was waived too, and is now killed by
-  ``bank-random-large-s1``, since the tag pipeline's way compare was
-  rebuilt, so its waiver was taken off.
-- Row 33 sets the response flag of an operation that parks from the data
-  stages, a flag that the wait buffer clears on release.
-  ``dv/mutants/equiv/park_data_equiv.sh`` joins the bank's data stages to
-  the wait buffer, as the bank does, and proved by k-induction (depth 1)
-  that the copy with the mutant gives the same outputs as the original,
-  with every register of the two copies equal except the response flag of
-  a stored record. That proof ran on the wait buffer before its park
-  register was added. On the present wait buffer the induction fails, also
-  with the park register's registers added to the invariant, so the row is
-  waived on its argument and the script is kept for the day its invariant
-  covers the new registers.
-- Row 39 changes a loop bound so that the loop makes one pass past the end
-  of ``read_grant``. ``dv/mutants/equiv/snoop_data_equiv.sh`` proves the
-  snoop data buffer against its mutant in both builds in the same way, with
-  every register equal as the invariant.
+Rows 24, 38 and 48 were not tried: their fault already stands on the line
+that now does their job, as rows 35, 72 and 64, which are killed. Row 40
+set the snoop issue register on a load, and that register became the push
+of a queue, so its fault has no line to go on.
+
+The table holds 73 rows, 37 in control logic and 36 in data paths, and
+every unit runs in CI. Row 16 was waived once and is killed since the tag
+pipeline's way compare was rebuilt. Row 32 passed the bank's random tests
+and is killed by ``bank-tag-ecc-small``, which now runs ahead of
+``top_tag_uncorrectable_small``, the test that killed it before. Rows 81 and 82 passed the bank's random
+tests and are killed by ``bank-ecc-granule-large`` and
+``bank-tag-ecc-large``. Row 96 passed the host memory engine's random and
+order tests and is killed by ``hostmem-backpressure-large``, where a later
+access of the line waits on a tracker that has already performed. Row 89
+is a fault of the two-level arbiter, which only the host memory engine
+uses, so ``lib_flow`` does not reach it and ``hostmem-random-large-s1``
+kills it.
+
+Restored rows
+~~~~~~~~~~~~~
+
+Row 101 puts row 37's fault on the read pick of the device memory
+interface, ``for (... reader <= READERS ...)``, whose extra pass ORs
+``rd_req[READERS]`` into the winner when ``rd_grant[READERS]`` reads as 1.
+Row 37 was argued equivalent because a 4-state simulator reads that bit as
+x, which an ``if`` does not take. The testbench runs the interface in two
+states from a random start, and there the branch was taken:
+``link_dmi_large`` failed 7,383 checks and ``read_id_reused_a`` fired, so
+row 101 is killed.
+
+Row 102 puts row 45's fault on the step decode of the host memory engine,
+whose loop now sets eight per-tracker vectors. The extra pass writes only
+bit ``TRACKERS`` of each vector and entry ``TRACKERS`` of the two views,
+past their ends, and those writes are dropped whatever the pass reads past
+the end of the tracker registers. It passes the engine's tests and is
+proved equivalent (below).
+
+Survivors
+~~~~~~~~~
+
+Every other row is killed by its tests. The rows that survive them are
+proved equivalent by a script that ``dv/mutants/equiv/proofs.tsv`` names, or
+waived with a reason in the table. Every script runs SymbiYosys, the
+ingress proofs with yices and the others with bitwuzla. The times are from
+the full run below, on a shared machine, except row 33's, which is from
+``mutate.py run --ids 33`` after that run.
+
+===========  ==========================================  ==========  =====================
+Rows         Decided by                                  Builds      Outcome, time
+===========  ==========================================  ==========  =====================
+18, 19, 22   ``dv/ingress/mutants_equiv.sh``             both        proved, 111 s
+33           ``dv/mutants/equiv/park_data_equiv.sh``     large       proved, 144 s
+39           ``dv/mutants/equiv/snoop_data_equiv.sh``    both        proved, 575 s
+99           ``dv/mutants/equiv/dmi_return_equiv.sh``    small       proved, 270 s
+102          ``dv/mutants/equiv/hostmem_ask_equiv.sh``   both        proved, 148 s
+36           reason in the table                                     waived
+===========  ==========================================  ==========  =====================
+
+- Rows 18, 19 and 22 are proved by k-induction on the crossbar with the
+  write line buffers and on a miter of the B channel's split flags. The
+  write data proof shows that write data is always taken in the cycle it
+  is offered and that at most one port offers it to a bank.
+- Row 39 moves the snoop data buffer's pick loop one pass past the end of
+  ``read_grant``. The script proves the buffer against its mutant in both
+  builds, with both copies starting from the same state, every register
+  equal as the invariant, and the buffer RAM, line encoder and exit decoder
+  as boxes. The proof reader gives the out-of-range bit as 0, as Verilator
+  did on a small copy of the loop, and the 4-state simulator gives x, which
+  the ``if`` does not take. A 1 there would change nothing in the large
+  build (slot 32 truncates to 0) and would set bit 4 of the picked slot in
+  the small build, so a synthesis tool that takes the x as 1 would build a
+  different small block. The row is equivalent under the language's rules
+  only.
 - Row 99 reads the device memory interface's address RAM on every cycle
-  out of reset, instead of only after a return RAM read. The error report
-  takes the RAM's output only in the cycle after such a read, so the extra
-  reads are never seen. ``dv/mutants/equiv/dmi_return_equiv.sh`` proves the
-  return path against its mutant in the small build in the same way, with
-  every register equal as the invariant.
+  out of reset. The error report takes the RAM's output only in the cycle
+  after a return RAM read, so the extra reads are never seen. The script
+  proves the return path in the small build, with the address RAM replaced
+  by a model whose read data is free in each copy and taken as equal only
+  after an edge at which both read the same row. It failed, as it must, on
+  copies with the read enable tied low and with row 100's fault. The large
+  build passed the same proof in 14 minutes when run by hand, and the
+  script leaves it out.
+- Row 102's script (``dv/mutants/equiv/hostmem_ask_equiv.sh``) is new. It
+  instantiates the host memory engine and its mutant,
+  gives the registers that the step decode reads (the tracker steps, tags,
+  locks, write and log flags) the same values in both, and proves the eight
+  vectors the decode sets equal, in both builds. The two copies differ in
+  that one loop only, so equal decode outputs make equal engines. Run on a
+  copy whose write request decode compares with ``!=``, the proof fails in
+  its base case.
+- Row 36 stops the victim buffer's dirty-grant pointer unless every bank
+  waits, so the grant goes to the first waiting bank after a fixed pointer,
+  and a bank late in that order can be passed over while an earlier one
+  keeps asking. The specification gives no order or bound for dirty
+  grants among banks, so a test in the host link bench would have no
+  expected value to catch it with. The row is waived, and its reason in
+  the table no longer claims that every bank is served, which nothing
+  shows.
+- Row 33 sets the response flag of an operation that parks from the data
+  stages, a flag that the wait buffer clears on release and nothing else
+  reads. ``dv/mutants/equiv/park_data_equiv.sh`` joins the data stages to
+  the wait buffer, as the bank does, and proves by k-induction (depth 1)
+  that the copy with the mutant gives the same outputs, with every register
+  of the two copies equal except the response flag of a stored record. The
+  proof had stopped closing when the wait buffer gained its park register,
+  and its reader also stopped on the wait buffer's ``$onehot``. With the
+  park register (its record, the response flag masked as for a stored
+  record, and its other registers) and the leaving entry's mask in the
+  invariant, and the wait buffer read through a one-count copy as ``make
+  formal`` does, it closes again, so the row's waiver was taken off. Run on a copy whose data stages set the wait-reservation flag of the
+  record instead, the base case passes and the induction step fails, so
+  the script fails.
 
-Both proofs run SymbiYosys with bitwuzla. Row 33 took 3 minutes on the earlier wait buffer, and row 39
-took 7 minutes in the large build and 2 in the small one, on a machine
-loaded with other jobs. yices and abc's pdr did not finish them within 15
-minutes, and eqy split the snoop data buffer into some 9,000 partitions and
-did not finish either.
+The run
+~~~~~~~
 
-Both new proofs assume that the two copies start from the same state, which
-matters only for the rows and data registers that reset leaves alone. The
-snoop data buffer's RAM, line encoder and exit decoder are empty boxes in
-the proof, each taken as the same function in both copies, and the proof
-asserts that the two RAMs see the same pins. The extra pass of row 39 reads
-bit ``SLOTS`` of a vector ``SLOTS`` bits wide. The proof's reader gives
-such an out-of-range select as 0. On a small copy of the loop, Verilator
-read the bit as 0 and the simulator as x, which the ``if`` does not take,
-and both left the pick unchanged, so the proof models the read as both
-simulators run it. We did not prove the row with that bit
-left free. By reading the code, a 1 there would change nothing in the large
-build, where the slot value 32 truncates to 0 in a 5-bit slot, and would
-set bit 4 of the picked slot in the small build, where the value is 16. The
-row is therefore equivalent under the language's rules, but a synthesis
-tool that takes the x as 1 would build a different small block.
+``make mutants`` runs the rows with a proof first, so that each proof can
+start early, then the rows whose first test is a bank or top-level test,
+then the rest, with ``JOBS`` jobs. A proof script runs once per call, as
+soon as a row it decides survives, ahead of the rows still queued. A test
+has a wall-clock limit of 600 s and a proof of 1,800 s, and a proof counts
+only when its script exits 0, so a proof that fails, runs out of time or
+cannot start fails its rows. A survivor without a proof counts only when
+its note says it is waived, and a waiver past the limit of two fails.
 
-The proof of row 99 runs on the small build, with two banks and four
-readers. The return RAM and the line encoder and decoder are boxes as for
-row 39. The address RAM is what the row changes, so the proof replaces it
-by a model whose read data is free in each copy and whose pins it can name.
-The two copies' read data is taken as equal only after an edge at which both
-read the same row, which is all that a RAM promises when both copies write
-the same rows, and the proof asserts that every error report follows such
-an edge. To check that these assumptions leave the proof something to
-prove, we ran it on two copies that differ at the outputs, one with the
-address RAM's read enable tied low and one with row 100's fault, and both
-failed. The small build took 3 minutes. The large build passed the same
-proof in 14 minutes when we ran it by hand, and the script leaves it out to
-keep CI short.
+Each row names its cheapest killing test first (``mutate.py first``, which
+reorders a row's tests and leaves its fault alone). ``bank-tag-ecc-small``
+was added to row 32 and put first, which kills it in the bank testbench
+instead of the small top level. The killing tests of rows 12, 81, 82, 86
+and 96 were moved ahead of the random tests that they followed.
 
-``make mutants`` decides every row that survives its tests by the script
-that ``dv/mutants/equiv/proofs.tsv`` names for it, run in the same make
-call with a limit of 30 minutes. The row counts only when the script exits
-0, so a proof that fails, runs out of time or cannot start fails the row. A
-survivor without a proof counts only when its note says it is waived, and
-the run fails when more than two rows are waived.
+Every copy compiles the same testbench sources, so the tests run with
+``OBJCACHE=ccache`` and a cache under ``build/ccache`` where ccache is
+installed (``.ci/run`` installs it). Each copy is elaborated in both
+builds before its tests, which tells a build error from a kill. Since a
+one-line fault can break only its own module, the check elaborates the top
+level with the faulty file's area alone and the other areas' instances left
+unknown, which takes about half the time of the whole design, and the whole
+design for a fault in the library, the packages or the top level. On a
+copy of the device memory interface with row 71's generate loop, the check
+of the host link area fails as the whole design's does.
 
-In the last run of ``.ci/run`` the other 54 rows were killed by their tests.
-Of the 16 rows of the fifth draw, run alone since, 15 are killed by their
-tests and row 99 is proved by its script.
+The run prints a line for each row (KILLED, PROVED, WAIVED or FAILED, with
+the test or proof and the time taken), a count line, and
+``N passed, N failed``.
+
+We ran ``make JOBS=2 mutants`` on the final table, pinned to two cores of
+the 8-core machine (``taskset -c 6,7``), which other jobs shared under a
+load of 16 to 30. It took 30 min 33 s, with 43 minutes of processor time:
+65 rows killed, 6 proved, 2 waived and none failed. Row 33 was still
+waived in that run. Once its proof closed, ``mutate.py run --ids 33``
+proved it (150 s of tests, 144 s of proof), so the table stands at 65
+killed, 7 proved and 1 waived. The proof scripts took 18 of the 43
+minutes, and row 33's proof adds between 2 and 3. By its processor time
+the run would take about 23 minutes on two cores of its own, which is
+over the aim of about 15 minutes. Leaving the large-build proofs of rows 39 and 102 to hand runs
+would save about 8 minutes of processor time. We have not done that,
+because CI would then prove those rows in one build only.
 
 Planned tests
 -------------
