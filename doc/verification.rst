@@ -2238,12 +2238,12 @@ fault and line number it was drawn with, and only test lists changed:
 them, and ``mutate.py first`` reordered those of rows 12, 32, 81, 82, 86
 and 96.
 
-Of the 100 drawn rows, 31 left the table:
+Of the 100 drawn rows, 29 left the table:
 
 - Rows 56 and 71 moved a generate loop past its array and do not build.
-- Rows 7, 8, 11 and 17 left because their text stands several times in
-  their file, which the script then took for a line that is gone. Their
-  logic is still in the design.
+- Rows 7, 8, 11 and 17 left when edits above moved their lines, because
+  their text stands several times in their file and the script then took
+  the line for gone. Their logic is still in the design.
 - Rows 15, 21, 24 to 28, 30, 37, 38, 40 to 43, 45, 48, 57 to 59, 63, 67, 76
   and 83 left when the timing and protection work rewrote their lines.
 
