@@ -2340,17 +2340,16 @@ Every other row is killed by its tests. The rows that survive them are
 proved equivalent by a script that ``dv/mutants/equiv/proofs.tsv`` names, or
 waived with a reason in the table. Every script runs SymbiYosys, the
 ingress proofs with yices and the others with bitwuzla. The times are from
-the full run below, on a shared machine, except row 33's, which is from
-``mutate.py run --ids 33`` after that run.
+the last full run below, on a shared machine.
 
 ===========  ==========================================  ==========  =====================
 Rows         Decided by                                  Builds      Outcome, time
 ===========  ==========================================  ==========  =====================
-18, 19, 22   ``dv/ingress/mutants_equiv.sh``             both        proved, 111 s
-33           ``dv/mutants/equiv/park_data_equiv.sh``     large       proved, 144 s
-39           ``dv/mutants/equiv/snoop_data_equiv.sh``    both        proved, 575 s
-99           ``dv/mutants/equiv/dmi_return_equiv.sh``    small       proved, 270 s
-102          ``dv/mutants/equiv/hostmem_ask_equiv.sh``   both        proved, 148 s
+18, 19, 22   ``dv/ingress/mutants_equiv.sh``             both        proved, 66 s
+33           ``dv/mutants/equiv/park_data_equiv.sh``     large       proved, 127 s
+39           ``dv/mutants/equiv/snoop_data_equiv.sh``    both        proved, 384 s
+99           ``dv/mutants/equiv/dmi_return_equiv.sh``    small       proved, 175 s
+102          ``dv/mutants/equiv/hostmem_ask_equiv.sh``   both        proved, 116 s
 36           reason in the table                                     waived
 ===========  ==========================================  ==========  =====================
 
@@ -2444,16 +2443,16 @@ the test or proof and the time taken), a count line, and
 
 We ran ``make JOBS=2 mutants`` on the final table, pinned to two cores of
 the 8-core machine (``taskset -c 6,7``), which other jobs shared under a
-load of 16 to 30. It took 30 min 33 s, with 43 minutes of processor time:
-65 rows killed, 6 proved, 2 waived and none failed. Row 33 was still
-waived in that run. Once its proof closed, ``mutate.py run --ids 33``
-proved it (150 s of tests, 144 s of proof), so the table stands at 65
-killed, 7 proved and 1 waived. The proof scripts took 18 of the 43
-minutes, and row 33's proof adds between 2 and 3. By its processor time
-the run would take about 23 minutes on two cores of its own, which is
-over the aim of about 15 minutes. Leaving the large-build proofs of rows 39 and 102 to hand runs
-would save about 8 minutes of processor time. We have not done that,
-because CI would then prove those rows in one build only.
+load of 15 to 19. It took 21 min 50 s, with 39 minutes of processor time:
+65 rows killed, 7 proved, 1 waived and none failed, ending in ``73 passed,
+0 failed``. The proof scripts took 14.5 of those 39 minutes, row 39's
+alone 6.4. By its processor time the run would take about 20 minutes on
+two cores of its own, which is over the aim of about 15 minutes. Leaving
+the large-build proofs of rows 39 and 102 to hand runs would save about 6
+minutes of processor time. We have not done that, because CI would then
+prove those rows in one build only. An earlier run of the same rows under
+a load of 16 to 30, with row 33 still waived, took 30 min 33 s and 43
+minutes of processor time.
 
 Planned tests
 -------------
