@@ -647,14 +647,20 @@ module tb_dmi_ecc;
     repeat ($urandom_range(1, 4)) @(negedge clk);
 
     // The checks that a waiting beat holds still are off for the edges that see the flips, two
-    // for the W channel because its poison is registered from the decode
-    $assertkill(0, dut.u_w_queue.out_stable_a);
+    // for the W channel because its poison is registered from the decode. Verilator applies
+    // $asserton to every assertion whatever its list says, so all three are turned back on at
+    // once. The queue's entries are flipped one edge after the output places to keep the queue's
+    // own check off for one edge only.
     $assertkill(0, dut.w_stable_a);
     $assertkill(0, dut.w_poison_stale_a);
     for (int line = 0; line < int'(W_DEPTH); line++) begin
       w_entry_t entry;
       w_entry_t expected;
       flip_t flips[$];
+      if (line == 2) begin
+        @(negedge clk);
+        $assertkill(0, dut.u_w_queue.out_stable_a);
+      end
       entry = entry_at(line);
       expected.addr = reqs[line].addr;
       expected.poison = reqs[line].poison;
@@ -673,7 +679,6 @@ module tb_dmi_ecc;
     end
     @(negedge clk);
     $asserton(0, dut.u_w_queue.out_stable_a);
-    @(negedge clk);
     $asserton(0, dut.w_stable_a);
     $asserton(0, dut.w_poison_stale_a);
 
