@@ -10,7 +10,7 @@ JOBS ?= $(shell nproc)
 TESTS :=
 KNOWN_FAILURES := dv/known_failures.txt
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test regress elab model clean
 
 all: lint test elab
 
@@ -47,9 +47,28 @@ synth-%: SYNTH_DIR = $(BUILD_DIR)/synth/$*
 # TESTS
 # Each dv area adds its test names to TESTS and a rule test-NAME that exits non-zero on failure.
 include $(sort $(wildcard dv/*/rules.mk))
+include dv/tiers.mk
 
-test:
-	python3 dv/run_tests.py --jobs $(JOBS) --known $(KNOWN_FAILURES) $(if $(filter command line,$(origin TESTS)),--subset) $(filter $(TESTS),$(TESTS_FIRST)) $(TESTS)
+# make test runs CI's tier, or the list given as TESTS on the command line.
+# make regress runs every test. The runner gets the whole list as well, so a
+# known failure outside the tier being run is not taken for a stale entry.
+# SAVE_TIMES names a file for the seconds of each test of the run, such as
+# dv/test_times.txt, with TIMES_NOTE saying which run it was.
+TESTS_LIST_FILE := $(BUILD_DIR)/tests-all.txt
+RUN_TESTS = $(file >$(TESTS_LIST_FILE),$(TESTS)) \
+	python3 dv/run_tests.py --jobs $(JOBS) --known $(KNOWN_FAILURES) --all $(TESTS_LIST_FILE) \
+	$(if $(filter command line,$(origin TESTS)),--subset) \
+	$(if $(SAVE_TIMES),--save-times $(SAVE_TIMES) --times-note "$(TIMES_NOTE)") $(filter $(1),$(TESTS_FIRST)) $(1)
+
+test: | $(BUILD_DIR)/.dir
+	$(call RUN_TESTS,$(if $(filter command line,$(origin TESTS)),$(TESTS),$(TESTS_CI)))
+
+regress: | $(BUILD_DIR)/.dir
+	$(call RUN_TESTS,$(TESTS))
+
+$(BUILD_DIR)/.dir:
+	mkdir -p $(BUILD_DIR)
+	touch $@
 
 # PROTOCOL MODELS, outside CI
 include $(wildcard model/rules.mk)

@@ -25,6 +25,13 @@ def read_known(path):
     return known
 
 
+def read_names(path):
+    if not os.path.exists(path):
+        raise SystemExit(f"{path}: the list of every test is missing")
+    with open(path) as handle:
+        return set(handle.read().split())
+
+
 def read_times(path):
     """Seconds per test name, from lines of a name and a number."""
     times = {}
@@ -44,9 +51,11 @@ def read_times(path):
     return times
 
 
-def write_times(path, times):
+def write_times(path, times, note=""):
     os.makedirs(os.path.dirname(path), exist_ok=True)
     with open(path, "w") as handle:
+        if note:
+            handle.write(f"# {note}\n")
         for name in sorted(times):
             handle.write(f"{name} {times[name]:.1f}\n")
 
@@ -73,6 +82,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--known", default="")
     parser.add_argument("--subset", action="store_true", help="a chosen list, so known failures outside it are not stale")
+    parser.add_argument("--all", default="", help="file naming every test, of which the tests run may be a tier")
+    parser.add_argument("--save-times", default="", help="write the seconds of this run's tests to this file")
+    parser.add_argument("--times-note", default="", help="the run that --save-times names in its first line")
     parser.add_argument("--times", default=os.path.join("dv", "test_times.txt"),
                         help="seconds of each test in a full run, to start the longest first")
     parser.add_argument("tests", nargs="*")
@@ -85,7 +97,9 @@ def main():
     # A test named twice runs once, at its first place
     args.tests = list(dict.fromkeys(args.tests))
     known = read_known(args.known)
-    unknown_names = [] if args.subset else [name for name in known if name not in args.tests]
+    every_test = read_names(args.all) if args.all else args.tests
+    unknown_names = [] if args.subset else [name for name in known if name not in every_test]
+    known_outside = [name for name in known if name in every_test and name not in args.tests]
 
     # Times of this machine's earlier runs take the place of the listed ones
     times = read_times(args.times)
@@ -108,6 +122,9 @@ def main():
             local_times[name] = seconds
             print(f"{state:6} {name:40} {seconds:7.1f} s  {log_path}", flush=True)
     write_times(LOCAL_TIMES, local_times)
+    if args.save_times:
+        run_times = {name: local_times[name] for name in order}
+        write_times(args.save_times, run_times, f"Written by dv/run_tests.py. {args.times_note}".strip())
 
     for name in failed:
         print(f"--- {name}: last lines of its log")
@@ -117,6 +134,8 @@ def main():
         print(f"known failure {name}: {known[name]}")
     for name in unknown_names:
         print(f"listed as a known failure but not a test: {name}")
+    if known_outside:
+        print(f"{len(known_outside)} known failures not in this run: {' '.join(known_outside)}")
     print(f"{len(known_failed)} known failures, listed in the known-issues list")
     print(f"{len(passed)} passed, {len(failed)} failed")
     wall = time.time() - run_start
