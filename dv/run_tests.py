@@ -52,7 +52,7 @@ def read_times(path):
 
 
 def write_times(path, times, note=""):
-    os.makedirs(os.path.dirname(path), exist_ok=True)
+    os.makedirs(os.path.dirname(path) or ".", exist_ok=True)
     with open(path, "w") as handle:
         if note:
             handle.write(f"# {note}\n")
@@ -124,7 +124,8 @@ def main():
     write_times(LOCAL_TIMES, local_times)
     if args.save_times:
         run_times = {name: local_times[name] for name in order}
-        write_times(args.save_times, run_times, f"Written by dv/run_tests.py. {args.times_note}".strip())
+        note = f" from {args.times_note}" if args.times_note else ""
+        write_times(args.save_times, run_times, f"Seconds of each test, written by dv/run_tests.py{note}")
 
     for name in failed:
         print(f"--- {name}: last lines of its log")
