@@ -25,27 +25,58 @@ of its reset can then fail a test, and a seed that fails does so again.
 Running the tests
 -----------------
 
-``make test`` runs every test listed in ``TESTS`` in parallel and prints one
-line per test. A single test runs as ``make test-NAME``. A test that fails and
-is listed in ``dv/known_failures.txt``, with its reason, is reported and does
-not fail ``make test``. Tests that run in both builds are written below as
+The tests are kept in two tiers. ``make regress`` runs every test listed in
+``TESTS``: every unit and top-level test, in both builds and with every seed.
+``make test``, which CI runs, takes the part of that list in ``TESTS_CI``, so
+that CI stays inside its time limit on a two-core machine. The top level of
+the large build simulates about 100 cycles a second and the small build about
+350, so the CI tier keeps fewer large-build cycles rather than fewer checks:
+
+- every unit test in both builds;
+- every directed top-level test in the small build;
+- in the large build, the tests that run in the large build only, the tests
+  of targets that the large build names or that are stated for both builds,
+  and reset under traffic;
+- in each build, one seed or more of every random mix (light, stall, harsh,
+  the three mixes with snoops and host memory traffic, the two flip mixes and
+  the hot bank), so that back-pressure, poisoned lines and errors run in both.
+
+``dv/tiers.mk`` holds the large-build tests kept in CI, each with its reason,
+and the small-build seeds left to ``make regress``. A new unit test, a new
+top-level test of the small build and a new large-only test join the CI tier
+by themselves, and the large-build copy of a top-level test joins it only when
+it is listed. A test that fails in ``make regress`` is a failure like one in
+``make test``: it is mended or listed in ``dv/known_failures.txt``, never moved
+out of a tier. We run ``make regress`` in the background after every change
+to the RTL, and before a release.
+
+Both targets run the tests in parallel (``JOBS``, one a core by default),
+print one line per test and end with the line ``N passed, N failed``. A
+single test runs as ``make test-NAME``, and ``make test TESTS="a b"`` runs a
+chosen list. A test that fails and is listed in ``dv/known_failures.txt``,
+with its reason, is reported and does not fail the run. A listed name that is
+no test at all fails the run, and a listed test outside the tier being run is
+only named. Tests that run in both builds are written below as
 ``NAME-{large,small}`` or ``NAME_{large,small}``, and the make name carries the
 build.
 
 The runner starts the longest tests first. It orders them by the seconds
 each test took when this checkout last ran it (``build/logs/times.txt``,
-written by the runner at the end of every run), or by ``dv/test_times.txt``
-where such a file is kept. A test with no time yet may be long, so it starts
-ahead of the timed ones, in the order of ``TESTS_FIRST`` and then ``TESTS``.
-``TESTS_FIRST`` puts the large tests with the eviction drain first, then the
-large-only tests, the large random tests, the other large tests and the small
-random tests. The run ends with its wall time. ``make -s print-top-tests``
-lists every top-level test of both builds.
+written by the runner at the end of every run), or else by
+``dv/test_times.txt``, which the runner wrote from a CI-tier run
+(``SAVE_TIMES`` and ``TIMES_NOTE`` write such a file). A test with no time
+yet may be long, so it starts ahead of the timed ones, in the order of
+``TESTS_FIRST`` and then ``TESTS``. ``TESTS_FIRST`` puts the large tests with
+the eviction drain first, then the large-only tests, the large random tests,
+the other large tests and the small random tests. The run ends with its wall
+time. ``make -s print-top-tests`` lists every top-level test of both builds,
+and ``make -s print-tiers`` counts the tests of each tier.
 
 =====================  =================================================
 Target                 What it runs
 =====================  =================================================
-``make test``          Unit and top-level tests, in CI
+``make test``          The CI tier of unit and top-level tests, in CI
+``make regress``       Every unit and top-level test, outside CI
 ``make model``         The protocol models, outside CI
 ``make mutants``       The mutant table, each row against its own test
 =====================  =================================================

@@ -72,9 +72,12 @@ def run_one(name):
     log_path = os.path.join(LOG_DIR, name + ".txt")
     start = time.time()
     with open(log_path, "w") as log:
-        result = subprocess.run(["make", "--no-print-directory", "test-" + name],
-                                stdout=log, stderr=subprocess.STDOUT)
-    return name, result.returncode, time.time() - start, log_path
+        process = subprocess.Popen(["make", "--no-print-directory", "test-" + name],
+                                   stdout=log, stderr=subprocess.STDOUT)
+        # The usage of the test's make holds that of every process it waited for
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    return name, process.returncode, time.time() - start, usage.ru_utime + usage.ru_stime, log_path
 
 
 def main():
@@ -108,8 +111,9 @@ def main():
     order = longest_first(args.tests, times)
 
     passed, failed, known_failed = [], [], []
+    cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, code, seconds, log_path in pool.map(run_one, order):
+        for name, code, seconds, cpu_seconds, log_path in pool.map(run_one, order):
             if code == 0:
                 state = "PASS"
                 passed.append(name)
@@ -120,7 +124,8 @@ def main():
                 state = "FAIL"
                 failed.append(name)
             local_times[name] = seconds
-            print(f"{state:6} {name:40} {seconds:7.1f} s  {log_path}", flush=True)
+            cpu_total += cpu_seconds
+            print(f"{state:6} {name:40} {seconds:7.1f} s {cpu_seconds:7.1f} s CPU  {log_path}", flush=True)
     write_times(LOCAL_TIMES, local_times)
     if args.save_times:
         run_times = {name: local_times[name] for name in order}
@@ -140,7 +145,8 @@ def main():
     print(f"{len(known_failed)} known failures, listed in the known-issues list")
     print(f"{len(passed)} passed, {len(failed)} failed")
     wall = time.time() - run_start
-    print(f"wall time {wall:.0f} s ({wall / 60:.1f} min) for {len(order)} tests on {args.jobs} jobs")
+    print(f"wall time {wall:.0f} s ({wall / 60:.1f} min) for {len(order)} tests on {args.jobs} jobs, "
+          f"CPU time {cpu_total:.0f} s ({cpu_total / 60:.1f} min)")
     return 1 if failed or unknown_names else 0
 
 
