@@ -9,7 +9,6 @@ import sys
 import time
 
 LOG_DIR = os.path.join("build", "logs")
-LOCAL_TIMES = os.path.join(LOG_DIR, "times.txt")
 
 
 def read_known(path):
@@ -67,9 +66,9 @@ def longest_first(tests, times):
     return untimed + timed
 
 
-def run_one(name):
-    os.makedirs(LOG_DIR, exist_ok=True)
-    log_path = os.path.join(LOG_DIR, name + ".txt")
+def run_one(name, log_dir):
+    os.makedirs(log_dir, exist_ok=True)
+    log_path = os.path.join(log_dir, name + ".txt")
     start = time.time()
     with open(log_path, "w") as log:
         process = subprocess.Popen(["make", "--no-print-directory", "test-" + name],
@@ -85,6 +84,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--known", default="")
     parser.add_argument("--subset", action="store_true", help="a chosen list, so known failures outside it are not stale")
+    parser.add_argument("--logs", default=LOG_DIR, help="folder of the test logs and of this checkout's times")
     parser.add_argument("--all", default="", help="file naming every test, of which the tests run may be a tier")
     parser.add_argument("--save-times", default="", help="write the seconds of this run's tests to this file")
     parser.add_argument("--times-note", default="", help="the run that --save-times names in its first line")
@@ -106,14 +106,15 @@ def main():
 
     # Times of this machine's earlier runs take the place of the listed ones
     times = read_times(args.times)
-    local_times = read_times(LOCAL_TIMES)
+    local_times_path = os.path.join(args.logs, "times.txt")
+    local_times = read_times(local_times_path)
     times.update(local_times)
     order = longest_first(args.tests, times)
 
     passed, failed, known_failed = [], [], []
     cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, code, seconds, cpu_seconds, log_path in pool.map(run_one, order):
+        for name, code, seconds, cpu_seconds, log_path in pool.map(run_one, order, [args.logs] * len(order)):
             if code == 0:
                 state = "PASS"
                 passed.append(name)
@@ -126,7 +127,7 @@ def main():
             local_times[name] = seconds
             cpu_total += cpu_seconds
             print(f"{state:6} {name:40} {seconds:7.1f} s {cpu_seconds:7.1f} s CPU  {log_path}", flush=True)
-    write_times(LOCAL_TIMES, local_times)
+    write_times(local_times_path, local_times)
     if args.save_times:
         run_times = {name: local_times[name] for name in order}
         note = f" from {args.times_note}" if args.times_note else ""
@@ -134,7 +135,7 @@ def main():
 
     for name in failed:
         print(f"--- {name}: last lines of its log")
-        with open(os.path.join(LOG_DIR, name + ".txt")) as log:
+        with open(os.path.join(args.logs, name + ".txt")) as log:
             print("".join(log.readlines()[-25:]))
     for name in known_failed:
         print(f"known failure {name}: {known[name]}")
