@@ -55,7 +55,7 @@ include dv/tiers.mk
 # SAVE_TIMES names a file for the seconds of each test of the run, such as
 # dv/test_times.txt, with TIMES_NOTE saying which run it was.
 TESTS_LIST_FILE := $(BUILD_DIR)/tests-all.txt
-RUN_TESTS = $(file >$(TESTS_LIST_FILE),$(TESTS)) \
+RUN_TESTS = $(TIER_CHECK)$(file >$(TESTS_LIST_FILE),$(TESTS)) \
 	python3 dv/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs --known $(KNOWN_FAILURES) --all $(TESTS_LIST_FILE) \
 	$(if $(filter command line,$(origin TESTS)),--subset) \
 	$(if $(SAVE_TIMES),--save-times $(SAVE_TIMES) --times-note "$(TIMES_NOTE)") $(filter $(1),$(TESTS_FIRST)) $(1)
