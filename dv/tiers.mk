@@ -19,22 +19,24 @@ TOP_CI_LARGE += admission_device_misses_other_port:1
 TOP_CI_LARGE += admission_device_misses_same_port:1
 TOP_CI_LARGE += devmem_one_bank_backlog:1
 # One seed of each random mix, for four ports, eight banks and 16 ways under
-# random traffic. Seeds that end with the eviction drain run in the small build.
+# random traffic. The stalled mix with snoops and host memory traffic stands for
+# the three such mixes, and the large-only seed of the stalled flip mix for the
+# flip mixes. Seeds that end with the eviction drain run in the small build.
 TOP_CI_LARGE += random_light:12
 TOP_CI_LARGE += random_stall:21
 TOP_CI_LARGE += random_harsh:3
-TOP_CI_LARGE += random_light_mixed:32
 TOP_CI_LARGE += random_stall_mixed:41
-TOP_CI_LARGE += random_harsh_mixed:5
-TOP_CI_LARGE += random_harsh_flips:33
 TOP_CI_LARGE += random_hot_bank:51
 # Reset under traffic on four ports and eight banks
 TOP_CI_LARGE += reset_mid_traffic:5
 
 # TOP LEVEL, SMALL BUILD
 # Entries of TOP_TESTS whose small-build copy runs in make regress only. Each is
-# a further seed of a random mix that keeps a seed in CI in both builds.
-TOP_REGRESS_SMALL :=
+# a further seed of a random mix whose seed with the eviction drain stays in CI.
+# Seed 20 of the light and stalled mixes stays, for its WRAP burst that visits
+# one line twice in the small build.
+TOP_REGRESS_SMALL := random_light:12 random_stall:22 random_harsh:3 random_light_mixed:32 \
+  random_stall_mixed:42 random_harsh_mixed:7
 
 # TIERS
 top_entry_name = $(call top_test_name,$(word 1,$(subst :, ,$(1))),$(word 2,$(subst :, ,$(1))),$(2))
