@@ -52,11 +52,13 @@ def read_times(path):
 
 def write_times(path, times, note=""):
     os.makedirs(os.path.dirname(path) or ".", exist_ok=True)
-    with open(path, "w") as handle:
+    with open(path + ".new", "w") as handle:
         if note:
             handle.write(f"# {note}\n")
         for name in sorted(times):
             handle.write(f"{name} {times[name]:.1f}\n")
+    # Written after every test, so a run that is stopped keeps the times it has
+    os.replace(path + ".new", path)
 
 
 def longest_first(tests, times):
@@ -114,7 +116,10 @@ def main():
     passed, failed, known_failed = [], [], []
     cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, code, seconds, cpu_seconds, log_path in pool.map(run_one, order, [args.logs] * len(order)):
+        # The pool starts the tests in order, and each is reported as it ends
+        runs = [pool.submit(run_one, name, args.logs) for name in order]
+        for run in concurrent.futures.as_completed(runs):
+            name, code, seconds, cpu_seconds, log_path = run.result()
             if code == 0:
                 state = "PASS"
                 passed.append(name)
@@ -124,10 +129,11 @@ def main():
             else:
                 state = "FAIL"
                 failed.append(name)
-            local_times[name] = seconds
+            # CPU seconds order the next run, because a loaded machine stretches wall time
+            local_times[name] = cpu_seconds
             cpu_total += cpu_seconds
             print(f"{state:6} {name:40} {seconds:7.1f} s {cpu_seconds:7.1f} s CPU  {log_path}", flush=True)
-    write_times(local_times_path, local_times)
+            write_times(local_times_path, local_times)
     if args.save_times:
         run_times = {name: local_times[name] for name in order}
         note = f" from {args.times_note}" if args.times_note else ""
