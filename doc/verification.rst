@@ -29,17 +29,22 @@ The tests are kept in two tiers. ``make regress`` runs every test listed in
 ``TESTS``: every unit and top-level test, in both builds and with every seed.
 ``make test``, which CI runs, takes the part of that list in ``TESTS_CI``, so
 that CI stays inside its time limit on a two-core machine. The top level of
-the large build simulates about 100 cycles a second and the small build about
-350, so the CI tier keeps fewer large-build cycles rather than fewer checks:
+the large build simulates about 100 cycles per second of CPU time and the
+small build about 350, so the CI tier keeps fewer large-build cycles rather than fewer checks:
 
 - every unit test in both builds;
 - every directed top-level test in the small build;
 - in the large build, the tests that run in the large build only, the tests
   of targets that the large build names or that are stated for both builds,
   and reset under traffic;
-- in each build, one seed or more of every random mix (light, stall, harsh,
-  the three mixes with snoops and host memory traffic, the two flip mixes and
-  the hot bank), so that back-pressure, poisoned lines and errors run in both.
+- in the small build, a seed of every random mix, with the seeds that end
+  with the eviction drain;
+- in the large build, a seed of the light, stalled, harsh and hot-bank mixes,
+  of the stalled mix with snoops and host memory traffic, and of the stalled
+  flip mix.
+
+Back-pressure, poisoned lines and reset under traffic therefore run in both
+builds in CI.
 
 ``dv/tiers.mk`` holds the large-build tests kept in CI, each with its reason,
 and the small-build seeds left to ``make regress``. A new unit test, a new
@@ -51,7 +56,8 @@ out of a tier. We run ``make regress`` in the background after every change
 to the RTL, and before a release.
 
 Both targets run the tests in parallel (``JOBS``, one a core by default),
-print one line per test and end with the line ``N passed, N failed``. A
+print one line per test with its wall and CPU seconds, and end with the line
+``N passed, N failed`` and the run's wall and CPU time. A
 single test runs as ``make test-NAME``, and ``make test TESTS="a b"`` runs a
 chosen list. A test that fails and is listed in ``dv/known_failures.txt``,
 with its reason, is reported and does not fail the run. A listed name that is
@@ -60,11 +66,12 @@ only named. Tests that run in both builds are written below as
 ``NAME-{large,small}`` or ``NAME_{large,small}``, and the make name carries the
 build.
 
-The runner starts the longest tests first. It orders them by the seconds
+The runner starts the longest tests first. It orders them by the CPU seconds
 each test took when this checkout last ran it (``build/logs/times.txt``,
-written by the runner at the end of every run), or else by
-``dv/test_times.txt``, which the runner wrote from a CI-tier run
-(``SAVE_TIMES`` and ``TIMES_NOTE`` write such a file). A test with no time
+written by the runner after every test), or else by ``dv/test_times.txt``,
+which the runner wrote from a run of the CI tier (``SAVE_TIMES`` and
+``TIMES_NOTE`` write such a file). CPU seconds are used because a loaded
+machine stretches the wall time of a test several times over. A test with no time
 yet may be long, so it starts ahead of the timed ones, in the order of
 ``TESTS_FIRST`` and then ``TESTS``. ``TESTS_FIRST`` puts the large tests with
 the eviction drain first, then the large-only tests, the large random tests,
