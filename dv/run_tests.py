@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import subprocess
 import sys
 import time
@@ -81,6 +82,24 @@ def run_one(name, log_dir):
     return name, process.returncode, time.time() - start, usage.ru_utime + usage.ru_stime, log_path
 
 
+def collect(args):
+    result_line = re.compile(r"^(PASS|KNOWN|FAIL) +(\S+) +[\d.]+ s +([\d.]+) s CPU ")
+    times = {}
+    for path in args.tests:
+        with open(path) as handle:
+            for line in handle:
+                match = result_line.match(line)
+                if match:
+                    times.setdefault(match.group(2), float(match.group(3)))
+    if not times or not args.save_times:
+        print("no test results found, or no --save-times file")
+        return 1
+    note = f" from {args.times_note}" if args.times_note else ""
+    write_times(args.save_times, times, f"CPU seconds of each test, written by dv/run_tests.py{note}")
+    print(f"{len(times)} tests written to {args.save_times}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
@@ -92,8 +111,13 @@ def main():
     parser.add_argument("--times-note", default="", help="the run that --save-times names in its first line")
     parser.add_argument("--times", default=os.path.join("dv", "test_times.txt"),
                         help="seconds of each test in a full run, to start the longest first")
+    parser.add_argument("--collect", action="store_true",
+                        help="run nothing, and write --save-times from the CPU seconds in the given outputs of earlier runs")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
+
+    if args.collect:
+        return collect(args)
 
     if not args.tests:
         print("no tests are listed")
@@ -137,7 +161,7 @@ def main():
     if args.save_times:
         run_times = {name: local_times[name] for name in order}
         note = f" from {args.times_note}" if args.times_note else ""
-        write_times(args.save_times, run_times, f"Seconds of each test, written by dv/run_tests.py{note}")
+        write_times(args.save_times, run_times, f"CPU seconds of each test, written by dv/run_tests.py{note}")
 
     for name in failed:
         print(f"--- {name}: last lines of its log")
