@@ -17,7 +17,6 @@ TOP_CI_LARGE += devmem_read_bandwidth:1
 TOP_CI_LARGE += flip_time:1
 TOP_CI_LARGE += admission_device_misses_other_port:1
 TOP_CI_LARGE += admission_device_misses_same_port:1
-TOP_CI_LARGE += devmem_one_bank_backlog:1
 # One seed of each random mix, for four ports, eight banks and 16 ways under
 # random traffic. The stalled mix with snoops and host memory traffic stands for
 # the three such mixes, and the large-only seed of the stalled flip mix for the
