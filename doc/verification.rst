@@ -37,8 +37,7 @@ small build about 350, so the CI tier keeps fewer large-build cycles rather than
 - in the large build, the tests that run in the large build only, the tests
   of targets that the large build names or that are stated for both builds,
   and reset under traffic;
-- in the small build, a seed of every random mix, with the seeds that end
-  with the eviction drain;
+- in the small build, a seed of every random mix;
 - in the large build, a seed of the light, stalled, harsh and hot-bank mixes,
   of the stalled mix with snoops and host memory traffic, and of the stalled
   flip mix.

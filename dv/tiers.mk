@@ -31,11 +31,11 @@ TOP_CI_LARGE += reset_mid_traffic:5
 
 # TOP LEVEL, SMALL BUILD
 # Entries of TOP_TESTS whose small-build copy runs in make regress only. Each is
-# a further seed of a random mix whose seed with the eviction drain stays in CI.
-# Seed 20 of the light and stalled mixes stays, for its WRAP burst that visits
-# one line twice in the small build.
-TOP_REGRESS_SMALL := random_light:12 random_stall:22 random_harsh:3 random_light_mixed:32 \
-  random_stall_mixed:42 random_harsh_mixed:7
+# a further seed of a random mix that keeps another seed in CI. The light and
+# stalled mixes keep seed 20, whose WRAP burst visits one line twice in the small
+# build, and the other mixes keep their seed with the eviction drain.
+TOP_REGRESS_SMALL := random_light:11 random_light:12 random_stall:21 random_stall:22 random_harsh:3 \
+  random_light_mixed:32 random_stall_mixed:42 random_harsh_mixed:7
 
 # TIERS
 top_entry_name = $(call top_test_name,$(word 1,$(subst :, ,$(1))),$(word 2,$(subst :, ,$(1))),$(2))
