@@ -67,9 +67,10 @@ build.
 
 The runner starts the longest tests first. It orders them by the CPU seconds
 each test took when this checkout last ran it (``build/logs/times.txt``,
-written by the runner after every test), or else by ``dv/test_times.txt``,
-which the runner wrote from a run of the CI tier (``SAVE_TIMES`` and
-``TIMES_NOTE`` write such a file). CPU seconds are used because a loaded
+written by the runner after every test), or else by ``dv/test_times.txt``
+where one is kept (``SAVE_TIMES`` and ``TIMES_NOTE`` have the runner write
+such a file). No such file is kept yet, because only part of the CI tier has
+been timed on one machine, and untimed tests would then start first. CPU seconds are used because a loaded
 machine stretches the wall time of a test several times over. A test with no time
 yet may be long, so it starts ahead of the timed ones, in the order of
 ``TESTS_FIRST`` and then ``TESTS``. ``TESTS_FIRST`` puts the large tests with
