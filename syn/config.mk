@@ -26,3 +26,8 @@ SDC_FILE := syn/hdc_top.sdc
 # Top-level units, each kept as a module so that its area and paths are told apart
 SYNTH_KEEP_MODULES := hdc_rst_sync hdc_regs hdc_ingress hdc_xbar hdc_bank hdc_link \
 	hdc_victim_buf hdc_bias hdc_dmi hdc_hostmem hdc_snoop hdc_maint hdc_err_log
+
+# Parameters of a unit synthesized alone, by build. A unit without a CFG
+# parameter takes its own with UNIT_PARAMS_<build>=NAME=VALUE on the command line.
+UNIT_PARAMS_large ?= CFG=hdc_cfg_pkg::CFG_LARGE
+UNIT_PARAMS_small ?= CFG=hdc_cfg_pkg::CFG_SMALL
