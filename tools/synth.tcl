@@ -6,6 +6,14 @@ proc setting {name} {
   return [string trim $::env($name)]
 }
 
+# A setting that may be empty, such as the kept units of a unit run
+proc optional_setting {name} {
+  if {![info exists ::env($name)]} {
+    error "synthesis setting $name is not set"
+  }
+  return [string trim $::env($name)]
+}
+
 # FILE LISTS
 # The lists of rtl/ hold files, nested lists, include folders and top
 # parameters, one a line.
@@ -62,13 +70,18 @@ set files {}
 set incdirs {}
 set params {}
 read_file_list [setting SYNTH_FILELIST] files incdirs params
+foreach param [optional_setting SYNTH_PARAMS] { lappend params $param }
 set options [list -top $top]
 foreach folder $incdirs { lappend options -include $folder }
 foreach param $params { lappend options -parameter $param }
 read_rtl {*}$options {*}$files
 
-# One kept module per unit, so that area and paths can be told by unit
-set_keep_hierarchy {*}[setting SYNTH_UNITS]
+# One kept module per unit, so that area and paths can be told by unit. A
+# unit run keeps none and tells its paths by the first instance name.
+set units [optional_setting SYNTH_UNITS]
+if {[llength $units] > 0} {
+  set_keep_hierarchy {*}$units
+}
 set_design_rules -same_polarity -keep_macros
 
 # Buffer trees are built here rather than left to placement, so that the
@@ -87,8 +100,14 @@ report_checks -path_count [setting SYNTH_PATH_COUNT] -format end -digits 1 > [fi
 
 # The worst endpoints of each unit, with their full paths
 proc unit_of {pin} {
+  global units
   set slash [string first "/" $pin]
   if {$slash < 0} { return "top" }
+  if {[llength $units] == 0} {
+    set dot [string first "." $pin]
+    if {$dot < 0 || $dot > $slash} { return "top" }
+    return [string range $pin 0 [expr {$dot - 1}]]
+  }
   return [string range $pin 0 [expr {$slash - 1}]]
 }
 set channel [open [file join $raw endpoints.txt] r]
@@ -111,7 +130,7 @@ foreach line $endpoint_lines {
   if {$taken($unit) >= [setting SYNTH_UNIT_PATHS]} { continue }
   incr taken($unit)
   set pattern [string map {[ \\[ ] \\] * \\* ? \\?} $pin]
-  if {$unit eq "top"} {
+  if {[string first "/" $pin] < 0} {
     lappend port_patterns $pattern
   } else {
     lappend pin_patterns $pattern

@@ -137,6 +137,15 @@ def unit_of(pin):
     return pin.split("/", 1)[0] if "/" in pin else "top"
 
 
+# A unit run keeps no module, so its paths are told by the first instance name
+# of the flattened pin, and its own registers and ports count as the top.
+def instance_of(pin):
+    if "/" not in pin:
+        return "top"
+    cell = pin.split("/", 1)[0]
+    return cell.split(".", 1)[0] if "." in cell else "top"
+
+
 def parse_endpoints(path):
     endpoints = []
     for number, line in enumerate(read_lines(path), 1):
@@ -334,10 +343,19 @@ def build_report(args):
     paths = parse_paths(raw / "unit_paths.txt")
     usage = parse_cell_usage(raw / "cell_usage.txt")
     memories = parse_memories(raw / "memories.txt")
-    instances = parse_top_instances(folder / "netlist.v", args.top, usage)
+    wanted = args.units.split()
+    flat = not wanted
+    if flat:
+        instances = {}
+        group_of = instance_of
+    else:
+        instances = parse_top_instances(folder / "netlist.v", args.top, usage)
+        group_of = unit_of
 
     if abs(worst - results["worst_slack"]) > 0.15:
         raise ReportError("worst slack differs between report_results and report_worst_slack")
+    if flat and list(usage) == [args.top]:
+        usage["<design>"] = usage[args.top]
     if "<design>" not in usage or args.top not in usage:
         raise ReportError("cell usage lacks the design totals or the top module")
     design = usage["<design>"]
@@ -345,23 +363,25 @@ def build_report(args):
         raise ReportError("cell counts of the log, the results and the cell usage differ")
 
     units = sorted(instances)
-    wanted = args.units.split()
     present_modules = {re.sub(r"__[0-9a-f]{8}$", "", module) for module in instances.values()}
     absent = [module for module in wanted if module not in present_modules]
 
     by_unit = defaultdict(list)
     for endpoint in endpoints:
-        by_unit[unit_of(endpoint["pin"])].append(endpoint)
+        by_unit[group_of(endpoint["pin"])].append(endpoint)
     for unit in by_unit:
-        if unit != "top" and unit not in instances:
+        if not flat and unit != "top" and unit not in instances:
             raise ReportError(f"endpoint unit {unit} is no instance of the top")
     paths_by_unit = defaultdict(list)
     for item in paths:
-        paths_by_unit[unit_of(item["pin"])].append(item)
+        paths_by_unit[group_of(item["pin"])].append(item)
 
     lines = []
     add = lines.append
-    add(f"# Synthesis of the {args.build} build")
+    if flat:
+        add(f"# Synthesis of {args.top} alone, {args.build} build")
+    else:
+        add(f"# Synthesis of the {args.build} build")
     add("")
     add(f"Measured by `{args.target}` with {record['tool'].get('name', 'the synthesis tool')} "
         f"{record['tool'].get('version', '')}. Every figure is the tool's estimate before layout. "
@@ -410,11 +430,27 @@ def build_report(args):
         add(f"Units with no cells left (outputs unread or empty): {', '.join(absent)}.")
     add("")
 
+    if flat:
+        add("## Instances")
+        add("")
+        add("| Instance | Worst slack (ps) | Endpoints listed | Failing endpoints |")
+        add("|---|---:|---:|---:|")
+        for unit in sorted(by_unit, key=lambda u: min(e["slack"] for e in by_unit[u])):
+            listed = by_unit[unit]
+            add(f"| {unit} | {min(e['slack'] for e in listed):.1f} | {len(listed)} | "
+                f"{sum(1 for e in listed if e['slack'] < 0)} |")
+        add("")
+        add("The unit is flattened. Its own registers and ports are listed as top.")
+        add("")
+
+    path_rows = unit_rows
+    if flat:
+        path_rows = sorted(paths_by_unit, key=lambda u: min(p["slack"] for p in paths_by_unit[u]))
     add("## Worst paths by unit")
     add("")
     add("| Unit | Slack (ps) | Levels | Startpoint | Endpoint |")
     add("|---|---:|---:|---|---|")
-    for unit in unit_rows:
+    for unit in path_rows:
         for item in sorted(paths_by_unit.get(unit, []), key=lambda p: p["slack"]):
             add(f"| {unit} | {item['slack']:.1f} | {item['levels']} | `{item['start']}` "
                 f"| `{item['pin']}` |")
