@@ -416,7 +416,7 @@ def build_report(args):
         macro_count = sum(count for name, (count, _) in figures["types"].items()
                           if name.startswith(MACRO_PREFIXES))
         cells = figures["cells"] - macro_count
-        listed = by_unit.get(unit, [])
+        listed = endpoints if flat else by_unit.get(unit, [])
         worst_unit = f"{min(e['slack'] for e in listed):.1f}" if listed else "not listed"
         failing_unit = sum(1 for e in listed if e["slack"] < 0)
         add(f"| {unit} | {module} | {cells} | {figures['area']:.1f} | "
@@ -440,7 +440,8 @@ def build_report(args):
             add(f"| {unit} | {min(e['slack'] for e in listed):.1f} | {len(listed)} | "
                 f"{sum(1 for e in listed if e['slack'] < 0)} |")
         add("")
-        add("The unit is flattened. Its own registers and ports are listed as top.")
+        add("The unit is flattened. Its own registers and ports are listed as top here, and the "
+            "table above counts every endpoint of the unit.")
         add("")
 
     path_rows = unit_rows
