@@ -92,6 +92,8 @@ module hdc_ingress_b_equiv
       assert (u_gold.u_arb.priority_q == u_mutant.u_arb.priority_q);
       assert (u_gold.u_order.head_q == u_mutant.u_order.head_q);
       assert (u_gold.u_order.member_q == u_mutant.u_order.member_q);
+      assert (u_gold.u_order.late_q == u_mutant.u_order.late_q);
+      assert (!u_gold.u_order.late_q || (u_gold.u_order.late_entry_q == u_mutant.u_order.late_entry_q));
       assert (u_gold.done_q == u_mutant.done_q);
       assert (u_gold.push_q == u_mutant.push_q);
       assert (u_gold.push_id_q == u_mutant.push_id_q);

@@ -103,6 +103,8 @@ module tb_ingress
     output logic rob_refill_o,       // push to an ID in the cycle its last line is picked
     output logic rob_second_fill_o,  // fill of the line behind the picked head of its ID
     output logic rob_two_pops_o,     // a pick and a bypassed line leave their lists together
+    output logic rob_late_bypass_o,  // refill beside a bypassed line leaving its list
+    output logic rob_late_full_o,    // refill with every slot taken
 
     // B channel order list of port 0
     output logic b_refill_o,   // push to an ID in the cycle its last burst takes B
@@ -279,10 +281,28 @@ module tb_ingress
   assign rob_fill_slot = gen_port[0].u_ingress.u_rob.fill_slot_i;
 
   assign rob_full_o = !gen_port[0].u_ingress.u_rob.slot_free_o;
-  assign rob_refill_o = gen_port[0].u_ingress.u_rob.u_order.push_i && rob_pick
-      && gen_port[0].u_ingress.u_rob.u_order.push_live
-      && gen_port[0].u_ingress.u_rob.u_order.pop_ids_i[gen_port[0].u_ingress.u_rob.u_order.push_id_i]
-      && gen_port[0].u_ingress.u_rob.u_order.head_q[gen_port[0].u_ingress.u_rob.u_order.push_tail];
+  // The ID's tail is the picked head, so the pick empties the list as the push joins it
+  logic [ROB_SLOT_W-1:0] rob_pick_slot;
+  logic rob_push;
+  logic [ROB_SLOT_W-1:0] rob_push_slot;
+  logic [AXI_ID_W-1:0] rob_push_id;
+
+  assign rob_pick_slot = gen_port[0].u_ingress.u_rob.pick_slot;
+  assign rob_push = gen_port[0].u_ingress.u_rob.u_order.push_i;
+  assign rob_push_slot = gen_port[0].u_ingress.u_rob.u_order.push_entry_i;
+  assign rob_push_id = gen_port[0].u_ingress.u_rob.u_order.push_id_i;
+  assign rob_refill_o = rob_push && rob_pick
+      && (gen_port[0].u_ingress.u_rob.u_order.entry_id_q[rob_pick_slot] == rob_push_id)
+      && (gen_port[0].u_ingress.u_rob.u_order.tail_q[rob_push_id] == rob_pick_slot);
+  assign rob_late_bypass_o = rob_refill_o && gen_port[0].u_ingress.u_rob.bypass_q;
+  assign rob_late_full_o = rob_refill_o && rob_full_o;
+
+  // A line pushed as its list empties is no head in the next cycle and is head
+  // in the one after
+  `HDC_ASSERT(rob_refill_late_a,
+              rob_refill_o |=> !gen_port[0].u_ingress.u_rob.head[$past(rob_push_slot)]
+              ##1 gen_port[0].u_ingress.u_rob.head[$past(rob_push_slot, 2)])
+
   assign rob_second_fill_o = rob_fill && rob_pick && gen_port[0].u_ingress.u_rob.second[rob_fill_slot]
       && gen_port[0].u_ingress.u_rob.id_grant[gen_port[0].u_ingress.u_rob.entry_id[rob_fill_slot]];
   assign rob_two_pops_o = rob_pick && gen_port[0].u_ingress.u_rob.bypass_q;
@@ -297,6 +317,9 @@ module tb_ingress
       && gen_port[0].u_ingress.u_b.u_order.member_q[b_push_tail]
       && (gen_port[0].u_ingress.u_b.u_order.entry_id_q[b_push_tail] == gen_port[0].u_ingress.u_b.u_order.push_id_i)
       && (gen_port[0].u_ingress.u_b.u_order.pop_entry_i == b_push_tail);
+  `HDC_ASSERT(b_refill_late_a,
+              b_refill_o |=> !gen_port[0].u_ingress.u_b.head[$past(gen_port[0].u_ingress.u_b.u_order.push_entry_i)]
+              ##1 gen_port[0].u_ingress.u_b.head[$past(gen_port[0].u_ingress.u_b.u_order.push_entry_i, 2)])
   assign b_promote_o = b_pop && (gen_port[0].u_ingress.u_b.u_order.successor != '0);
 
 endmodule

@@ -1242,25 +1242,35 @@ int test_rob_order(Bench& bench) {
     bank->knobs.req_stall = 0;
   }
 
+  // The last phase sends half of its reads on ID 0 and delays many lines
+  // long, so ID 0 fills the buffer behind a late head while the other IDs
+  // hold about one line each and leave a line a cycle. An ID then often takes
+  // a line in the cycle its only line is picked, with the buffer full.
   struct Phase {
     double r_stall, addr_idle;
     unsigned ids, reads, max_delay;
+    double first_id, long_delay;
   };
-  const Phase phases[] = {{0.9, 0.0, kIds, 300, 40}, {0.0, 0.0, kIds, 400, 40}, {0.0, 0.0, 2, 400, 40},
-                          {0.5, 0.0, 3, 300, 40},    {0.3, 0.5, 4, 800, 8},     {0.6, 0.3, 2, 800, 8},
-                          {0.0, 0.6, 8, 800, 12}};
+  const Phase phases[] = {
+      {0.9, 0.0, kIds, 300, 40, 0.0, 0.02}, {0.0, 0.0, kIds, 400, 40, 0.0, 0.02}, {0.0, 0.0, 2, 400, 40, 0.0, 0.02},
+      {0.5, 0.0, 3, 300, 40, 0.0, 0.02},    {0.3, 0.5, 4, 800, 8, 0.0, 0.02},     {0.6, 0.3, 2, 800, 8, 0.0, 0.02},
+      {0.0, 0.6, 8, 800, 12, 0.0, 0.02},    {0.3, 0.0, kIds, 4000, 8, 0.5, 0.1}};
 
-  uint64_t full = 0, refill = 0, second_fill = 0, two_pops = 0;
+  uint64_t full = 0, refill = 0, second_fill = 0, two_pops = 0, late_bypass = 0, late_full = 0;
   size_t most_outstanding = 0;
   std::vector<AxiTxnPtr> reads;
   for (const Phase& phase : phases) {
     if (bench.chk.stop()) break;
     bench.masters[0]->knobs.r_stall = phase.r_stall;
     bench.masters[0]->knobs.addr_idle = phase.addr_idle;
-    for (auto& bank : bench.banks) bank->knobs.max_delay = phase.max_delay;
+    for (auto& bank : bench.banks) {
+      bank->knobs.max_delay = phase.max_delay;
+      bank->knobs.long_delay = phase.long_delay;
+    }
     for (unsigned i = 0; i < phase.reads; i++) {
       uint64_t line = bench.rng.below(kRegionBytes / kLineBytes);
-      reads.push_back(line_read(0, unsigned(bench.rng.below(phase.ids)), line));
+      unsigned id = bench.rng.chance(phase.first_id) ? 0 : unsigned(bench.rng.below(phase.ids));
+      reads.push_back(line_read(0, id, line));
       bench.masters[0]->push(reads.back());
     }
     uint64_t end = bench.chk.cycle + 200000;
@@ -1270,6 +1280,8 @@ int test_rob_order(Bench& bench) {
       refill += bench.top->rob_refill_o;
       second_fill += bench.top->rob_second_fill_o;
       two_pops += bench.top->rob_two_pops_o;
+      late_bypass += bench.top->rob_late_bypass_o;
+      late_full += bench.top->rob_late_full_o;
       most_outstanding = std::max(most_outstanding, bench.masters[0]->reads_in_flight());
     }
     bench.run_until_idle(1000);
@@ -1278,14 +1290,18 @@ int test_rob_order(Bench& bench) {
   unsigned done = 0;
   for (auto& txn : reads) done += txn->done;
   printf("%zu reads, %u done, at most %zu outstanding; cycles with the buffer full %llu, refilled IDs %llu, "
-         "fills of the next line of the picked ID %llu, picks beside a bypassed line %llu\n",
+         "fills of the next line of the picked ID %llu, picks beside a bypassed line %llu, refills beside a "
+         "bypassed line %llu, refills with the buffer full %llu\n",
          reads.size(), done, most_outstanding, (unsigned long long)full, (unsigned long long)refill,
-         (unsigned long long)second_fill, (unsigned long long)two_pops);
+         (unsigned long long)second_fill, (unsigned long long)two_pops, (unsigned long long)late_bypass,
+         (unsigned long long)late_full);
   bench.chk.check(done == reads.size(), "%u of %zu reads completed", done, reads.size());
   bench.chk.check(full > 0, "the reorder buffer never filled");
   bench.chk.check(refill > 0, "no ID took a line in the cycle its last line was picked");
   bench.chk.check(second_fill > 0, "no line was filled in the cycle the line ahead of it was picked");
   bench.chk.check(two_pops > 0, "no pick happened beside a bypassed line leaving its list");
+  bench.chk.check(late_bypass > 0, "no ID took a line as its last line was picked beside a bypassed line");
+  bench.chk.check(late_full > 0, "no ID took a line as its last line was picked with the buffer full");
   bench.check_image();
   return finish(bench, "ingress_rob_order");
 }

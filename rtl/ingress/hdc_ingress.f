@@ -1,6 +1,5 @@
 rtl/ingress/hdc_ingress_pkg.sv
 rtl/ingress/hdc_order_list.sv
-rtl/ingress/hdc_rob_order.sv
 rtl/ingress/hdc_ingress_arb.sv
 rtl/ingress/hdc_ingress_ar.sv
 rtl/ingress/hdc_ingress_aw.sv

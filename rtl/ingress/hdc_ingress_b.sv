@@ -41,6 +41,11 @@ module hdc_ingress_b
   logic    [COUNT_W-1:0] open_q                                        [BURSTS];
   logic    [ BURSTS-1:0] done;
   logic    [ BURSTS-1:0] head;
+  // verilator lint_off UNUSEDSIGNAL
+  // The look-ahead outputs of the order list serve the reorder buffer only
+  logic    [ BURSTS-1:0] stay_head;
+  logic    [ BURSTS-1:0] second;
+  // verilator lint_on UNUSEDSIGNAL
   axi_id_t               entry_id                                      [BURSTS];
   logic    [ BURSTS-1:0] ready;
   logic    [ BURSTS-1:0] grant;
@@ -117,8 +122,9 @@ module hdc_ingress_b
   end
 
   hdc_order_list #(
-      .ENTRIES(BURSTS),
-      .IDS    (1 << AXI_ID_W)
+      .ENTRIES  (BURSTS),
+      .IDS      (1 << AXI_ID_W),
+      .POP_BY_ID(1'b0)
   ) u_order (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -126,11 +132,13 @@ module hdc_ingress_b
       .push_id_i      (push_id_q),
       .push_entry_i   (push_entry_q),
       .pop_i          (b_pick),
+      .pop_select_i   (grant),
       .pop_entry_i    (grant_entry),
-      .pop_onehot_i   (grant),
       .alt_pop_i      (1'b0),
       .alt_pop_entry_i('0),
       .head_o         (head),
+      .stay_head_o    (stay_head),
+      .second_o       (second),
       .entry_id_o     (entry_id)
   );
 

@@ -1,12 +1,14 @@
-// Entries kept in arrival order per AXI ID as linked lists.
+// Entries kept in arrival order per AXI ID as linked lists, popped from the head.
 
 `include "hdc_assert.svh"
 
 module hdc_order_list #(
-    parameter  int unsigned ENTRIES = 64,
-    parameter  int unsigned IDS     = 16,
+    parameter int unsigned ENTRIES = 64,
+    parameter int unsigned IDS = 16,
+    parameter bit POP_BY_ID = 1'b1,  // pop_select_i one-hot by ID, else by entry
     localparam int unsigned ENTRY_W = $clog2(ENTRIES),
-    localparam int unsigned ID_W    = $clog2(IDS)
+    localparam int unsigned ID_W = $clog2(IDS),
+    localparam int unsigned SELECT_W = POP_BY_ID ? IDS : ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,66 +18,100 @@ module hdc_order_list #(
     input logic [   ID_W-1:0] push_id_i,
     input logic [ENTRY_W-1:0] push_entry_i,
 
-    // Remove head entries, of different IDs when both pop
-    input logic               pop_i,
-    input logic [ENTRY_W-1:0] pop_entry_i,
-    input logic [ENTRIES-1:0] pop_onehot_i,    // pop_entry_i decoded, for the heads
-    input logic               alt_pop_i,
-    input logic [ENTRY_W-1:0] alt_pop_entry_i,
+    // Remove head entries, of different IDs when both pop. The main pop names
+    // its head one-hot, by ID or by entry, and the other pop by its index.
+    input logic                pop_i,
+    input logic [SELECT_W-1:0] pop_select_i,
+    input logic [ ENTRY_W-1:0] pop_entry_i,     // for the checks
+    input logic                alt_pop_i,
+    input logic [ ENTRY_W-1:0] alt_pop_entry_i,
 
-    output logic [ENTRIES-1:0] head_o,     // entry is the oldest of its ID
-    output logic [   ID_W-1:0] entry_id_o[ENTRIES]
+    output logic [ENTRIES-1:0] head_o,  // entry is the oldest of its ID
+    output logic [ENTRIES-1:0] stay_head_o,  // heads of the next cycle, but for the main pop
+    output logic [ENTRIES-1:0] second_o,  // entry is next behind the head of its ID
+    output logic [ID_W-1:0] entry_id_o[ENTRIES]
 );
 
-  // Each entry points back at the one before it. A pop then finds its
-  // successor by comparing the popped index with every back pointer, which
-  // is shorter than reading the popped entry's ID and forward link.
-  logic [ENTRY_W-1:0] prev_q        [ENTRIES];
-  logic [   ID_W-1:0] entry_id_q    [ENTRIES];
+  // Each entry points back at the one before it. The second entry of a list
+  // is the one whose back pointer names a head, which is known from flops
+  // before the pop, so the main pop only selects its successor.
+  logic [ENTRY_W-1:0] prev_q         [ENTRIES];
+  logic [   ID_W-1:0] entry_id_q     [ENTRIES];
   logic [ENTRIES-1:0] head_q;
   logic [ENTRIES-1:0] member_q;
-  logic [ENTRY_W-1:0] tail_q        [    IDS];
+  logic [ENTRY_W-1:0] tail_q         [    IDS];
+  // Entry pushed behind a tail that was popped, made head a cycle later
+  logic               late_q;
+  logic [ENTRY_W-1:0] late_entry_q;
 
-  logic [ENTRIES-1:0] pop_onehot;
   logic [ENTRIES-1:0] push_onehot;
+  logic [ENTRIES-1:0] late_onehot;
+  logic [ENTRIES-1:0] alt_pop_onehot;
+  logic [ENTRIES-1:0] popped;
+  logic [ENTRIES-1:0] second;
   logic [ENTRIES-1:0] successor;
+  logic [ENTRIES-1:0] alt_successor;
   logic [ENTRY_W-1:0] push_tail;
+  logic               push_live;
+  logic               tail_popped;
   logic               push_to_empty;
+  logic               push_late;
 
-  assign pop_onehot  = (pop_i ? pop_onehot_i : '0) | (alt_pop_i ? (ENTRIES'(1) << alt_pop_entry_i) : '0);
-  assign push_onehot = push_i ? (ENTRIES'(1) << push_entry_i) : '0;
+  assign push_onehot    = push_i ? (ENTRIES'(1) << push_entry_i) : '0;
+  assign late_onehot    = late_q ? (ENTRIES'(1) << late_entry_q) : '0;
+  assign alt_pop_onehot = alt_pop_i ? (ENTRIES'(1) << alt_pop_entry_i) : '0;
 
-  // SUCCESSOR OF A POP
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_successor
-    assign successor[entry] = member_q[entry] && !head_q[entry]
-        && ((pop_i && (prev_q[entry] == pop_entry_i))
-         || (alt_pop_i && (prev_q[entry] == alt_pop_entry_i)));
-  end
-
-  // EMPTY LIST
-  // The tail of an ID stays valid while its entry is a member of that ID; a
-  // tail popped in this cycle leaves the list empty. Whether a list is empty
-  // after the pops is worked out for every ID and then selected by the push,
-  // so the late pop does not wait for the tail lookup of the pushed ID.
-  logic [IDS-1:0] list_empty;
-
-  for (genvar id = 0; id < IDS; id++) begin : gen_empty
-    assign list_empty[id] = !member_q[tail_q[id]] || (entry_id_q[tail_q[id]] != ID_W'(id))
-        || (pop_i && pop_onehot_i[tail_q[id]]) || (alt_pop_i && (alt_pop_entry_i == tail_q[id]));
+  // SUCCESSORS
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_second
+    assign second[entry] = member_q[entry] && !head_q[entry] && head_q[prev_q[entry]];
+    assign alt_successor[entry] = alt_pop_i && member_q[entry] && !head_q[entry]
+        && (prev_q[entry] == alt_pop_entry_i);
   end
 
   assign push_tail = tail_q[push_id_i];
-  assign push_to_empty = list_empty[push_id_i];
+
+  if (POP_BY_ID) begin : gen_pop_by_id
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry
+      logic of_popped_id;
+      assign of_popped_id     = pop_select_i[entry_id_q[entry]];
+      assign popped[entry]    = pop_i && head_q[entry] && of_popped_id;
+      assign successor[entry] = pop_i && second[entry] && of_popped_id;
+    end
+    assign tail_popped = pop_i && pop_select_i[push_id_i] && head_q[push_tail];
+  end else begin : gen_pop_by_entry
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry
+      assign successor[entry] = pop_i && second[entry] && pop_select_i[prev_q[entry]];
+    end
+    assign popped      = pop_i ? pop_select_i : '0;
+    assign tail_popped = pop_i && pop_select_i[push_tail];
+  end
+
+  // EMPTY LIST
+  // The tail of an ID stays valid while its entry is a member of that ID. The
+  // main pop is left out of the empty test, so that the pick never reaches
+  // the head bit of a pushed entry. An entry pushed behind a tail that the
+  // main pop takes in the same cycle becomes head one cycle later, from
+  // late_q. Until then its ID has no head and nothing of it can be popped.
+  assign push_live = member_q[push_tail] && (entry_id_q[push_tail] == push_id_i);
+  assign push_to_empty = !push_live || (alt_pop_i && (alt_pop_entry_i == push_tail));
+  assign push_late = push_i && push_live && tail_popped;
 
   // HEADS AND MEMBERSHIP
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q   <= '0;
       member_q <= '0;
+      late_q   <= 1'b0;
     end else begin
-      head_q   <= (head_q & ~pop_onehot) | successor | (push_to_empty ? push_onehot : '0);
-      member_q <= (member_q & ~pop_onehot) | push_onehot;
+      head_q <= (head_q & ~popped & ~alt_pop_onehot) | successor | alt_successor
+          | (push_to_empty ? push_onehot : '0) | late_onehot;
+      member_q <= (member_q & ~popped & ~alt_pop_onehot) | push_onehot;
+      late_q <= push_late;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    late_entry_q <= push_entry_i;
   end
 
   // LINKS
@@ -96,24 +132,41 @@ module hdc_order_list #(
   end
 
   assign head_o = head_q;
+  assign stay_head_o = (head_q & ~alt_pop_onehot) | alt_successor | (push_to_empty ? push_onehot : '0)
+      | late_onehot;
+  assign second_o = second;
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry_id
     assign entry_id_o[entry] = entry_id_q[entry];
   end
 
   // CHECKS
+  logic [ENTRIES-1:0] late_same_id;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_late_same_id
+    assign late_same_id[entry] = entry_id_q[entry] == entry_id_q[late_entry_q];
+  end
+
   `HDC_ASSERT(pop_head_a, pop_i |-> head_q[pop_entry_i])
-  `HDC_ASSERT(pop_onehot_a, pop_i |-> (pop_onehot_i == (ENTRIES'(1) << pop_entry_i)))
+  `HDC_ASSERT(pop_one_head_a, pop_i |-> (popped == (ENTRIES'(1) << pop_entry_i)))
   `HDC_ASSERT(alt_pop_head_a, alt_pop_i |-> head_q[alt_pop_entry_i])
   `HDC_ASSERT(two_pops_a,
               (pop_i && alt_pop_i) |-> (entry_id_q[pop_entry_i] != entry_id_q[alt_pop_entry_i]))
   `HDC_ASSERT(push_free_a, push_i |-> !member_q[push_entry_i])
   `HDC_ASSERT(head_member_a, (head_q & ~member_q) == '0)
-  `HDC_ASSERT(one_successor_a, !(pop_i && alt_pop_i) |-> $onehot0(successor))
-  `HDC_ASSERT(successor_same_id_a, (pop_i && !alt_pop_i && (successor != '0)) |-> (entry_id_q[$clog2
-                                   (successor)] == entry_id_q[pop_entry_i]))
-  `HDC_ASSERT(alt_successor_same_id_a,
-              (alt_pop_i && !pop_i && (successor != '0)) |-> (entry_id_q[$clog2(successor)
-              ] == entry_id_q[alt_pop_entry_i]))
+  `HDC_ASSERT(late_member_a, late_q |-> (member_q[late_entry_q] && !head_q[late_entry_q]))
+  `HDC_ASSERT(late_alone_a, late_q |-> ((head_q & late_same_id) == '0))
+  `HDC_ASSERT(late_tail_a, late_q |-> (tail_q[entry_id_q[late_entry_q]] == late_entry_q))
+  `HDC_ASSERT(one_successor_a, !(pop_i && alt_pop_i) |-> $onehot0(successor | alt_successor))
+  `HDC_ASSERT(successor_same_id_a, (pop_i && (successor != '0)) |-> (entry_id_q[$clog2(successor)
+                                   ] == entry_id_q[pop_entry_i]))
+  `HDC_ASSERT(successor_behind_pop_a, (pop_i && (successor != '0)) |-> (prev_q[$clog2(successor)
+                                      ] == pop_entry_i))
+  `HDC_ASSERT(alt_successor_same_id_a, (alt_pop_i && (alt_successor != '0)) |-> (entry_id_q[$clog2
+                                       (alt_successor)] == entry_id_q[alt_pop_entry_i]))
+  `HDC_COVER(push_behind_last_pop_c, push_late)
+  `HDC_COVER(push_behind_pop_c, push_i && push_live && pop_i && !tail_popped && (successor != '0))
+  `HDC_COVER(push_late_beside_alt_pop_c, push_late && alt_pop_i)
+  `HDC_COVER(push_and_two_pops_c, push_i && pop_i && alt_pop_i)
   `HDC_ASSERT_INIT(shape_a, ENTRIES >= 2 && IDS >= 2)
 
 endmodule

@@ -235,9 +235,10 @@ module hdc_rob
     end
   end
 
-  hdc_rob_order #(
-      .ENTRIES(SLOTS),
-      .IDS    (1 << AXI_ID_W)
+  hdc_order_list #(
+      .ENTRIES  (SLOTS),
+      .IDS      (IDS),
+      .POP_BY_ID(1'b1)
   ) u_order (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -245,7 +246,7 @@ module hdc_rob
       .push_id_i      (stage_id_q),
       .push_entry_i   (stage_slot_q),
       .pop_i          (pick),
-      .pop_ids_i      (id_grant),
+      .pop_select_i   (id_grant),
       .pop_entry_i    (pick_slot),
       .alt_pop_i      (bypass_q),
       .alt_pop_entry_i(bypass_slot_q),
