@@ -246,12 +246,27 @@ in the same way, so the buffer's read address is a select of 16 registers by
 the grant. The fill's slot mask is decoded from the crossbar's pick and
 registered, so it is a flop in the cycle of the fill. This is exact because
 the crossbar loads its response register on every pick. The next line of a
-picked ID can therefore be picked in the following cycle, as before. The
-look-ahead has to be right in these cases, which ``ingress_rob_order``
-counts and requires:
+picked ID can therefore be picked in the following cycle, as before.
+
+The pick is kept out of the list's empty test, which would otherwise close
+a loop from the ready flops through the arbiter, the test, the next heads
+and the OR over the slots of each ID back to the ready flops. A line pushed
+into a list whose only line is picked in the same cycle joins without its
+head bit, and a register sets the bit one cycle later. In that cycle the ID
+has no head, so none of its lines is picked or bypassed, and its ready flop
+is low. The line's data comes back from its bank many cycles after the push,
+so the later head costs no cycle at R. A pushed line whose list is emptied
+by a bypassed line still becomes head at once, because the bypass pop comes
+from a register.
+
+The same list serves the B channel, with the pick naming its head one-hot by
+entry instead of by ID. The look-ahead has to be right in these cases,
+which ``ingress_rob_order`` counts and requires:
 
 - an ID receives a new line in the cycle its only line is picked, and the
-  new line becomes head,
+  new line becomes head one cycle later, which a testbench assertion checks,
+- the same beside a bypassed line of another ID leaving its list,
+- the same with every slot taken,
 - the line behind the picked one is filled in the pick cycle,
 - a pick of one ID and a bypassed line of another leave their lists
   together,
@@ -323,12 +338,12 @@ Order is kept as follows.
 - R data of one ID stays in AR order. The reorder buffer appends a read to
   its ID's order at issue, in split order, and sends an ID's lines only from
   the head. B stays in AW order per ID through the burst table's own order,
-  which already took completions in any order. That order list finds the
-  successor of a B pick by its back pointer, and whether a pushed burst
-  starts an empty list is worked out for every ID from the one-hot grant
-  and selected by the push ID, so the grant is never compared with a tail.
-  ``ingress_b_order`` requires a burst that joins its ID in the cycle the
-  last burst of that ID takes B, and back-to-back B of one ID.
+  which already took completions in any order. The burst table uses the
+  reorder buffer's order list, popped by the one-hot B grant. A burst that
+  joins its ID in the cycle the last burst of that ID takes B becomes head a
+  cycle later, long before its own lines can complete, so BREADY does not
+  reach the empty test. ``ingress_b_order`` requires that case, and
+  back-to-back B of one ID.
 
 The change brings these hazards, each with its cover:
 
