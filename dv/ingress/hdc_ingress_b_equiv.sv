@@ -93,6 +93,7 @@ module hdc_ingress_b_equiv
       assert (u_gold.u_order.head_q == u_mutant.u_order.head_q);
       assert (u_gold.u_order.member_q == u_mutant.u_order.member_q);
       assert (u_gold.u_order.late_q == u_mutant.u_order.late_q);
+      assert (u_gold.u_order.occupied_q == u_mutant.u_order.occupied_q);
       assert (!u_gold.u_order.late_q || (u_gold.u_order.late_entry_q == u_mutant.u_order.late_entry_q));
       assert (u_gold.done_q == u_mutant.done_q);
       assert (u_gold.push_q == u_mutant.push_q);

@@ -27,7 +27,7 @@ module hdc_order_list #(
     input logic [ ENTRY_W-1:0] alt_pop_entry_i,
 
     output logic [ENTRIES-1:0] head_o,  // entry is the oldest of its ID
-    output logic [ENTRIES-1:0] stay_head_o,  // heads of the next cycle, but for the main pop
+    output logic [ENTRIES-1:0] stay_head_o,  // next heads, but for the main pop and the push
     output logic [ENTRIES-1:0] second_o,  // entry is next behind the head of its ID
     output logic [ID_W-1:0] entry_id_o[ENTRIES]
 );
@@ -35,11 +35,11 @@ module hdc_order_list #(
   // Each entry points back at the one before it. The second entry of a list
   // is the one whose back pointer names a head, which is known from flops
   // before the pop, so the main pop only selects its successor.
-  logic [ENTRY_W-1:0] prev_q         [ENTRIES];
-  logic [   ID_W-1:0] entry_id_q     [ENTRIES];
+  logic [ENTRY_W-1:0] prev_q          [ENTRIES];
+  logic [   ID_W-1:0] entry_id_q      [ENTRIES];
   logic [ENTRIES-1:0] head_q;
   logic [ENTRIES-1:0] member_q;
-  logic [ENTRY_W-1:0] tail_q         [    IDS];
+  logic [ENTRY_W-1:0] tail_q          [    IDS];
   // Entry pushed behind a tail that was popped, made head a cycle later
   logic               late_q;
   logic [ENTRY_W-1:0] late_entry_q;
@@ -52,12 +52,15 @@ module hdc_order_list #(
   logic [ENTRIES-1:0] successor;
   logic [ENTRIES-1:0] alt_successor;
   logic [ENTRY_W-1:0] push_tail;
-  logic               push_live;
-  logic               tail_popped;
+  logic [    IDS-1:0] push_ids;
+  logic [    IDS-1:0] occupied_q;
+  logic [    IDS-1:0] tail_popped;
+  logic [    IDS-1:0] tail_alt_popped;
   logic               push_to_empty;
   logic               push_late;
 
   assign push_onehot    = push_i ? (ENTRIES'(1) << push_entry_i) : '0;
+  assign push_ids       = push_i ? (IDS'(1) << push_id_i) : '0;
   assign late_onehot    = late_q ? (ENTRIES'(1) << late_entry_q) : '0;
   assign alt_pop_onehot = alt_pop_i ? (ENTRIES'(1) << alt_pop_entry_i) : '0;
 
@@ -77,24 +80,41 @@ module hdc_order_list #(
       assign popped[entry]    = pop_i && head_q[entry] && of_popped_id;
       assign successor[entry] = pop_i && second[entry] && of_popped_id;
     end
-    assign tail_popped = pop_i && pop_select_i[push_id_i] && head_q[push_tail];
+    for (genvar id = 0; id < IDS; id++) begin : gen_id
+      assign tail_popped[id] = pop_i && pop_select_i[id] && head_q[tail_q[id]];
+    end
   end else begin : gen_pop_by_entry
     for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry
       assign successor[entry] = pop_i && second[entry] && pop_select_i[prev_q[entry]];
     end
-    assign popped      = pop_i ? pop_select_i : '0;
-    assign tail_popped = pop_i && pop_select_i[push_tail];
+    for (genvar id = 0; id < IDS; id++) begin : gen_id
+      assign tail_popped[id] = pop_i && pop_select_i[tail_q[id]];
+    end
+    assign popped = pop_i ? pop_select_i : '0;
   end
 
   // EMPTY LIST
-  // The tail of an ID stays valid while its entry is a member of that ID. The
-  // main pop is left out of the empty test, so that the pick never reaches
-  // the head bit of a pushed entry. An entry pushed behind a tail that the
-  // main pop takes in the same cycle becomes head one cycle later, from
-  // late_q. Until then its ID has no head and nothing of it can be popped.
-  assign push_live = member_q[push_tail] && (entry_id_q[push_tail] == push_id_i);
-  assign push_to_empty = !push_live || (alt_pop_i && (alt_pop_entry_i == push_tail));
-  assign push_late = push_i && push_live && tail_popped;
+  // Each ID keeps a flag that its list holds an entry, so the push tells
+  // from flops whether it starts a list. A pop takes the tail only when the
+  // tail is also the head. The main pop is left out of the push's test, so
+  // the pick never reaches the head bit of a pushed entry. An entry pushed
+  // behind a tail that the main pop takes in the same cycle becomes head one
+  // cycle later, from late_q. Until then its ID has no head and nothing of it
+  // can be popped.
+  for (genvar id = 0; id < IDS; id++) begin : gen_tail_alt_popped
+    assign tail_alt_popped[id] = alt_pop_i && (alt_pop_entry_i == tail_q[id]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q <= '0;
+    end else begin
+      occupied_q <= push_ids | (occupied_q & ~tail_popped & ~tail_alt_popped);
+    end
+  end
+
+  assign push_to_empty = !occupied_q[push_id_i] || tail_alt_popped[push_id_i];
+  assign push_late = push_i && occupied_q[push_id_i] && tail_popped[push_id_i];
 
   // HEADS AND MEMBERSHIP
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -132,8 +152,8 @@ module hdc_order_list #(
   end
 
   assign head_o = head_q;
-  assign stay_head_o = (head_q & ~alt_pop_onehot) | alt_successor | (push_to_empty ? push_onehot : '0)
-      | late_onehot;
+  // An entry pushed in this cycle holds no data yet, so its head bit is left out
+  assign stay_head_o = (head_q & ~alt_pop_onehot) | alt_successor | late_onehot;
   assign second_o = second;
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry_id
     assign entry_id_o[entry] = entry_id_q[entry];
@@ -141,9 +161,14 @@ module hdc_order_list #(
 
   // CHECKS
   logic [ENTRIES-1:0] late_same_id;
+  logic [    IDS-1:0] tail_live;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_late_same_id
     assign late_same_id[entry] = entry_id_q[entry] == entry_id_q[late_entry_q];
+  end
+
+  for (genvar id = 0; id < IDS; id++) begin : gen_tail_live
+    assign tail_live[id] = member_q[tail_q[id]] && (entry_id_q[tail_q[id]] == ID_W'(id));
   end
 
   `HDC_ASSERT(pop_head_a, pop_i |-> head_q[pop_entry_i])
@@ -153,6 +178,7 @@ module hdc_order_list #(
               (pop_i && alt_pop_i) |-> (entry_id_q[pop_entry_i] != entry_id_q[alt_pop_entry_i]))
   `HDC_ASSERT(push_free_a, push_i |-> !member_q[push_entry_i])
   `HDC_ASSERT(head_member_a, (head_q & ~member_q) == '0)
+  `HDC_ASSERT(occupied_a, occupied_q == tail_live)
   `HDC_ASSERT(late_member_a, late_q |-> (member_q[late_entry_q] && !head_q[late_entry_q]))
   `HDC_ASSERT(late_alone_a, late_q |-> ((head_q & late_same_id) == '0))
   `HDC_ASSERT(late_tail_a, late_q |-> (tail_q[entry_id_q[late_entry_q]] == late_entry_q))
@@ -164,7 +190,9 @@ module hdc_order_list #(
   `HDC_ASSERT(alt_successor_same_id_a, (alt_pop_i && (alt_successor != '0)) |-> (entry_id_q[$clog2
                                        (alt_successor)] == entry_id_q[alt_pop_entry_i]))
   `HDC_COVER(push_behind_last_pop_c, push_late)
-  `HDC_COVER(push_behind_pop_c, push_i && push_live && pop_i && !tail_popped && (successor != '0))
+  `HDC_COVER(
+      push_behind_pop_c,
+      push_i && occupied_q[push_id_i] && pop_i && !tail_popped[push_id_i] && (successor != '0))
   `HDC_COVER(push_late_beside_alt_pop_c, push_late && alt_pop_i)
   `HDC_COVER(push_and_two_pops_c, push_i && pop_i && alt_pop_i)
   `HDC_ASSERT_INIT(shape_a, ENTRIES >= 2 && IDS >= 2)

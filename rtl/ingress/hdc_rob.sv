@@ -313,12 +313,13 @@ module hdc_rob
   assign bypass   = early_i && head[early_slot_i] && r_idle && !pick;
 
   // READY IDS
-  // The arbiter takes turns among IDs, not slots, and reads one flop per ID
-  // that says its head has data. Each flop is worked out a cycle ahead for
-  // both outcomes of the pick (the head stays, or the second entry takes its
-  // place), and the grant only selects, so the order list and the arbiter
-  // stay out of each other's cycle. The slot of each ready head is kept the
-  // same way, so the buffer address is a select by the grant.
+  // The arbiter takes turns among IDs, not slots, and reads one ready flag
+  // per ID that says its head has data. Both outcomes of the pick (the head
+  // stays, or the second entry takes its place) are worked out a cycle ahead
+  // and registered, and a flop of the last grant selects between them, so the
+  // grant reaches only that flop and the order list and the arbiter stay out
+  // of each other's cycle. The slot of each ready head is kept the same way,
+  // so the buffer address is a select by the grant.
   //
   // The fill's slot is decoded from the crossbar's pick and registered, so
   // the mask is a flop in the cycle of the fill. The crossbar loads its
@@ -337,10 +338,14 @@ module hdc_rob
   logic [SLOTS-1:0] second_ready;
   logic [  IDS-1:0] id_stay;
   logic [  IDS-1:0] id_second;
-  logic [  IDS-1:0] id_ready_q;
+  logic [  IDS-1:0] id_stay_q;
+  logic [  IDS-1:0] id_second_q;
+  logic [  IDS-1:0] id_picked_q;  // the ID's head was picked in the last cycle
   logic [SLOT_W-1:0] stay_slot [IDS];
   logic [SLOT_W-1:0] second_slot [IDS];
-  logic [SLOT_W-1:0] head_slot_q [IDS];  // slot of the ID's head, while it is ready
+  logic [SLOT_W-1:0] stay_slot_q [IDS];
+  logic [SLOT_W-1:0] second_slot_q [IDS];
+  logic [SLOT_W-1:0] head_slot [IDS];  // slot of the ID's head, while it is ready
 
   assign filled_next  = (filled_q | fill_onehot_q) & ~stage_onehot_q;
   assign kept_busy    = (busy_q & ~(bypass_q ? fill_onehot_q : '0)) | stage_onehot_q;
@@ -367,21 +372,25 @@ module hdc_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      id_ready_q <= '0;
+      id_stay_q   <= '0;
+      id_second_q <= '0;
+      id_picked_q <= '0;
     end else begin
-      for (int id = 0; id < int'(IDS); id++) begin
-        id_ready_q[id] <= (pick && id_grant[id]) ? id_second[id] : id_stay[id];
-      end
+      id_stay_q   <= id_stay;
+      id_second_q <= id_second;
+      id_picked_q <= pick ? id_grant : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int id = 0; id < int'(IDS); id++) begin
-      head_slot_q[id] <= (pick && id_grant[id]) ? second_slot[id] : stay_slot[id];
-    end
+    stay_slot_q   <= stay_slot;
+    second_slot_q <= second_slot;
   end
 
-  assign id_ready = id_ready_q;
+  for (genvar id = 0; id < IDS; id++) begin : gen_id_head
+    assign id_ready[id]  = id_picked_q[id] ? id_second_q[id] : id_stay_q[id];
+    assign head_slot[id] = id_picked_q[id] ? second_slot_q[id] : stay_slot_q[id];
+  end
 
   hdc_ingress_arb #(
       .N(IDS)
@@ -402,8 +411,8 @@ module hdc_rob
     pick_slot  = '0;
     grant_slot = '0;
     for (int id = 0; id < int'(IDS); id++) begin
-      pick_slot  = pick_slot | (id_grant[id] ? head_slot_q[id] : '0);
-      grant_slot = grant_slot | ((pick && id_grant[id]) ? head_slot_q[id] : '0);
+      pick_slot  = pick_slot | (id_grant[id] ? head_slot[id] : '0);
+      grant_slot = grant_slot | ((pick && id_grant[id]) ? head_slot[id] : '0);
     end
     for (int slot = 0; slot < int'(SLOTS); slot++) begin
       id_head[slot] = head[slot] && id_grant[entry_id[slot]];
@@ -620,10 +629,10 @@ module hdc_rob
       if (ready[slot]) id_ready_reference[entry_id[slot]] = 1'b1;
     end
   end
-  `HDC_ASSERT(id_ready_a, id_ready_q == id_ready_reference)
+  `HDC_ASSERT(id_ready_a, id_ready == id_ready_reference)
   for (genvar id = 0; id < IDS; id++) begin : gen_head_slot_check
     `HDC_ASSERT(head_slot_a,
-                id_ready_q[id] |-> (ready[head_slot_q[id]] && (entry_id[head_slot_q[id]] == axi_id_t'(id))))
+                id_ready[id] |-> (ready[head_slot[id]] && (entry_id[head_slot[id]] == axi_id_t'(id))))
   end
   `HDC_ASSERT(fill_onehot_a, fill_onehot_q == (fill_i ? (SLOTS'(1) << fill_slot_i) : '0))
   `HDC_ASSERT(head_busy_a, ((head | second) & ~busy_q) == '0)
