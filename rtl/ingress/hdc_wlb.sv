@@ -499,7 +499,8 @@ module hdc_wlb
   logic                                                         read_late_poison_q;
   bank_id_t                                                     read_bank_q;
   lb_idx_t                                                      read_lb_q;
-  line_addr_t                                                   read_line_q;
+  logic       [             SLOT_W-1:0]                         read_slot_q;
+  line_addr_t                                                   read_line;
   line_data_t                                                   fixed_data;
   logic       [           GRANULES-1:0][GRANULE_CHECK_BITS-1:0] data_syndrome;
   logic       [           GRANULES-1:0]                         data_corrected;
@@ -528,8 +529,13 @@ module hdc_wlb
   always_ff @(posedge clk_i) begin
     read_bank_q <= pull_i.bank;
     read_lb_q   <= pull_i.lb;
-    read_line_q <= line_q[pull_slot];
+    read_slot_q <= pull_slot;
   end
+
+  // The line address is only logged, so it is read a cycle after the pull,
+  // away from the late pull port. The pulled slot is busy, so no open writes
+  // its line in the pull cycle.
+  assign read_line = line_q[read_slot_q];
 
   hdc_line_ecc_dec u_data_decode (
       .data_i         (read_entry.data),
@@ -591,7 +597,7 @@ module hdc_wlb
       err_q.cls <= (meta_bad || (|data_bad)) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
       err_q.src <= ESRC_WLB;
       err_q.unit <= 4'(PORT);
-      err_q.addr <= read_line_q;
+      err_q.addr <= read_line;
       err_q.syndrome <= meta_syndrome;
       for (int granule = int'(GRANULES) - 1; granule >= 0; granule--) begin
         if (data_bad[granule] || data_corrected[granule]) begin
