@@ -235,29 +235,36 @@ leave at one line every other cycle.
 The order list of the reorder buffer keeps the busy slots of each ID in
 issue order. Every slot points back at the slot ahead of it, and a head bit
 marks the oldest slot of each ID. A slot whose back pointer names a head is
-second in its list, which is known from flops before the pick. When an ID
-is picked, the granted ID alone selects its second slot as the new head, so
-no slot index is encoded or compared on the way from the arbiter to the head
-bits. The ready flop of each ID is worked out a cycle ahead for both
+second in its list, which is known from flops before the pick. When an ID is
+picked, the granted ID alone selects its second slot as the new head, so no
+slot index is encoded or compared on the way from the arbiter to the head
+bits. The ready flag of each ID is worked out a cycle ahead for both
 outcomes of the pick, the head staying or the second slot taking its place,
-from the data flags and the fill of that cycle, and the grant only chooses
-between the two. The slot of each ready head is registered beside its flop
-in the same way, so the buffer's read address is a select of 16 registers by
-the grant. The fill's slot mask is decoded from the crossbar's pick and
-registered, so it is a flop in the cycle of the fill. This is exact because
-the crossbar loads its response register on every pick. The next line of a
-picked ID can therefore be picked in the following cycle, as before.
+from the data flags and the fill of that cycle. Both outcomes are
+registered, with a flop per ID that its head was picked, and that flop
+chooses between them in the next cycle. The grant therefore ends at that
+flop and never reaches the OR over the slots of an ID, which synthesis
+otherwise merged with the grant's select of each slot. The slot of each
+ready head is registered in the same way, so the buffer's read address is a
+select by the grant among 16 pairs of registers. The fill's slot mask is
+decoded from the crossbar's pick and registered, so it is a flop in the
+cycle of the fill. This is exact because the crossbar loads its response
+register on every pick. The next line of a picked ID can therefore be picked
+in the following cycle, as before.
 
-The pick is kept out of the list's empty test, which would otherwise close
-a loop from the ready flops through the arbiter, the test, the next heads
-and the OR over the slots of each ID back to the ready flops. A line pushed
-into a list whose only line is picked in the same cycle joins without its
-head bit, and a register sets the bit one cycle later. In that cycle the ID
-has no head, so none of its lines is picked or bypassed, and its ready flop
-is low. The line's data comes back from its bank many cycles after the push,
-so the later head costs no cycle at R. A pushed line whose list is emptied
-by a bypassed line still becomes head at once, because the bypass pop comes
-from a register.
+The pick is kept out of the list's empty test, which would otherwise close a
+loop from the ready flags through the arbiter, the test, the next heads and
+the OR over the slots of each ID back to the ready flags. Each ID keeps a
+flag that its list holds a line, so a push reads from a flop whether it
+starts a list. The next heads that feed the ready flags leave out the line
+pushed in the cycle, which holds no data yet. A line pushed into a list
+whose only line is picked in the same cycle joins without its head bit, and
+a register sets the bit one cycle later. In that cycle the ID has no head,
+so none of its lines is picked or bypassed, and its ready flag is low. The
+line's data comes back from its bank many cycles after the push, so the
+later head costs no cycle at R. A pushed line whose list is emptied by a
+bypassed line still becomes head at once, because the bypass pop comes from
+a register.
 
 The same list serves the B channel, with the pick naming its head one-hot by
 entry instead of by ID. The look-ahead has to be right in these cases,
