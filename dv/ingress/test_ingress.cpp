@@ -787,9 +787,9 @@ int test_ecc(Bench& bench) {
     bool error_poisoned = txn->addr == base || txn->addr == base + 4 * 64 || txn->addr == base + 5 * 64;
     if (txn->write || !error_poisoned) bench.model.on_done(txn, false);
   };
-  // Four lines fill the R register and the three-line output queue, so the
+  // Five lines fill the R register and the four-line output queue, so the
   // lines read after them wait in the buffer rows
-  for (unsigned i = 0; i < 4; i++) {
+  for (unsigned i = 0; i < 5; i++) {
     auto txn = std::make_shared<AxiTxn>();
     txn->addr = base + (lines + i) * 64;
     txn->size = __builtin_ctz(kBusBytes);
@@ -1242,10 +1242,12 @@ int test_rob_order(Bench& bench) {
     bank->knobs.req_stall = 0;
   }
 
-  // The last phase sends half of its reads on ID 0 and delays many lines
-  // long, so ID 0 fills the buffer behind a late head while the other IDs
-  // hold about one line each and leave a line a cycle. An ID then often takes
-  // a line in the cycle its only line is picked, with the buffer full.
+  // The next to last phase sends half of its reads on ID 0 and delays many
+  // lines long, so ID 0 fills the buffer behind a late head while the other
+  // IDs hold about one line each and leave a line a cycle. An ID then often
+  // takes a line in the cycle its only line is picked, with the buffer full.
+  // The last phase, sparse reads of two IDs with R often stalled, lands such
+  // a pick right after a bypass.
   struct Phase {
     double r_stall, addr_idle;
     unsigned ids, reads, max_delay;
@@ -1254,7 +1256,7 @@ int test_rob_order(Bench& bench) {
   const Phase phases[] = {
       {0.9, 0.0, kIds, 300, 40, 0.0, 0.02}, {0.0, 0.0, kIds, 400, 40, 0.0, 0.02}, {0.0, 0.0, 2, 400, 40, 0.0, 0.02},
       {0.5, 0.0, 3, 300, 40, 0.0, 0.02},    {0.3, 0.5, 4, 800, 8, 0.0, 0.02},     {0.6, 0.3, 2, 800, 8, 0.0, 0.02},
-      {0.0, 0.6, 8, 800, 12, 0.0, 0.02},    {0.3, 0.0, kIds, 4000, 8, 0.5, 0.1}};
+      {0.0, 0.6, 8, 800, 12, 0.0, 0.02},    {0.3, 0.0, kIds, 4000, 8, 0.5, 0.1}, {0.5, 0.7, 2, 3000, 6, 0.0, 0.0}};
 
   uint64_t full = 0, refill = 0, second_fill = 0, two_pops = 0, late_bypass = 0, late_full = 0;
   size_t most_outstanding = 0;

@@ -60,9 +60,9 @@ module hdc_rob
   localparam int unsigned CHUNKS = LINE_BYTES / BUS_BYTES;
   localparam int unsigned CHUNK_LSB = $clog2(BUS_BYTES);
   // The pick counts no line leaving the queue in its own cycle, which keeps R
-  // ready out of the pick. One entry more than the buffer read latency
-  // keeps a line per cycle.
-  localparam int unsigned QUEUE_DEPTH = 3;
+  // ready out of the pick. Two lines are on their way from the pick to the
+  // queue, and two entries more keep a line per cycle.
+  localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned IDS = 1 << AXI_ID_W;
 
   // Poison is the 65th data bit of granule 0's code
@@ -98,7 +98,9 @@ module hdc_rob
   logic       [SLOT_W-1:0] pick_slot;
   logic       [SLOT_W-1:0] grant_slot;
   logic       [ SLOTS-1:0] fill_onehot_q;  // fill_slot_i decoded
+  logic                    address_valid_q;  // the buffer is read from pick_slot_q
   logic       [SLOT_W-1:0] pick_slot_q;
+  logic       [SLOT_W-1:0] read_slot_q;
   logic                    pick;
   logic                    bypass;  // fill of the next cycle straight to R
   logic                    bypass_q;  // this cycle's fill went to R from the pick
@@ -269,14 +271,16 @@ module hdc_rob
       .check_o (fill_entry.check)
   );
 
-  // Bypassed lines are written too; the slot is free by then and the row is dead
+  // Bypassed lines are written too; the slot is free by then and the row is
+  // dead. The buffer is read in the cycle after the pick from the registered
+  // slot, so the arbiter does not reach the address pins of the macros.
   hdc_ram_1r1w #(
       .DEPTH(SLOTS),
       .WIDTH(ENTRY_W)
   ) u_buffer (
       .clk_i  (clk_i),
-      .re_i   (pick),
-      .raddr_i(pick_slot),
+      .re_i   (address_valid_q),
+      .raddr_i(pick_slot_q),
       .rdata_o(read_entry),
       .we_i   (fill_i),
       .waddr_i(fill_slot_i),
@@ -307,8 +311,8 @@ module hdc_rob
   logic                                     credit;
 
   assign ready    = filled_q & head & busy_q;
-  assign r_idle   = !queue_valid && !read_valid_q && !beat_busy_q && r_load;
-  assign credit   = (int'(queue_count) + int'(read_valid_q)) < int'(QUEUE_DEPTH);
+  assign r_idle   = !queue_valid && !address_valid_q && !read_valid_q && !beat_busy_q && r_load;
+  assign credit   = (int'(queue_count) + int'(address_valid_q) + int'(read_valid_q)) < int'(QUEUE_DEPTH);
   assign pick     = (|id_ready) && credit;
   assign bypass   = early_i && head[early_slot_i] && r_idle && !pick;
 
@@ -434,21 +438,24 @@ module hdc_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
+      address_valid_q <= 1'b0;
+      read_valid_q    <= 1'b0;
     end else begin
-      read_valid_q <= pick;
+      address_valid_q <= pick;
+      read_valid_q    <= address_valid_q;
     end
   end
 
-  // The slot's ID, plan and line are read in the cycle after the pick, next
-  // to the buffer data. A freed slot is written again two cycles after its
-  // pick at the earliest, through the open stage.
+  // The slot's ID, plan and line are read two cycles after the pick, next to
+  // the buffer data. A freed slot is opened again two cycles after its pick
+  // at the earliest, and its state is written a cycle after the open.
   always_ff @(posedge clk_i) begin
     pick_slot_q <= grant_slot;
+    read_slot_q <= pick_slot_q;
   end
 
-  assign read_id   = entry_id[pick_slot_q];
-  assign read_plan = plan_q[pick_slot_q];
+  assign read_id   = entry_id[read_slot_q];
+  assign read_plan = plan_q[read_slot_q];
 
   hdc_line_pecc_dec u_decode (
       .data_i         (read_entry.data),
@@ -596,7 +603,7 @@ module hdc_rob
       err_q.cls <= (|bad) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
       err_q.src <= ESRC_ROB;
       err_q.unit <= 4'(PORT);
-      err_q.addr <= line_q[pick_slot_q];
+      err_q.addr <= line_q[read_slot_q];
       err_q.syndrome <= '0;
       for (int granule = int'(GRANULES) - 1; granule >= 0; granule--) begin
         if (corrected[granule] || bad[granule]) begin
@@ -639,7 +646,8 @@ module hdc_rob
   `HDC_ASSERT(bypass_alone_a, !(bypass && pick))
   `HDC_ASSERT(bypass_fill_a, bypass_q |-> (fill_i && (fill_slot_i == bypass_slot_q)))
   `HDC_ASSERT(bypass_pending_a, bypass |-> (busy_q[early_slot_i] && !filled_q[early_slot_i]))
-  `HDC_ASSERT(credit_a, (int'(queue_count) + int'(read_valid_q)) <= int'(QUEUE_DEPTH))
+  `HDC_ASSERT(credit_a,
+              (int'(queue_count) + int'(address_valid_q) + int'(read_valid_q)) <= int'(QUEUE_DEPTH))
   `HDC_ASSERT_STABLE(r_stable_a, rvalid_o, rready_i, {rid_o, rdata_o, rresp_o, rlast_o, ruser_o})
   `HDC_COVER(bypass_c, bypass)
   `HDC_COVER(bypass_after_bypass_c, bypass && bypass_q)
