@@ -205,9 +205,15 @@ updated a cycle or more behind the handshakes:
   from the second cycle after its handshake. Until then a check against that
   burst compares only the page.
 - The reorder buffer picks among IDs rather than slots. A round-robin
-  arbiter over the 16 IDs reads one ready flop per ID, and the granted ID
-  selects its head slot from a register per ID. The output queue behind the buffer holds three
-  lines, so one line per cycle leaves without R ready in the pick.
+  arbiter over the 16 IDs reads one ready flag per ID, and the granted ID
+  selects its head slot from registers per ID. The slot is registered, and
+  the buffer is read from it in the next cycle, so the arbiter does not
+  reach the buffer's address pins. The output queue behind the buffer holds
+  four lines, two more than the lines between the pick and the queue, so one
+  line per cycle leaves without R ready in the pick. The registered address
+  costs a line that goes through the buffer one cycle on its way to R. The
+  early R path does not use the buffer, and it takes a line only when no
+  picked line is on its way to the queue, so R order per ID holds.
 - The write line buffer keeps the head of its gather order in a register.
   The next four lines of its issue order are copied from the slot table
   into a small queue in the cycle after their open, and the issue head is
@@ -245,12 +251,12 @@ registered, with a flop per ID that its head was picked, and that flop
 chooses between them in the next cycle. The grant therefore ends at that
 flop and never reaches the OR over the slots of an ID, which synthesis
 otherwise merged with the grant's select of each slot. The slot of each
-ready head is registered in the same way, so the buffer's read address is a
-select by the grant among 16 pairs of registers. The fill's slot mask is
-decoded from the crossbar's pick and registered, so it is a flop in the
-cycle of the fill. This is exact because the crossbar loads its response
-register on every pick. The next line of a picked ID can therefore be picked
-in the following cycle, as before.
+ready head is registered in the same way, so the picked slot is a select by
+the grant among 16 pairs of registers. The fill's slot mask is decoded from
+the crossbar's pick and registered, so it is a flop in the cycle of the
+fill. This is exact because the crossbar loads its response register on
+every pick. The next line of a picked ID can therefore be picked in the
+following cycle, as before.
 
 The pick is kept out of the list's empty test, which would otherwise close a
 loop from the ready flags through the arbiter, the test, the next heads and
