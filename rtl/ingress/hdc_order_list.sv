@@ -40,9 +40,10 @@ module hdc_order_list #(
   logic [ENTRIES-1:0] head_q;
   logic [ENTRIES-1:0] member_q;
   logic [ENTRY_W-1:0] tail_q          [    IDS];
-  // Entry pushed behind a tail that was popped, made head a cycle later
+  // Entry pushed behind a tail in the last cycle, and that tail
   logic               late_q;
   logic [ENTRY_W-1:0] late_entry_q;
+  logic [ENTRY_W-1:0] late_prev_q;
 
   logic [ENTRIES-1:0] push_onehot;
   logic [ENTRIES-1:0] late_onehot;
@@ -57,11 +58,11 @@ module hdc_order_list #(
   logic [    IDS-1:0] tail_popped;
   logic [    IDS-1:0] tail_alt_popped;
   logic               push_to_empty;
-  logic               push_late;
+  logic               late_head;
 
   assign push_onehot    = push_i ? (ENTRIES'(1) << push_entry_i) : '0;
   assign push_ids       = push_i ? (IDS'(1) << push_id_i) : '0;
-  assign late_onehot    = late_q ? (ENTRIES'(1) << late_entry_q) : '0;
+  assign late_onehot    = late_head ? (ENTRIES'(1) << late_entry_q) : '0;
   assign alt_pop_onehot = alt_pop_i ? (ENTRIES'(1) << alt_pop_entry_i) : '0;
 
   // SUCCESSORS
@@ -99,8 +100,10 @@ module hdc_order_list #(
   // tail is also the head. The main pop is left out of the push's test, so
   // the pick never reaches the head bit of a pushed entry. An entry pushed
   // behind a tail that the main pop takes in the same cycle becomes head one
-  // cycle later, from late_q. Until then its ID has no head and nothing of it
-  // can be popped.
+  // cycle later, when late_q finds its predecessor gone. Until then its ID
+  // has no head and nothing of it can be popped. A popped entry is pushed
+  // again two cycles later at the earliest, so a predecessor that is no
+  // member in the cycle after the push was popped in the push cycle.
   for (genvar id = 0; id < IDS; id++) begin : gen_tail_alt_popped
     assign tail_alt_popped[id] = alt_pop_i && (alt_pop_entry_i == tail_q[id]);
   end
@@ -114,7 +117,7 @@ module hdc_order_list #(
   end
 
   assign push_to_empty = !occupied_q[push_id_i] || tail_alt_popped[push_id_i];
-  assign push_late = push_i && occupied_q[push_id_i] && tail_popped[push_id_i];
+  assign late_head = late_q && !head_q[late_entry_q] && !member_q[late_prev_q];
 
   // HEADS AND MEMBERSHIP
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,12 +129,13 @@ module hdc_order_list #(
       head_q <= (head_q & ~popped & ~alt_pop_onehot) | successor | alt_successor
           | (push_to_empty ? push_onehot : '0) | late_onehot;
       member_q <= (member_q & ~popped & ~alt_pop_onehot) | push_onehot;
-      late_q <= push_late;
+      late_q <= push_i && occupied_q[push_id_i];
     end
   end
 
   always_ff @(posedge clk_i) begin
     late_entry_q <= push_entry_i;
+    late_prev_q  <= push_tail;
   end
 
   // LINKS
@@ -179,9 +183,11 @@ module hdc_order_list #(
   `HDC_ASSERT(push_free_a, push_i |-> !member_q[push_entry_i])
   `HDC_ASSERT(head_member_a, (head_q & ~member_q) == '0)
   `HDC_ASSERT(occupied_a, occupied_q == tail_live)
-  `HDC_ASSERT(late_member_a, late_q |-> (member_q[late_entry_q] && !head_q[late_entry_q]))
-  `HDC_ASSERT(late_alone_a, late_q |-> ((head_q & late_same_id) == '0))
+  `HDC_ASSERT(late_member_a,
+              late_q |-> (member_q[late_entry_q] && (prev_q[late_entry_q] == late_prev_q)))
+  `HDC_ASSERT(late_alone_a, late_head |-> ((head_q & late_same_id) == '0))
   `HDC_ASSERT(late_tail_a, late_q |-> (tail_q[entry_id_q[late_entry_q]] == late_entry_q))
+  `HDC_ASSERT(late_popped_a, late_head |-> ($past(pop_i) && ($past(pop_entry_i) == late_prev_q)))
   `HDC_ASSERT(one_successor_a, !(pop_i && alt_pop_i) |-> $onehot0(successor | alt_successor))
   `HDC_ASSERT(successor_same_id_a, (pop_i && (successor != '0)) |-> (entry_id_q[$clog2(successor)
                                    ] == entry_id_q[pop_entry_i]))
@@ -189,11 +195,12 @@ module hdc_order_list #(
                                       ] == pop_entry_i))
   `HDC_ASSERT(alt_successor_same_id_a, (alt_pop_i && (alt_successor != '0)) |-> (entry_id_q[$clog2
                                        (alt_successor)] == entry_id_q[alt_pop_entry_i]))
-  `HDC_COVER(push_behind_last_pop_c, push_late)
+  `HDC_COVER(push_behind_last_pop_c, late_head)
   `HDC_COVER(
       push_behind_pop_c,
       push_i && occupied_q[push_id_i] && pop_i && !tail_popped[push_id_i] && (successor != '0))
-  `HDC_COVER(push_late_beside_alt_pop_c, push_late && alt_pop_i)
+  `HDC_COVER(push_late_beside_alt_pop_c,
+             push_i && occupied_q[push_id_i] && tail_popped[push_id_i] && alt_pop_i)
   `HDC_COVER(push_and_two_pops_c, push_i && pop_i && alt_pop_i)
   `HDC_ASSERT_INIT(shape_a, ENTRIES >= 2 && IDS >= 2)
 
