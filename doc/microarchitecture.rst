@@ -264,10 +264,14 @@ the OR over the slots of each ID back to the ready flags. Each ID keeps a
 flag that its list holds a line, so a push reads from a flop whether it
 starts a list. The next heads that feed the ready flags leave out the line
 pushed in the cycle, which holds no data yet. A line pushed into a list
-whose only line is picked in the same cycle joins without its head bit, and
-a register sets the bit one cycle later. In that cycle the ID has no head,
-so none of its lines is picked or bypassed, and its ready flag is low. The
-line's data comes back from its bank many cycles after the push, so the
+whose only line is picked in the same cycle joins without its head bit and
+takes it one cycle later. In that cycle the ID has no head, so none of its
+lines is picked or bypassed, and its ready flag is low. A register notes
+every line pushed behind a tail, with that tail, and the line takes its head
+bit in the next cycle if the tail is no longer a member. A popped slot is
+pushed again two cycles later at the earliest, so the test is exact, and the
+pick reaches no flop of the list but the head, member and occupancy bits.
+The line's data comes back from its bank many cycles after the push, so the
 later head costs no cycle at R. A pushed line whose list is emptied by a
 bypassed line still becomes head at once, because the bypass pop comes from
 a register.
