@@ -74,10 +74,11 @@ module hdc_rob
 
   // A line on its way to R
   typedef struct packed {
-    axi_id_t    id;
-    beat_plan_t plan;
-    logic       poison;
-    line_data_t data;
+    axi_id_t      id;
+    beat_plan_t   plan;
+    line_offset_t second_offset;
+    logic         poison;
+    line_data_t   data;
   } line_out_t;
 
   // SLOT STATE
@@ -85,6 +86,7 @@ module hdc_rob
   logic       [ SLOTS-1:0] filled_q;  // data in the buffer
   line_addr_t              line_q                                                  [SLOTS];
   beat_plan_t              plan_q                                                  [SLOTS];
+  line_offset_t            second_offset_q                                         [SLOTS];
   logic       [ SLOTS-1:0] head;
   logic       [ SLOTS-1:0] stay_head;
   logic       [ SLOTS-1:0] second;
@@ -190,15 +192,22 @@ module hdc_rob
     assign slot_page_o[slot] = line_q[slot][LINE_ADDR_W-1:PAGE_LINES_W];
   end
 
+  // The offset of a line's second beat is worked out as its slot is
+  // written, so a first beat that comes straight from the crossbar's pick
+  // only selects it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int slot = 0; slot < int'(SLOTS); slot++) begin
-        line_q[slot] <= '0;
-        plan_q[slot] <= '0;
+        line_q[slot]          <= '0;
+        plan_q[slot]          <= '0;
+        second_offset_q[slot] <= '0;
       end
     end else if (stage_valid_q) begin
       line_q[stage_slot_q] <= stage_line_q;
       plan_q[stage_slot_q] <= stage_plan_q;
+      second_offset_q[stage_slot_q] <= next_offset(
+          stage_plan_q.offset, stage_plan_q.size, stage_plan_q.wrap_mask
+      );
     end
   end
 
@@ -470,6 +479,7 @@ module hdc_rob
 
   assign read_line.id = read_id;
   assign read_line.plan = read_plan;
+  assign read_line.second_offset = second_offset_q[read_slot_q];
   assign read_line.poison = stored_poison || (|bad);
   assign read_line.data = fixed_data;
 
@@ -503,6 +513,7 @@ module hdc_rob
   always_comb begin
     source.id = entry_id[early_slot_i];
     source.plan = plan_q[early_slot_i];
+    source.second_offset = second_offset_q[early_slot_i];
     source.poison = early_poison_i;
     source.data = early_data_i;
     if (queue_valid) begin
@@ -534,7 +545,8 @@ module hdc_rob
     end else if (emit) begin
       beat_busy_q   <= !emit_end;
       beat_index_q  <= emit_index + beat_count_t'(1);
-      beat_offset_q <= next_offset(emit_offset, emit_line.plan.size, emit_line.plan.wrap_mask);
+      beat_offset_q <= beat_busy_q ? next_offset(beat_offset_q, beat_line_q.plan.size, beat_line_q.plan.wrap_mask)
+          : source.second_offset;
     end
   end
 
