@@ -96,6 +96,8 @@ module hdc_ingress_b_equiv
       assert (u_gold.u_order.occupied_q == u_mutant.u_order.occupied_q);
       assert (!u_gold.u_order.late_q || (u_gold.u_order.late_entry_q == u_mutant.u_order.late_entry_q));
       assert (!u_gold.u_order.late_q || (u_gold.u_order.late_prev_q == u_mutant.u_order.late_prev_q));
+      assert (u_gold.u_order.late_onehot_q == u_mutant.u_order.late_onehot_q);
+      assert (!u_gold.u_order.late_q || (u_gold.u_order.late_prev_onehot_q == u_mutant.u_order.late_prev_onehot_q));
       assert (u_gold.done_q == u_mutant.done_q);
       assert (u_gold.push_q == u_mutant.push_q);
       assert (u_gold.push_id_q == u_mutant.push_id_q);

@@ -35,13 +35,15 @@ module hdc_order_list #(
   // Each entry points back at the one before it. The second entry of a list
   // is the one whose back pointer names a head, which is known from flops
   // before the pop, so the main pop only selects its successor.
-  logic [ENTRY_W-1:0] prev_q          [ENTRIES];
-  logic [   ID_W-1:0] entry_id_q      [ENTRIES];
+  logic [ENTRY_W-1:0] prev_q             [ENTRIES];
+  logic [   ID_W-1:0] entry_id_q         [ENTRIES];
   logic [ENTRIES-1:0] head_q;
   logic [ENTRIES-1:0] member_q;
-  logic [ENTRY_W-1:0] tail_q          [    IDS];
-  // Entry pushed behind a tail in the last cycle, and that tail
+  logic [ENTRY_W-1:0] tail_q             [    IDS];
+  // Entry pushed behind a live tail in the last cycle, and that tail, one-hot
   logic               late_q;
+  logic [ENTRIES-1:0] late_onehot_q;
+  logic [ENTRIES-1:0] late_prev_onehot_q;
   logic [ENTRY_W-1:0] late_entry_q;
   logic [ENTRY_W-1:0] late_prev_q;
 
@@ -58,11 +60,12 @@ module hdc_order_list #(
   logic [    IDS-1:0] tail_popped;
   logic [    IDS-1:0] tail_alt_popped;
   logic               push_to_empty;
+  logic               late_gone;
   logic               late_head;
 
   assign push_onehot    = push_i ? (ENTRIES'(1) << push_entry_i) : '0;
   assign push_ids       = push_i ? (IDS'(1) << push_id_i) : '0;
-  assign late_onehot    = late_head ? (ENTRIES'(1) << late_entry_q) : '0;
+  assign late_onehot    = late_gone ? late_onehot_q : '0;
   assign alt_pop_onehot = alt_pop_i ? (ENTRIES'(1) << alt_pop_entry_i) : '0;
 
   // SUCCESSORS
@@ -117,25 +120,29 @@ module hdc_order_list #(
   end
 
   assign push_to_empty = !occupied_q[push_id_i] || tail_alt_popped[push_id_i];
-  assign late_head = late_q && !head_q[late_entry_q] && !member_q[late_prev_q];
+  assign late_gone = !(|(member_q & late_prev_onehot_q));
+  assign late_head = late_q && late_gone;
 
   // HEADS AND MEMBERSHIP
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q   <= '0;
+      head_q <= '0;
       member_q <= '0;
-      late_q   <= 1'b0;
+      late_q <= 1'b0;
+      late_onehot_q <= '0;
     end else begin
       head_q <= (head_q & ~popped & ~alt_pop_onehot) | successor | alt_successor
           | (push_to_empty ? push_onehot : '0) | late_onehot;
       member_q <= (member_q & ~popped & ~alt_pop_onehot) | push_onehot;
-      late_q <= push_i && occupied_q[push_id_i];
+      late_q <= push_i && !push_to_empty;
+      late_onehot_q <= push_to_empty ? '0 : push_onehot;
     end
   end
 
   always_ff @(posedge clk_i) begin
     late_entry_q <= push_entry_i;
-    late_prev_q  <= push_tail;
+    late_prev_q <= push_tail;
+    late_prev_onehot_q <= ENTRIES'(1) << push_tail;
   end
 
   // LINKS
@@ -186,6 +193,9 @@ module hdc_order_list #(
   `HDC_ASSERT(late_member_a,
               late_q |-> (member_q[late_entry_q] && (prev_q[late_entry_q] == late_prev_q)))
   `HDC_ASSERT(late_alone_a, late_head |-> ((head_q & late_same_id) == '0))
+  `HDC_ASSERT(late_not_head_a, late_q |-> !head_q[late_entry_q])
+  `HDC_ASSERT(late_onehot_a, late_onehot_q == (late_q ? (ENTRIES'(1) << late_entry_q) : '0))
+  `HDC_ASSERT(late_prev_onehot_a, late_prev_onehot_q == (ENTRIES'(1) << late_prev_q))
   `HDC_ASSERT(late_tail_a, late_q |-> (tail_q[entry_id_q[late_entry_q]] == late_entry_q))
   `HDC_ASSERT(late_popped_a, late_head |-> ($past(pop_i) && ($past(pop_entry_i) == late_prev_q)))
   `HDC_ASSERT(one_successor_a, !(pop_i && alt_pop_i) |-> $onehot0(successor | alt_successor))
