@@ -502,7 +502,11 @@ module hdc_rob
   line_out_t    source;
   logic         source_valid;
   line_out_t    emit_line;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the bits above the bus width select data; the next offset comes
+  // from the registers or the slot
   line_offset_t emit_offset;
+  // verilator lint_on UNUSEDSIGNAL
   beat_count_t  emit_index;
   logic         emit;
   logic         emit_end;
@@ -546,7 +550,7 @@ module hdc_rob
       beat_busy_q   <= !emit_end;
       beat_index_q  <= emit_index + beat_count_t'(1);
       beat_offset_q <= beat_busy_q ? next_offset(beat_offset_q, beat_line_q.plan.size, beat_line_q.plan.wrap_mask)
-          : source.second_offset;
+          : emit_line.second_offset;
     end
   end
 
