@@ -289,7 +289,7 @@ which ``ingress_rob_order`` counts and requires:
   together,
 - the buffer is full, with lines of many IDs and of few IDs interleaved.
 
-An assertion compares every ready flop with the flags of its head slot in
+An assertion compares every ready flag with the flags of its head slot in
 every cycle.
 
 Bank queues
