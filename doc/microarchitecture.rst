@@ -205,9 +205,15 @@ updated a cycle or more behind the handshakes:
   from the second cycle after its handshake. Until then a check against that
   burst compares only the page.
 - The reorder buffer picks among IDs rather than slots. A round-robin
-  arbiter over the 16 IDs reads one ready flop per ID, and the granted ID
-  selects its head slot from a register per ID. The output queue behind the buffer holds three
-  lines, so one line per cycle leaves without R ready in the pick.
+  arbiter over the 16 IDs reads one ready flag per ID, and the granted ID
+  selects its head slot from registers per ID. The slot is registered, and
+  the buffer is read from it in the next cycle, so the arbiter does not
+  reach the buffer's address pins. The output queue behind the buffer holds
+  four lines, two more than the lines between the pick and the queue, so one
+  line per cycle leaves without R ready in the pick. The registered address
+  costs a line that goes through the buffer one cycle on its way to R. The
+  early R path does not use the buffer, and it takes a line only when no
+  picked line is on its way to the queue, so R order per ID holds.
 - The write line buffer keeps the head of its gather order in a register.
   The next four lines of its issue order are copied from the slot table
   into a small queue in the cycle after their open, and the issue head is
@@ -235,29 +241,55 @@ leave at one line every other cycle.
 The order list of the reorder buffer keeps the busy slots of each ID in
 issue order. Every slot points back at the slot ahead of it, and a head bit
 marks the oldest slot of each ID. A slot whose back pointer names a head is
-second in its list, which is known from flops before the pick. When an ID
-is picked, the granted ID alone selects its second slot as the new head, so
-no slot index is encoded or compared on the way from the arbiter to the head
-bits. The ready flop of each ID is worked out a cycle ahead for both
+second in its list, which is known from flops before the pick. When an ID is
+picked, the granted ID alone selects its second slot as the new head, so no
+slot index is encoded or compared on the way from the arbiter to the head
+bits. The ready flag of each ID is worked out a cycle ahead for both
 outcomes of the pick, the head staying or the second slot taking its place,
-from the data flags and the fill of that cycle, and the grant only chooses
-between the two. The slot of each ready head is registered beside its flop
-in the same way, so the buffer's read address is a select of 16 registers by
-the grant. The fill's slot mask is decoded from the crossbar's pick and
-registered, so it is a flop in the cycle of the fill. This is exact because
-the crossbar loads its response register on every pick. The next line of a
-picked ID can therefore be picked in the following cycle, as before. The
-look-ahead has to be right in these cases, which ``ingress_rob_order``
-counts and requires:
+from the data flags and the fill of that cycle. Both outcomes are
+registered, with a flop per ID that its head was picked, and that flop
+chooses between them in the next cycle. The grant therefore ends at that
+flop and never reaches the OR over the slots of an ID, which synthesis
+otherwise merged with the grant's select of each slot. The slot of each
+ready head is registered in the same way, so the picked slot is a select by
+the grant among 16 pairs of registers. The fill's slot mask is decoded from
+the crossbar's pick and registered, so it is a flop in the cycle of the
+fill. This is exact because the crossbar loads its response register on
+every pick. The next line of a picked ID can therefore be picked in the
+following cycle, as before.
+
+The pick is kept out of the list's empty test, which would otherwise close a
+loop from the ready flags through the arbiter, the test, the next heads and
+the OR over the slots of each ID back to the ready flags. Each ID keeps a
+flag that its list holds a line, so a push reads from a flop whether it
+starts a list. The next heads that feed the ready flags leave out the line
+pushed in the cycle, which holds no data yet. A line pushed into a list
+whose only line is picked in the same cycle joins without its head bit and
+takes it one cycle later. In that cycle the ID has no head, so none of its
+lines is picked or bypassed, and its ready flag is low. A register notes
+every line pushed behind a tail, with that tail, and the line takes its head
+bit in the next cycle if the tail is no longer a member. A popped slot is
+pushed again two cycles later at the earliest, so the test is exact, and the
+pick reaches no flop of the list but the head, member and occupancy bits.
+The line's data comes back from its bank many cycles after the push, so the
+later head costs no cycle at R. A pushed line whose list is emptied by a
+bypassed line still becomes head at once, because the bypass pop comes from
+a register.
+
+The same list serves the B channel, with the pick naming its head one-hot by
+entry instead of by ID. The look-ahead has to be right in these cases,
+which ``ingress_rob_order`` counts and requires:
 
 - an ID receives a new line in the cycle its only line is picked, and the
-  new line becomes head,
+  new line becomes head one cycle later, which a testbench assertion checks,
+- the same beside a bypassed line of another ID leaving its list,
+- the same with every slot taken,
 - the line behind the picked one is filled in the pick cycle,
 - a pick of one ID and a bypassed line of another leave their lists
   together,
 - the buffer is full, with lines of many IDs and of few IDs interleaved.
 
-An assertion compares every ready flop with the flags of its head slot in
+An assertion compares every ready flag with the flags of its head slot in
 every cycle.
 
 Bank queues
@@ -323,12 +355,12 @@ Order is kept as follows.
 - R data of one ID stays in AR order. The reorder buffer appends a read to
   its ID's order at issue, in split order, and sends an ID's lines only from
   the head. B stays in AW order per ID through the burst table's own order,
-  which already took completions in any order. That order list finds the
-  successor of a B pick by its back pointer, and whether a pushed burst
-  starts an empty list is worked out for every ID from the one-hot grant
-  and selected by the push ID, so the grant is never compared with a tail.
-  ``ingress_b_order`` requires a burst that joins its ID in the cycle the
-  last burst of that ID takes B, and back-to-back B of one ID.
+  which already took completions in any order. The burst table uses the
+  reorder buffer's order list, popped by the one-hot B grant. A burst that
+  joins its ID in the cycle the last burst of that ID takes B becomes head a
+  cycle later, long before its own lines can complete, so BREADY does not
+  reach the empty test. ``ingress_b_order`` requires that case, and
+  back-to-back B of one ID.
 
 The change brings these hazards, each with its cover:
 

@@ -60,9 +60,9 @@ module hdc_rob
   localparam int unsigned CHUNKS = LINE_BYTES / BUS_BYTES;
   localparam int unsigned CHUNK_LSB = $clog2(BUS_BYTES);
   // The pick counts no line leaving the queue in its own cycle, which keeps R
-  // ready out of the pick. One entry more than the buffer read latency
-  // keeps a line per cycle.
-  localparam int unsigned QUEUE_DEPTH = 3;
+  // ready out of the pick. Two lines are on their way from the pick to the
+  // queue, and two entries more keep a line per cycle.
+  localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned IDS = 1 << AXI_ID_W;
 
   // Poison is the 65th data bit of granule 0's code
@@ -74,10 +74,11 @@ module hdc_rob
 
   // A line on its way to R
   typedef struct packed {
-    axi_id_t    id;
-    beat_plan_t plan;
-    logic       poison;
-    line_data_t data;
+    axi_id_t      id;
+    beat_plan_t   plan;
+    line_offset_t second_offset;
+    logic         poison;
+    line_data_t   data;
   } line_out_t;
 
   // SLOT STATE
@@ -85,6 +86,7 @@ module hdc_rob
   logic       [ SLOTS-1:0] filled_q;  // data in the buffer
   line_addr_t              line_q                                                  [SLOTS];
   beat_plan_t              plan_q                                                  [SLOTS];
+  line_offset_t            second_offset_q                                         [SLOTS];
   logic       [ SLOTS-1:0] head;
   logic       [ SLOTS-1:0] stay_head;
   logic       [ SLOTS-1:0] second;
@@ -98,7 +100,9 @@ module hdc_rob
   logic       [SLOT_W-1:0] pick_slot;
   logic       [SLOT_W-1:0] grant_slot;
   logic       [ SLOTS-1:0] fill_onehot_q;  // fill_slot_i decoded
+  logic                    address_valid_q;  // the buffer is read from pick_slot_q
   logic       [SLOT_W-1:0] pick_slot_q;
+  logic       [SLOT_W-1:0] read_slot_q;
   logic                    pick;
   logic                    bypass;  // fill of the next cycle straight to R
   logic                    bypass_q;  // this cycle's fill went to R from the pick
@@ -188,15 +192,22 @@ module hdc_rob
     assign slot_page_o[slot] = line_q[slot][LINE_ADDR_W-1:PAGE_LINES_W];
   end
 
+  // The offset of a line's second beat is worked out as its slot is
+  // written, so a first beat that comes straight from the crossbar's pick
+  // only selects it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int slot = 0; slot < int'(SLOTS); slot++) begin
-        line_q[slot] <= '0;
-        plan_q[slot] <= '0;
+        line_q[slot]          <= '0;
+        plan_q[slot]          <= '0;
+        second_offset_q[slot] <= '0;
       end
     end else if (stage_valid_q) begin
       line_q[stage_slot_q] <= stage_line_q;
       plan_q[stage_slot_q] <= stage_plan_q;
+      second_offset_q[stage_slot_q] <= next_offset(
+          stage_plan_q.offset, stage_plan_q.size, stage_plan_q.wrap_mask
+      );
     end
   end
 
@@ -235,9 +246,10 @@ module hdc_rob
     end
   end
 
-  hdc_rob_order #(
-      .ENTRIES(SLOTS),
-      .IDS    (1 << AXI_ID_W)
+  hdc_order_list #(
+      .ENTRIES  (SLOTS),
+      .IDS      (IDS),
+      .POP_BY_ID(1'b1)
   ) u_order (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -245,7 +257,7 @@ module hdc_rob
       .push_id_i      (stage_id_q),
       .push_entry_i   (stage_slot_q),
       .pop_i          (pick),
-      .pop_ids_i      (id_grant),
+      .pop_select_i   (id_grant),
       .pop_entry_i    (pick_slot),
       .alt_pop_i      (bypass_q),
       .alt_pop_entry_i(bypass_slot_q),
@@ -268,14 +280,16 @@ module hdc_rob
       .check_o (fill_entry.check)
   );
 
-  // Bypassed lines are written too; the slot is free by then and the row is dead
+  // Bypassed lines are written too; the slot is free by then and the row is
+  // dead. The buffer is read in the cycle after the pick from the registered
+  // slot, so the arbiter does not reach the address pins of the macros.
   hdc_ram_1r1w #(
       .DEPTH(SLOTS),
       .WIDTH(ENTRY_W)
   ) u_buffer (
       .clk_i  (clk_i),
-      .re_i   (pick),
-      .raddr_i(pick_slot),
+      .re_i   (address_valid_q),
+      .raddr_i(pick_slot_q),
       .rdata_o(read_entry),
       .we_i   (fill_i),
       .waddr_i(fill_slot_i),
@@ -306,18 +320,19 @@ module hdc_rob
   logic                                     credit;
 
   assign ready    = filled_q & head & busy_q;
-  assign r_idle   = !queue_valid && !read_valid_q && !beat_busy_q && r_load;
-  assign credit   = (int'(queue_count) + int'(read_valid_q)) < int'(QUEUE_DEPTH);
+  assign r_idle   = !queue_valid && !address_valid_q && !read_valid_q && !beat_busy_q && r_load;
+  assign credit   = (int'(queue_count) + int'(address_valid_q) + int'(read_valid_q)) < int'(QUEUE_DEPTH);
   assign pick     = (|id_ready) && credit;
   assign bypass   = early_i && head[early_slot_i] && r_idle && !pick;
 
   // READY IDS
-  // The arbiter takes turns among IDs, not slots, and reads one flop per ID
-  // that says its head has data. Each flop is worked out a cycle ahead for
-  // both outcomes of the pick (the head stays, or the second entry takes its
-  // place), and the grant only selects, so the order list and the arbiter
-  // stay out of each other's cycle. The slot of each ready head is kept the
-  // same way, so the buffer address is a select by the grant.
+  // The arbiter takes turns among IDs, not slots, and reads one ready flag
+  // per ID that says its head has data. Both outcomes of the pick (the head
+  // stays, or the second entry takes its place) are worked out a cycle ahead
+  // and registered, and a flop of the last grant selects between them, so the
+  // grant reaches only that flop and the order list and the arbiter stay out
+  // of each other's cycle. The slot of each ready head is kept the same way,
+  // so the buffer address is a select by the grant.
   //
   // The fill's slot is decoded from the crossbar's pick and registered, so
   // the mask is a flop in the cycle of the fill. The crossbar loads its
@@ -336,10 +351,14 @@ module hdc_rob
   logic [SLOTS-1:0] second_ready;
   logic [  IDS-1:0] id_stay;
   logic [  IDS-1:0] id_second;
-  logic [  IDS-1:0] id_ready_q;
+  logic [  IDS-1:0] id_stay_q;
+  logic [  IDS-1:0] id_second_q;
+  logic [  IDS-1:0] id_picked_q;  // the ID's head was picked in the last cycle
   logic [SLOT_W-1:0] stay_slot [IDS];
   logic [SLOT_W-1:0] second_slot [IDS];
-  logic [SLOT_W-1:0] head_slot_q [IDS];  // slot of the ID's head, while it is ready
+  logic [SLOT_W-1:0] stay_slot_q [IDS];
+  logic [SLOT_W-1:0] second_slot_q [IDS];
+  logic [SLOT_W-1:0] head_slot [IDS];  // slot of the ID's head, while it is ready
 
   assign filled_next  = (filled_q | fill_onehot_q) & ~stage_onehot_q;
   assign kept_busy    = (busy_q & ~(bypass_q ? fill_onehot_q : '0)) | stage_onehot_q;
@@ -366,21 +385,25 @@ module hdc_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      id_ready_q <= '0;
+      id_stay_q   <= '0;
+      id_second_q <= '0;
+      id_picked_q <= '0;
     end else begin
-      for (int id = 0; id < int'(IDS); id++) begin
-        id_ready_q[id] <= (pick && id_grant[id]) ? id_second[id] : id_stay[id];
-      end
+      id_stay_q   <= id_stay;
+      id_second_q <= id_second;
+      id_picked_q <= pick ? id_grant : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int id = 0; id < int'(IDS); id++) begin
-      head_slot_q[id] <= (pick && id_grant[id]) ? second_slot[id] : stay_slot[id];
-    end
+    stay_slot_q   <= stay_slot;
+    second_slot_q <= second_slot;
   end
 
-  assign id_ready = id_ready_q;
+  for (genvar id = 0; id < IDS; id++) begin : gen_id_head
+    assign id_ready[id]  = id_picked_q[id] ? id_second_q[id] : id_stay_q[id];
+    assign head_slot[id] = id_picked_q[id] ? second_slot_q[id] : stay_slot_q[id];
+  end
 
   hdc_ingress_arb #(
       .N(IDS)
@@ -401,8 +424,8 @@ module hdc_rob
     pick_slot  = '0;
     grant_slot = '0;
     for (int id = 0; id < int'(IDS); id++) begin
-      pick_slot  = pick_slot | (id_grant[id] ? head_slot_q[id] : '0);
-      grant_slot = grant_slot | ((pick && id_grant[id]) ? head_slot_q[id] : '0);
+      pick_slot  = pick_slot | (id_grant[id] ? head_slot[id] : '0);
+      grant_slot = grant_slot | ((pick && id_grant[id]) ? head_slot[id] : '0);
     end
     for (int slot = 0; slot < int'(SLOTS); slot++) begin
       id_head[slot] = head[slot] && id_grant[entry_id[slot]];
@@ -424,21 +447,24 @@ module hdc_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
+      address_valid_q <= 1'b0;
+      read_valid_q    <= 1'b0;
     end else begin
-      read_valid_q <= pick;
+      address_valid_q <= pick;
+      read_valid_q    <= address_valid_q;
     end
   end
 
-  // The slot's ID, plan and line are read in the cycle after the pick, next
-  // to the buffer data. A freed slot is written again two cycles after its
-  // pick at the earliest, through the open stage.
+  // The slot's ID, plan and line are read two cycles after the pick, next to
+  // the buffer data. A freed slot is opened again two cycles after its pick
+  // at the earliest, and its state is written a cycle after the open.
   always_ff @(posedge clk_i) begin
     pick_slot_q <= grant_slot;
+    read_slot_q <= pick_slot_q;
   end
 
-  assign read_id   = entry_id[pick_slot_q];
-  assign read_plan = plan_q[pick_slot_q];
+  assign read_id   = entry_id[read_slot_q];
+  assign read_plan = plan_q[read_slot_q];
 
   hdc_line_pecc_dec u_decode (
       .data_i         (read_entry.data),
@@ -453,6 +479,7 @@ module hdc_rob
 
   assign read_line.id = read_id;
   assign read_line.plan = read_plan;
+  assign read_line.second_offset = second_offset_q[read_slot_q];
   assign read_line.poison = stored_poison || (|bad);
   assign read_line.data = fixed_data;
 
@@ -475,7 +502,11 @@ module hdc_rob
   line_out_t    source;
   logic         source_valid;
   line_out_t    emit_line;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the bits above the bus width select data; the next offset comes
+  // from the registers or the slot
   line_offset_t emit_offset;
+  // verilator lint_on UNUSEDSIGNAL
   beat_count_t  emit_index;
   logic         emit;
   logic         emit_end;
@@ -486,6 +517,7 @@ module hdc_rob
   always_comb begin
     source.id = entry_id[early_slot_i];
     source.plan = plan_q[early_slot_i];
+    source.second_offset = second_offset_q[early_slot_i];
     source.poison = early_poison_i;
     source.data = early_data_i;
     if (queue_valid) begin
@@ -517,7 +549,8 @@ module hdc_rob
     end else if (emit) begin
       beat_busy_q   <= !emit_end;
       beat_index_q  <= emit_index + beat_count_t'(1);
-      beat_offset_q <= next_offset(emit_offset, emit_line.plan.size, emit_line.plan.wrap_mask);
+      beat_offset_q <= beat_busy_q ? next_offset(beat_offset_q, beat_line_q.plan.size, beat_line_q.plan.wrap_mask)
+          : emit_line.second_offset;
     end
   end
 
@@ -586,7 +619,7 @@ module hdc_rob
       err_q.cls <= (|bad) ? ERR_UNCORRECTABLE : ERR_CORRECTABLE;
       err_q.src <= ESRC_ROB;
       err_q.unit <= 4'(PORT);
-      err_q.addr <= line_q[pick_slot_q];
+      err_q.addr <= line_q[read_slot_q];
       err_q.syndrome <= '0;
       for (int granule = int'(GRANULES) - 1; granule >= 0; granule--) begin
         if (corrected[granule] || bad[granule]) begin
@@ -619,17 +652,18 @@ module hdc_rob
       if (ready[slot]) id_ready_reference[entry_id[slot]] = 1'b1;
     end
   end
-  `HDC_ASSERT(id_ready_a, id_ready_q == id_ready_reference)
+  `HDC_ASSERT(id_ready_a, id_ready == id_ready_reference)
   for (genvar id = 0; id < IDS; id++) begin : gen_head_slot_check
     `HDC_ASSERT(head_slot_a,
-                id_ready_q[id] |-> (ready[head_slot_q[id]] && (entry_id[head_slot_q[id]] == axi_id_t'(id))))
+                id_ready[id] |-> (ready[head_slot[id]] && (entry_id[head_slot[id]] == axi_id_t'(id))))
   end
   `HDC_ASSERT(fill_onehot_a, fill_onehot_q == (fill_i ? (SLOTS'(1) << fill_slot_i) : '0))
   `HDC_ASSERT(head_busy_a, ((head | second) & ~busy_q) == '0)
   `HDC_ASSERT(bypass_alone_a, !(bypass && pick))
   `HDC_ASSERT(bypass_fill_a, bypass_q |-> (fill_i && (fill_slot_i == bypass_slot_q)))
   `HDC_ASSERT(bypass_pending_a, bypass |-> (busy_q[early_slot_i] && !filled_q[early_slot_i]))
-  `HDC_ASSERT(credit_a, (int'(queue_count) + int'(read_valid_q)) <= int'(QUEUE_DEPTH))
+  `HDC_ASSERT(credit_a,
+              (int'(queue_count) + int'(address_valid_q) + int'(read_valid_q)) <= int'(QUEUE_DEPTH))
   `HDC_ASSERT_STABLE(r_stable_a, rvalid_o, rready_i, {rid_o, rdata_o, rresp_o, rlast_o, ruser_o})
   `HDC_COVER(bypass_c, bypass)
   `HDC_COVER(bypass_after_bypass_c, bypass && bypass_q)
