@@ -262,6 +262,28 @@ def first_test(args):
     return update_row(args.id, "test", reordered)
 
 
+def relocate(args):
+    """Point a row at the line its text moved to, when the text now stands several times in its file.
+
+    The line must hold the row's old text exactly, so the fault and its job stay the same; the line
+    after it is recorded so the row is found again after later edits.
+    """
+    rows = read_table()
+    for row in rows:
+        if row["id"] == args.id:
+            with open(row["file"]) as handle:
+                lines = handle.readlines()
+            index = args.line - 1
+            if index >= len(lines) or lines[index].strip() != row["old"]:
+                raise SystemExit(f"{row['file']}:{args.line} does not hold row {args.id}'s text")
+            row["line"] = str(args.line)
+            row["next"] = next_code(lines, index)
+            write_table(rows)
+            return 0
+    print(f"no row {args.id}")
+    return 1
+
+
 def last_version(row_id):
     """The row as the last committed table that held it gave it."""
     commits = subprocess.run(["git", "log", "--format=%H", "--", TABLE],
@@ -593,6 +615,9 @@ def main():
     first_parser = sub.add_parser("first")
     first_parser.add_argument("--id", required=True)
     first_parser.add_argument("--test", required=True)
+    relocate_parser = sub.add_parser("relocate")
+    relocate_parser.add_argument("--id", required=True)
+    relocate_parser.add_argument("--line", type=int, required=True)
     restore_parser = sub.add_parser("restore")
     restore_parser.add_argument("--id", required=True, help="id of the dropped row")
     restore_parser.add_argument("--file", required=True, help="file of the line that now does its job")
@@ -611,7 +636,8 @@ def main():
     run_parser.add_argument("--proof-timeout", type=int, default=1800)
     args = parser.parse_args()
     commands = {"draw": draw, "prune": prune, "addtest": addtest, "note": note, "unit": unit, "run": run,
-                "first": first_test, "restore": restore}
+                "first": first_test, "restore": restore,
+                "relocate": relocate}
     return commands[args.command](args)
 
 
