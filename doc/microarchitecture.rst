@@ -532,6 +532,17 @@ The bank test of a self-snoop that leaves ahead of parked requests sends
 requests of the line 1 to 16 cycles after the self-snoop, so that their
 lookups, parks and inserts fall before, in and after the leave.
 
+A reader that replays into a new entry passed stage 5 with no live entry of
+its line in the buffer, so every other entry of the line entered the buffer
+after that, as a park or as an older reader's replay. A parked entry needs
+at least five cycles from its insert to stage 5, and the reader replays two
+cycles after its own stage 5. No younger entry can therefore free at stage 5
+in the replay cycle and leave the entry behind it as a head with the reader
+in its line-order set. The assertion ``replay_beside_younger_free_a`` checks
+this in every bank and top-level test, and the bank test
+``park-replay-younger`` sends a write and a read of the line 0 to 10 cycles
+behind two replaying readers. The argument is not proved formally.
+
 Port admission
 --------------
 

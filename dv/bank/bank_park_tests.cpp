@@ -1,10 +1,13 @@
 #include <algorithm>
 #include <cstdio>
+#include <string>
 #include <vector>
 
 #include "bank_env.h"
+#include "hdc_ram_hook.h"
 
 using namespace bank_tb;
+using hdc::Line;
 
 namespace {
 
@@ -417,3 +420,98 @@ bool test_park_leave_two(Env& env) { return park_leave_two_runs(env, false); }
 
 // The same with the second self-snoop a full-line write at odd offsets
 bool test_park_leave_two_write(Env& env) { return park_leave_two_runs(env, true); }
+
+// A REPLAYING READER WITH YOUNGER REQUESTS OF ITS LINE CLOSE BEHIND
+// Two reads of a clean line with an uncorrectable granule are followed 0 to
+// 10 cycles later by a full-line write and a read of the line from other
+// ports. The write meets the readers in the data stages and parks, so its
+// park, insert, release and stage-5 free fall in and after the cycles in
+// which the readers replay. The wait buffer asserts that no younger entry of
+// the line frees at stage 5 in a replay cycle, and the readers must return the
+// line as it was before the write.
+
+namespace {
+
+constexpr unsigned kGranuleBits = 72;
+constexpr unsigned kDataRowBits = 576;
+
+std::string data_ram(Env& env) {
+  std::string path;
+  for (int ram = 0; ram < hdc_ram_count(); ram++)
+    if (hdc_ram_depth(ram) == int(env.geo_.sets() * env.geo_.ways) && hdc_ram_width(ram) == int(kDataRowBits))
+      path = hdc_ram_path(ram);
+  env.chk.check(!path.empty(), "no data RAM of %u x %u registered", env.geo_.sets() * env.geo_.ways, kDataRowBits);
+  return path;
+}
+
+// The row is found by flipping a bit in each way's row of the set until a read
+// of the line reports a correctable error, then flipping it back.
+int data_row(Env& env, const std::string& ram, uint64_t line) {
+  unsigned set = env.set_of(line);
+  for (unsigned way = 0; way < env.geo_.ways; way++) {
+    int row = int(set * env.geo_.ways + way);
+    env.flip(ram.c_str(), row, 0);
+    env.steps(2);
+    size_t events = env.errs.data_addrs.size();
+    env.read(line, 0);
+    env.drain(kDrain);
+    bool found = false;
+    for (size_t i = events; i < env.errs.data_addrs.size(); i++) found = found || env.errs.data_addrs[i] == line;
+    env.flip(ram.c_str(), row, 0);
+    env.steps(2);
+    if (found) return row;
+  }
+  env.chk.error("no data row of line %llx answered a probe", (unsigned long long)line);
+  return -1;
+}
+
+}  // namespace
+
+bool test_park_replay_younger(Env& env) {
+  start(env);
+  env.knobs.go_e_for_shared = 1.0;
+  env.knobs.watchdog = 8000;
+  std::string ram = data_ram(env);
+  if (ram.empty()) return false;
+  const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
+  unsigned runs = 0;
+
+  for (bool device : {false, true}) {
+    for (unsigned gap = 0; gap <= 10; gap++, runs++) {
+      unsigned set = unsigned((9 * runs + 5) % sets);
+      uint64_t line = device ? env.dev_line(set, 7000 + runs, true) : env.host_line(set, 7000 + runs);
+      env.read(line, 0);
+      if (!env.drain(kDrain)) return false;
+      int row = data_row(env, ram, line);
+      if (row < 0) return false;
+      env.flip(ram.c_str(), row, int(2 * kGranuleBits + 3));
+      env.flip(ram.c_str(), row, int(2 * kGranuleBits + 29));
+      env.steps(2);
+
+      LineValue before = env.model->arch(line);
+      Line written = env.rng.line();
+      size_t errors = env.errs.data_addrs.size();
+      uint64_t at = env.now() + 4;
+      Op& first = env.read(line, 0, true, at);
+      Op& second = env.read(line, 1 % ports, true, at + 1);
+      Op& write = env.write(line, 2 % ports, written, hdc::kFullMask, false, at + 1 + gap);
+      Op& after = env.read(line, 3 % ports, true, at + 2 + gap);
+      if (!env.drain(kDrain)) return false;
+
+      const char* kind = device ? "device-bias" : "host";
+      bool seen = false;
+      for (size_t i = errors; i < env.errs.data_addrs.size(); i++) seen = seen || env.errs.data_addrs[i] == line;
+      env.chk.check(seen, "%s line, gap %u: the readers found no data error", kind, gap);
+      for (const Op* read : {&first, &second})
+        env.chk.check(read->done && !read->poison_seen && read->data_seen == before.data &&
+                          read->done_cycle < write.done_cycle,
+                      "%s line, gap %u: a replayed read returned %s, done in cycle %llu, the write in %llu", kind, gap,
+                      read->poison_seen ? "poison" : read->data_seen == written ? "the younger write's data" : "the line",
+                      (unsigned long long)read->done_cycle, (unsigned long long)write.done_cycle);
+      env.chk.check(after.done && after.data_seen == written, "%s line, gap %u: the read behind the write missed it",
+                    kind, gap);
+    }
+  }
+  env.chk.info("%u runs of replaying readers with a write and a read 0 to 10 cycles behind", runs);
+  return finish(env);
+}

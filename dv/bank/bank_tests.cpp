@@ -727,6 +727,7 @@ bool test_park_leave(Env& env);
 bool test_park_leave_same_cycle(Env& env);
 bool test_park_leave_two(Env& env);
 bool test_park_leave_two_write(Env& env);
+bool test_park_replay_younger(Env& env);
 
 // LINE BUFFER OFFER TESTS
 bool test_line_buffer_offer(Env& env);
@@ -778,6 +779,7 @@ int main(int argc, char** argv) {
       {"park-leave-same-cycle", test_park_leave_same_cycle},
       {"park-leave-two", test_park_leave_two},
       {"park-leave-two-write", test_park_leave_two_write},
+      {"park-replay-younger", test_park_replay_younger},
       {"park-release", test_park_release},
       {"park-full-replays", test_park_full_replays},
       {"park-full", test_park_full},

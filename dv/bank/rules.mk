@@ -61,6 +61,8 @@ BANK_DIRECTED += park-order park-release park-full-replays
 BANK_DIRECTED += park-leave park-leave-same-cycle
 # Two self-snoops of the line, with port requests of it in their cycle and after
 BANK_DIRECTED += park-leave-two park-leave-two-write
+# Readers replaying from the data stages with a write and a read of their line close behind
+BANK_DIRECTED += park-replay-younger
 # Tracker takes of the line buffer offered a cycle ahead, beside stage-5 takes and releases
 BANK_DIRECTED += line-buffer-offer
 

@@ -637,6 +637,10 @@ module hdc_wait_buf
   `HDC_ASSERT(one_tail_per_line_a, $onehot0(lookup_tails))
   `HDC_COVER(replay_behind_older_c, data_new && data_pred_valid)
   `HDC_COVER(replay_ahead_of_younger_c, data_new && (|data_relink))
+  // A new reader passed stage 5 with no live entry of its line, so an entry
+  // younger than it cannot have been released yet when it replays.
+  `HDC_ASSERT_NEVER(replay_beside_younger_free_a,
+                    data_new && free_now_o && data_younger[free_idx_i])
   `HDC_ASSERT_NEVER(
       free_behind_a,
       (free_i && pred_valid_q[free_idx_i] && !passed_q[free_idx_i]) || (free_data_i && pred_valid_q[free_data_idx_i]))
