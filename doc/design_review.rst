@@ -802,3 +802,69 @@ are listed as weaknesses in the README:
   its line-order set, so it might be released ahead of the reader. This
   behaviour predates the round, and whether stage 5 makes it unreachable is
   not proved.
+
+The rows below are failing cases found after the round, in the park and
+self-snoop bank tests and in the open cases above. Row 1 changed rule
+BI-E-10 of the interface specification, and the microarchitecture notes give
+the new pass (Self-snoop pass).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Every port tracker of a bank waits for GO. A port read of a
+       device-bias line parks for a free tracker, a second read of the line
+       parks behind it, and the host reads the line. The old BI-E-10 let the
+       self-snoop pass only requests that wait for a free tracker
+       themselves, so it waited behind the second read. A host that holds
+       its GOs until its own host memory accesses complete then never
+       answers, and the block hangs. The message model finds this trace in
+       six steps.
+     - High
+     - A self-snoop waits only for an operation that holds a tracker, a
+       lock or a victim entry of its line. Once the oldest parked request of
+       the line waits for a free tracker and none is in flight, the
+       self-snoop passes every parked request of the line, and the passed
+       requests see it (a passed read returns a host write's data). The
+       wait buffer's stage-3 pass test and its pass test for a parked
+       self-snoop look at the oldest entry of the line instead of every
+       entry. Assertions ``pass_order_a`` and ``pass_two_heads_a``.
+     - Bank tests ``bank-park-leave-same-cycle``, ``bank-park-leave-two``
+       and ``bank-park-leave-two-write`` of both builds, where a port read
+       parks behind the waiting read in the self-snoop's cycle or before
+       it. The host-port model with parked requests under ``make model``.
+   * - 2
+     - ``bank-park-leave-two``: of two self-snoops of one line queued in
+       one cycle, one never answered while the trackers were held. The host
+       memory engine sends one access of a line at a time, so the second
+       self-snoop reached the bank about 7 cycles after the first had
+       completed. At offsets 0 to 7 the port requests of the line had
+       parked behind the waiting read by then, and the old rule held the
+       self-snoop behind them. Nothing was lost.
+     - High
+     - The rule of row 1. The test's description now says when the second
+       self-snoop is sent.
+     - Bank tests ``bank-park-leave-two`` and ``bank-park-leave-two-write``
+       of both builds.
+   * - 3
+     - A younger entry frees at stage 5 in the cycle a reader replays from
+       the data stages into a new entry, and the entry behind it is left as
+       a head with the reader in its line-order set.
+     - None
+     - Not reachable. A reader that replays into a new entry passed stage 5
+       with no live entry of its line, so every other entry of the line
+       parked after it, and no such entry reaches stage 5 again within the
+       two cycles to the replay. The reasoning is in the microarchitecture
+       notes (Wait-buffer leave and replay order). It is not proved
+       formally.
+     - Assertion ``replay_beside_younger_free_a`` in every bank and
+       top-level test. Bank tests ``bank-park-replay-younger-large`` and
+       ``bank-park-replay-younger-small``, two replaying readers with a
+       write and a read of the line 0 to 10 cycles behind, where the
+       readers return the line as it was before the write.

@@ -380,12 +380,7 @@ Pipeline rules
   or back to its tracker for an install.
 - The wait buffer releases the entries of one line in arrival order, and a
   new operation to a line with entries in the buffer queues behind them. A
-  host self-snoop is the exception: it passes parked port requests to its
-  line that wait for a free tracker. It never passes one that waits behind
-  another operation on the line, such as a lock, because a stream of host
-  writes to one line would otherwise starve that request. Passing is needed
-  only to break the cycle where every tracker waits for the host and the
-  host waits for a host-memory tracker held by a self-snoop.
+  host self-snoop is the exception (Self-snoop pass, below).
 - Every operation that can park reserves a wait-buffer entry when the
   arbiter picks it and gives it back at stage 5 if it does not park. A
   released entry keeps its slot until it leaves stage 5 without parking, and
@@ -456,7 +451,7 @@ Line order is kept with these rules:
   in the arrays. The park register is bypassed into that lookup, so an
   operation of the same line takes the new entry as its predecessor, ahead
   of the tail the arrays show. The self-snoop pass test of that lookup also
-  counts the register's record.
+  counts the register's record (Self-snoop pass, below).
 - A predecessor that leaves in the stage-5 cycle as a passed self-snoop is
   replaced in the park register by its own predecessor, as stages 3 and 4
   do. A predecessor that is freed in the stage-5 cycle is not valid in the
@@ -542,6 +537,45 @@ in its line-order set. The assertion ``replay_beside_younger_free_a`` checks
 this in every bank and top-level test, and the bank test
 ``park-replay-younger`` sends a write and a read of the line 0 to 10 cycles
 behind two replaying readers. The argument is not proved formally.
+
+Self-snoop pass
+---------------
+
+The host may hold the GO and data of a device request until its own host
+memory accesses have completed. A self-snoop that waited behind port
+requests parked for a free tracker would then close a cycle: the trackers
+wait for the host, the host waits for its access, and the access waits for
+the trackers. A self-snoop therefore waits only for an operation that holds
+a tracker, a lock or a victim entry of its line, and passes the rest when
+the oldest parked request of the line waits for a free tracker:
+
+- A new self-snoop passes at stage 5 when its stage-3 lookup finds the
+  oldest entry of the line parked for a free tracker and no entry of the
+  line in flight. The oldest entry is the one without a predecessor. A
+  record in the park register counts as the oldest when it has no
+  predecessor, and otherwise as an entry behind it.
+- A parked self-snoop is offered ahead of the entries of its line once the
+  oldest entry in its line-order set waits for a free tracker and none of
+  them is in flight. The self-snoop then passes every entry of the set.
+- Otherwise the self-snoop keeps its place at the tail, and the test is made
+  again each cycle, so it passes as soon as the oldest entry parks for a
+  free tracker.
+
+The passed requests keep their order among themselves and come after the
+self-snoop. A read passed by a self-snoop write finds the write's lock,
+misses after the unlock and fills from HBM after the write, so it returns
+the host's data. A passed port write is performed over the host write's
+line in the same way. Both tests read registered flags only
+(oldest-and-waiting and blocking, one bit each per entry), and each adds one
+reduction beside the one it replaced.
+
+A port request that parks at stage 5 in the self-snoop's stage-3 or stage-4
+cycle is not seen by the lookup. When it has a predecessor it waits behind
+the oldest entry and may be passed. When it has none, the self-snoop passes
+it at stage 5 and then meets the same tracker, lock or victim entry at its
+own stage-5 checks. Only a request replayed at stage 5 or parked for a
+resource (a victim way, a grant or a line buffer) is passed this way, and
+neither holds anything of the line.
 
 Port admission
 --------------

@@ -370,9 +370,13 @@ bool test_park_leave(Env& env) { return park_leave_runs(env, 1, 16); }
 bool test_park_leave_same_cycle(Env& env) { return park_leave_runs(env, 0, 0); }
 
 // TWO SELF-SNOOPS OF ONE LINE AHEAD OF PARKED REQUESTS
-// As above, with a second self-snoop read of the line sent in the first
-// one's cycle and port requests of the line 0 to 16 cycles later. Both
-// self-snoops must answer while the trackers are held.
+// As above, with a second self-snoop read of the line queued in the first
+// one's cycle and port requests of the line 0 to 16 cycles later. The host
+// memory engine sends one access of a line at a time, so the second enters
+// the bank only after the first has completed, about 7 cycles later. At the
+// smaller offsets the port requests have parked behind the read that waits
+// for a free tracker by then, and the second self-snoop must pass them all.
+// Both self-snoops must answer while the trackers are held.
 
 static bool park_leave_two_runs(Env& env, bool odd_writes) {
   start(env);

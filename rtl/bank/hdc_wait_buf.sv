@@ -26,7 +26,7 @@ module hdc_wait_buf
     input  line_addr_t lookup_line_i,
     output logic       lookup_valid_o,
     output wait_idx_t  lookup_tail_o,
-    output logic       lookup_pass_o,   // every entry of the line waits for a tracker
+    output logic       lookup_pass_o,   // the oldest entry of the line waits for a free tracker
 
     // Parking at stage 5, with the predecessor found by the lookup. The entry
     // is written from the park register in the next cycle.
@@ -160,7 +160,9 @@ module hdc_wait_buf
   wait_idx_t   [WAIT_ENTRIES-1:0] link;
   logic        [WAIT_ENTRIES-1:0] passed_q;  // released ahead of its predecessors
   logic        [WAIT_ENTRIES-1:0] tracker_wait;
-  logic        [WAIT_ENTRIES-1:0] pass_ready;  // every entry ahead is parked for a free tracker
+  logic        [WAIT_ENTRIES-1:0] head_wait;  // oldest of its line, parked for a free tracker
+  logic        [WAIT_ENTRIES-1:0] pass_block;  // in flight, or oldest and waiting for anything else
+  logic        [WAIT_ENTRIES-1:0] pass_ready;  // the oldest entry ahead waits for a free tracker
   logic        [WAIT_ENTRIES-1:0] may_pass;
   entry_mask_t [WAIT_ENTRIES-1:0] ahead_q;  // entries of the line ahead of each entry
   entry_mask_t [WAIT_ENTRIES-1:0] ahead_d;
@@ -340,28 +342,40 @@ module hdc_wait_buf
   end
 
   // LOOKUP
+  // A self-snoop passes the line when its oldest entry waits for a free
+  // tracker and none is in flight. A record in the park register with a
+  // predecessor waits behind it, and one without is the oldest.
   logic [WAIT_ENTRIES-1:0] lookup_tails;
+  logic [WAIT_ENTRIES-1:0] lookup_match;
+  logic                    lookup_head_wait;
+  logic                    lookup_block;
+  logic                    insert_same;
+  logic                    insert_head;
 
   always_comb begin
     lookup_valid_o = 1'b0;
     lookup_tail_o  = '0;
-    lookup_pass_o  = 1'b1;
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      if (valid_q[entry] && park_q[entry].op.req.addr == lookup_line_i &&
-          park_q[entry].reason != WAIT_ANY_TRACKER) begin
-        lookup_pass_o = 1'b0;
-      end
-      lookup_tails[entry] = valid_q[entry] && tail_q[entry] &&
-          park_q[entry].op.req.addr == lookup_line_i;
+      lookup_match[entry] = valid_q[entry] && park_q[entry].op.req.addr == lookup_line_i;
+      lookup_tails[entry] = lookup_match[entry] && tail_q[entry];
       if (lookup_tails[entry]) begin
         lookup_valid_o = 1'b1;
         lookup_tail_o  = wait_idx_t'(entry);
       end
     end
-    if (insert_valid_q && insert_rec_q.op.req.addr == lookup_line_i &&
-        insert_rec_q.reason != WAIT_ANY_TRACKER) begin
-      lookup_pass_o = 1'b0;
+
+    insert_same = insert_valid_q && insert_rec_q.op.req.addr == lookup_line_i;
+    insert_head = !insert_pred_valid_q || insert_held_q;
+    lookup_head_wait = |(lookup_match & head_wait);
+    lookup_block = |(lookup_match & pass_block);
+    if (insert_same && insert_head) begin
+      if (insert_rec_q.reason == WAIT_ANY_TRACKER && !insert_held_q) begin
+        lookup_head_wait = 1'b1;
+      end else begin
+        lookup_block = 1'b1;
+      end
     end
+    lookup_pass_o = !(|lookup_match || insert_same) || (lookup_head_wait && !lookup_block);
   end
 
   // WAKE
@@ -406,18 +420,25 @@ module hdc_wait_buf
   end
 
   // SELF-SNOOP PASSING
-  // A parked self-snoop is offered ahead of the entries of its line once every
-  // one of them is parked for a free tracker of the bank. The decision reads
-  // registered state only. An entry ahead that is on offer now may be taken
-  // before the self-snoop's own offer, so the self-snoop waits a round.
+  // A parked self-snoop is offered ahead of the entries of its line once the
+  // oldest of them is parked for a free tracker of the bank and none is in
+  // flight. The others wait behind the oldest in line order, and the
+  // self-snoop passes them all. An entry whose predecessor has gone but whose
+  // link has not yet dropped is not taken for the oldest, which only delays
+  // the pass. The decision reads registered state only. An entry ahead
+  // that is on offer now may be taken before the self-snoop's own offer, so
+  // the self-snoop waits a round.
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       tracker_wait[entry] = valid_q[entry] && !flight_q[entry] &&
           park_q[entry].reason == WAIT_ANY_TRACKER;
+      head_wait[entry] = tracker_wait[entry] && !pred_valid_q[entry];
+      pass_block[entry] = valid_q[entry] &&
+          (flight_q[entry] || (!pred_valid_q[entry] && !tracker_wait[entry]));
     end
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       pass_ready[entry] = park_q[entry].op.kind == BOP_SELF_SNOOP &&
-          !(|(ahead_q[entry] & ~tracker_wait));
+          (|(ahead_q[entry] & head_wait)) && !(|(ahead_q[entry] & pass_block));
       may_pass[entry] = pass_ready[entry] && !(offer_valid_q && ahead_q[entry][offer_idx_q]);
     end
   end
@@ -649,7 +670,7 @@ module hdc_wait_buf
       release_take_i && pred_valid_q[offer_idx_q] && park_q[offer_idx_q].op.kind != BOP_SELF_SNOOP)
   `HDC_ASSERT_NEVER(
       pass_order_a,
-      release_take_i && pred_valid_q[offer_idx_q] && (|(ahead_q[offer_idx_q] & ~tracker_wait)))
+      release_take_i && pred_valid_q[offer_idx_q] && !(|(ahead_q[offer_idx_q] & head_wait)))
   `HDC_COVER(pass_taken_c, release_take_i && pred_valid_q[offer_idx_q])
   `HDC_COVER(pass_spliced_c, leave_q && tail_q[leave_idx_q] && pred_valid_q[leave_idx_q])
   `HDC_ASSERT_NEVER(leave_twice_a, leave_q && free_i && free_idx_i == leave_idx_q)
@@ -707,6 +728,14 @@ module hdc_wait_buf
   `HDC_ASSERT(ahead_consistent_a, !(|ahead_bad))
   `HDC_ASSERT(ahead_chain_a, !(|chain_bad))
   `HDC_ASSERT(replay_prefix_a, !(|prefix_bad))
+
+  // A passing self-snoop has exactly one oldest entry ahead of it
+  logic offer_one_head;
+
+  assign offer_one_head = $onehot(ahead_q[offer_idx_q] & ~pred_valid_q);
+
+  `HDC_ASSERT_NEVER(pass_two_heads_a,
+                    release_take_i && pred_valid_q[offer_idx_q] && !offer_one_head)
 `endif
 
 endmodule
