@@ -593,6 +593,10 @@ void Env::ss_answer(SelfSnoop& ss) {
 
 void Env::ss_finish(SelfSnoop& ss) {
   if (!ss.write) {
+    if (!ss.strict && !model->self_snoop_read_fits(ss.addr, ss.accept_cycle, ss.result))
+      chk.error("self-snoop read of line %llx (m_data %d) returned a line that no order of the requests ahead of it "
+                "gives\n  seen     %s",
+                (unsigned long long)ss.addr, ss.m_data, hdc::hex(ss.result.data).c_str());
     ss.state = SelfSnoop::kDone;
     ss.done_cycle = cycle_;
     return;
@@ -607,35 +611,13 @@ void Env::ss_finish(SelfSnoop& ss) {
   model->write_back(ss.addr, written.data, written.poison);
   model->set_state(ss.addr, kStateI);
 
-  // Earlier port writes of the line that waited for a tracker may have been
-  // passed (BI-E-08). They were, unless the M line or a victim already held them.
-  const Op* last_earlier = nullptr;
-  uint64_t first_earlier = 0;
-  if (const auto* queue = model->pending(ss.addr)) {
-    for (uint64_t seq : *queue) {
-      const Op& op = ops_.at(seq);
-      if (!op.write || op.accept_cycle >= ss.accept_cycle) continue;
-      if (!last_earlier) first_earlier = seq;
-      last_earlier = &op;
-    }
-  }
-  if (last_earlier && !ss.vb_at_accept && !(ss.m_data && ss.result.data == last_earlier->expect.data)) {
-    chk.debug("self-snoop write of line %llx passed op %llu", (unsigned long long)ss.addr,
-              (unsigned long long)first_earlier);
-    LineValue value = model->memory(ss.addr);
-    bool replay = false;
-    for (uint64_t seq : *model->pending(ss.addr)) {
-      Op& op = ops_.at(seq);
-      replay = replay || seq == first_earlier;
-      if (!replay) continue;
-      if (op.write) {
-        hdc::merge(value.data, op.wdata, op.mask);
-        value.poison = op.partial ? (value.poison || op.wpoison) : op.wpoison;
-      }
-      op.expect = value;
-    }
-    model->arch(ss.addr) = value;
-  }
+  // Earlier port requests of the line that waited for a tracker may have been
+  // passed (BI-E-08). A read of a line that was never filled nor held in M has
+  // not been performed, so the self-snoop is ordered ahead of it.
+  bool never_filled = !fills.count(ss.addr) || fills.at(ss.addr) == 0;
+  bool never_cached = never_filled && ss.state_before != kStateM && !ss.m_data && !ss.vb_at_accept;
+  model->order_self_snoop_write(ss.addr, ss.accept_cycle, ss.result, written,
+                                [&](const Op& op) { return never_cached && !op.write && !op.done; });
   ss.state = SelfSnoop::kLocked;
   ss.unlock_at = cycle_ + rng.range(ss_unlock_min, ss_unlock_max);
 }

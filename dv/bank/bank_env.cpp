@@ -686,21 +686,7 @@ bool Env::line_has_chain(uint64_t line, int except_trk) const {
   return false;
 }
 
-void Env::rebase(uint64_t line) {
-  // Replays the pending writes of a line over a changed memory value.
-  LineValue value = model->memory(line);
-  if (const auto* queue = model->pending(line)) {
-    for (uint64_t seq : *queue) {
-      Op& op = ops_.at(seq);
-      if (op.write) {
-        hdc::merge(value.data, op.wdata, op.mask);
-        value.poison = op.partial ? (value.poison || op.wpoison) : op.wpoison;
-      }
-      op.expect = value;
-    }
-  }
-  model->arch(line) = value;
-}
+void Env::rebase(uint64_t line) { model->replay(line, model->memory(line)); }
 
 LineValue Env::fill_value(uint64_t line) {
   bool poison = poison_next_fill_.erase(line) != 0;

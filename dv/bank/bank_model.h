@@ -6,6 +6,8 @@
 #include <map>
 #include <set>
 #include <unordered_map>
+#include <utility>
+#include <vector>
 
 #include "hdc_check.h"
 #include "hdc_types.h"
@@ -103,7 +105,11 @@ struct Op {
   uint64_t not_before = 0;  // earliest cycle it may be presented
 
   // Filled in by the testbench and the model
+  LineValue prior;   // the line ahead of it in line order
   LineValue expect;
+  // Values a read may return while a self-snoop write may have been ordered
+  // on either side of it, each with its order point (see order_self_snoop_write)
+  std::vector<std::pair<uint64_t, LineValue>> choices;
   bool accepted = false;
   bool done = false;
   uint64_t accept_cycle = 0;
@@ -154,9 +160,30 @@ class BankModel {
 
   // ORDER OF SELF-SNOOPS (BI-E-08, BI-E-10)
   // A self-snoop may be answered while port requests of its line are pending
-  // only if every one of them waits for a free tracker of the bank. It is never
-  // ordered ahead of a request that waits behind another operation on the line.
+  // once the oldest of them that has not gone on waits for a free tracker of
+  // the bank, and it then passes every request behind that one as well. It is
+  // never ordered ahead of a request that waits behind an operation holding a
+  // tracker, lock or victim entry of the line.
   bool self_snoop_may_pass(uint64_t line, const std::function<PortWait(const Op&)>& wait_of) const;
+
+  // Places a self-snoop write among the port requests of its line accepted
+  // before it (BI-E-07, BI-E-08, BI-E-13). base is the line the self-snoop
+  // merged over and written what it left in memory. The self-snoop follows
+  // every request performed before it, so it sits after the writes whose
+  // result base shows. Reads between those writes and the next one may lie on
+  // either side of it, and each keeps both values until its own data, or a
+  // neighbour's, shows the side. A read for which unperformed holds cannot have
+  // been performed yet, so it and every request behind it are ordered after the
+  // self-snoop and see written. Returns false if base fits no order.
+  bool order_self_snoop_write(uint64_t line, uint64_t accept_cycle, const LineValue& base, const LineValue& written,
+                              const std::function<bool(const Op&)>& unperformed);
+
+  // Whether a self-snoop read that saw seen fits an order of the port requests
+  // of its line accepted before it
+  bool self_snoop_read_fits(uint64_t line, uint64_t accept_cycle, const LineValue& seen) const;
+
+  // Replays the pending requests of a line over a new starting value
+  void replay(uint64_t line, const LineValue& start);
 
   // Everything held in the bank is gone; dirty data is lost with it.
   void reset_all();
@@ -183,11 +210,37 @@ class BankModel {
   std::unordered_map<uint64_t, LineValue> arch_;
   std::unordered_map<uint64_t, bool> bias_;
   std::map<uint64_t, std::deque<uint64_t>> pending_;
-  std::map<uint64_t, const Op*> pending_ops_;
+  std::map<uint64_t, Op*> pending_ops_;
   std::set<uint64_t> written_;
   std::unordered_map<uint64_t, unsigned> state_;
   std::set<uint64_t> lost_;
   bool contained_ = false;
+
+  // The latest self-snoop write of each line with requests pending: the write
+  // it follows in line order (0 for the head of the line) and the value it left
+  struct SelfSnoopPoint {
+    uint64_t after_write = 0;
+    LineValue value;
+  };
+  std::map<uint64_t, SelfSnoopPoint> self_snoop_points_;
+  uint64_t order_points_ = 0;
+
+  // The requests of a line accepted before a self-snoop, split into runs of
+  // reads between writes, and the runs the self-snoop may follow
+  struct Runs {
+    std::vector<Op*> ops;
+    size_t early = 0;
+    std::vector<size_t> writes;
+    size_t first = 0;
+    size_t count() const { return writes.size() + 1; }
+    size_t begin(size_t run) const { return run == 0 ? 0 : writes[run - 1] + 1; }
+    size_t end(size_t run) const { return run < writes.size() ? writes[run] : early; }
+  };
+  Runs runs_before(uint64_t line, uint64_t accept_cycle) const;
+  LineValue run_value(uint64_t line, const Runs& runs, size_t run) const;
+  size_t fitting_run(uint64_t line, const Runs& runs, const LineValue& seen) const;
+  bool matches(uint64_t line, const LineValue& expect, const Line& data, bool poison) const;
+  bool settle_choices(Op& op, const Line& data, bool poison);
 };
 
 uint64_t mix64(uint64_t value);

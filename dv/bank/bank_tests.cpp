@@ -731,6 +731,9 @@ bool test_park_leave_two_write(Env& env);
 // LINE BUFFER OFFER TESTS
 bool test_line_buffer_offer(Env& env);
 
+// REFERENCE MODEL TESTS
+bool test_model_order(Env& env);
+
 int main(int argc, char** argv) {
   std::string name;
   uint64_t seed = 1;
@@ -782,6 +785,7 @@ int main(int argc, char** argv) {
       {"park-full-replays", test_park_full_replays},
       {"park-full", test_park_full},
       {"line-buffer-offer", test_line_buffer_offer},
+      {"model-order", test_model_order},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");
