@@ -838,7 +838,9 @@ the new pass (Self-snoop pass).
      - Bank tests ``bank-park-leave-same-cycle``, ``bank-park-leave-two``
        and ``bank-park-leave-two-write`` of both builds, where a port read
        parks behind the waiting read in the self-snoop's cycle or before
-       it. The host-port model with parked requests under ``make model``.
+       it, and the reference model gives the reads that a self-snoop write
+       passes the write's data. The host-port model with parked requests
+       under ``make model``.
    * - 2
      - ``bank-park-leave-two``: of two self-snoops of one line queued in
        one cycle, one never answered while the trackers were held. The host
