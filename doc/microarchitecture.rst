@@ -567,10 +567,11 @@ misses after the unlock and fills from HBM after the write, so it returns
 the host's data. A passed port write is performed over the host write's
 line in the same way. Both tests read registered flags only
 (oldest-and-waiting and blocking, one bit each per entry), and each adds one
-reduction beside the one it replaced. With the wait buffer synthesized alone
-at the slow corner under the block's port budgets, the lookup's pass output
-keeps 53 ps of slack (97 ps before) and the offer register 216 ps (382 ps
-before), and neither is among the buffer's worst paths.
+reduction beside the one it replaced. In synthesis of the large bank alone
+at the slow corner, the pass register of the tag pipeline keeps 482 ps of
+slack (591 ps before) and the offer registers 139 ps (277 ps before). The
+bank's worst paths, from the stage-5 free into the predecessor flags, pass
+through neither test.
 
 A port request that parks at stage 5 in the self-snoop's stage-3 or stage-4
 cycle is not seen by the lookup. When it has a predecessor it waits behind
