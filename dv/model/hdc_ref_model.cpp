@@ -338,7 +338,7 @@ void RefModel::hm_accept(HmAccess& a) {
       return;
     }
     uint64_t serial = ++write_serial_;
-    if (home(a.line) == kHostBiasDevice)
+    if (home(a.line) == kHostBiasDevice || (host_write_first && host_write_first(a)))
       insert_ahead_of_open_writes(a.line, a, serial);
     else
       apply(a.line, a.data, a.mask, a.poison, true, serial);

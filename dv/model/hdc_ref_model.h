@@ -53,6 +53,8 @@ class RefModel {
   void hm_accept(HmAccess& a);
   void hm_done(HmAccess& a);
   std::function<int(const HmAccess& a)> keep_rule;  // expected keep of a read, -1 where it is free; unset uses the bias
+  // A host write of a device-bias line that the test knows passed the accelerator writes of the line still open
+  std::function<bool(const HmAccess& a)> host_write_first;
   uint64_t hm_reads_checked = 0, hm_writes_checked = 0, hm_poisoned_reads = 0, hm_errors_seen = 0;
   bool hm_write_open(uint64_t line) const;
 

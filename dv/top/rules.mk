@@ -75,6 +75,10 @@ TOP_TESTS += $(TOP_TESTS_ADMISSION)
 # Error path: victim write-back errors while the log is busy, the device memory interface's return RAM, both builds
 TOP_TESTS_ERRPATH := errpath_victim_address_log_busy:1 errpath_dmi_return_ram_logged_once:1
 TOP_TESTS += $(TOP_TESTS_ERRPATH)
+# Host memory accesses meeting device requests of their line parked for a free tracker, both builds
+TOP_TESTS_SELF_SNOOP_ORDER := self_snoop_order_parked_reads:1 self_snoop_order_back_to_back:1 \
+  self_snoop_order_written_before_read:1
+TOP_TESTS += $(TOP_TESTS_SELF_SNOOP_ORDER)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 
 # Tests that end with the eviction drain instead of the whole-cache flush, in both builds, so that the write-back
