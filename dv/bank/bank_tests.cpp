@@ -734,6 +734,8 @@ bool test_line_buffer_offer(Env& env);
 
 // REFERENCE MODEL TESTS
 bool test_model_order(Env& env);
+bool test_hold_set_full(Env& env);
+bool test_hold_notice_full(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -788,6 +790,8 @@ int main(int argc, char** argv) {
       {"park-full", test_park_full},
       {"line-buffer-offer", test_line_buffer_offer},
       {"model-order", test_model_order},
+      {"hold-set-full", test_hold_set_full},
+      {"hold-notice-full", test_hold_notice_full},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");
