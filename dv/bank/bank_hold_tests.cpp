@@ -67,7 +67,7 @@ bool test_hold_set_full(Env& env) {
     env.steps(100);
     env.chk.info("round %u: %u trackers wait for GO, all %u ways of set %u reserved", write, busy_trackers(env), ways, set);
 
-    uint64_t line = env.dev_line(set, 7500 + index, true);
+    uint64_t line = env.dev_line(set, 200 + write, true);
     index++;
     std::vector<Op*> ops;
     ops.push_back(&env.read(line, 0));
@@ -120,7 +120,7 @@ bool test_hold_notice_full(Env& env) {
     if (!env.run_until([&] { return env.queued() == 0; }, 5000, "the evicting misses to be taken")) return false;
     env.steps(200);
 
-    uint64_t line = env.dev_line(set, 8500 + index, true);
+    uint64_t line = env.dev_line(set, 100 + write, true);
     index++;
     std::vector<Op*> ops;
     ops.push_back(&env.read(line, 0));
