@@ -144,3 +144,52 @@ bool test_hold_notice_full(Env& env) {
   env.knobs.retire_min = env.knobs.retire_max = 20;
   return finish(env);
 }
+
+// A SELF-SNOOP BEHIND A REQUEST THAT WAITS FOR A DIRTY VICTIM ENTRY
+// As above with the dirty side of the victim buffer: every dirty entry holds
+// a DirtyEvict of a host line whose write-pull the host holds back (a long
+// retire delay), the set is full of M host lines, and a device read of a
+// device-bias line of the set parks for a dirty grant.
+bool test_hold_dirty_full(Env& env) {
+  start(env);
+  fixed_timing(env);
+  env.knobs.watchdog = 20000;
+  const unsigned sets = env.geo_.sets(), ports = env.geo_.ports, ways = env.geo_.ways;
+  unsigned answered = 0, runs = 0;
+  uint64_t index = 0;
+
+  for (unsigned write = 0; write < 2; write++) {
+    unsigned set = unsigned((13 * write + 6) % sets);
+    env.knobs.retire_min = env.knobs.retire_max = 20;
+    for (unsigned i = 0; i < ways; i++, index++) env.write_random(env.host_line(set, 9000 + index), i % ports, true);
+    if (!env.drain(kDrain)) return false;
+
+    env.knobs.retire_min = env.knobs.retire_max = 8000;
+    for (unsigned i = 0; i < env.geo_.dirty_victims; i++, index++)
+      env.write_random(env.host_line(set, 9000 + index), i % ports, true);
+    if (!env.run_until([&] { return env.queued() == 0; }, 5000, "the evicting writes to be taken")) return false;
+    env.steps(300);
+
+    uint64_t line = env.dev_line(set, 300 + write, true);
+    std::vector<Op*> ops;
+    ops.push_back(&env.read(line, 0));
+    env.steps(40);
+    SelfSnoop& snoop = env.self_snoop(line, write == 1, env.rng.line(), hdc::kFullMask);
+    uint64_t sent = env.now();
+    bool answered_now = env.run_until([&] { return snoop.rsp_cycle != 0; }, 3000,
+                                      "the self-snoop while the dirty victim entries are held");
+    env.chk.check(answered_now, "round %u (%s): the self-snoop sent at cycle %llu did not answer in 3000 cycles while the dirty victims were held",
+                  write, write ? "write" : "read", (unsigned long long)sent);
+    answered += answered_now ? 1 : 0;
+    runs++;
+
+    if (!env.drain(kDrain)) return false;
+    env.chk.check(all_done(ops) && snoop.state == SelfSnoop::kDone, "round %u: the parked read or the self-snoop did not complete",
+                  write);
+    env.chk.info("round %u: self-snoop answered at %llu, %llu cycles after it was sent", write,
+                 (unsigned long long)snoop.rsp_cycle, (unsigned long long)(snoop.rsp_cycle - sent));
+  }
+  env.chk.info("%u of %u self-snoops answered while the dirty victims were held", answered, runs);
+  env.knobs.retire_min = env.knobs.retire_max = 20;
+  return finish(env);
+}

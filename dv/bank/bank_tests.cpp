@@ -736,6 +736,7 @@ bool test_line_buffer_offer(Env& env);
 bool test_model_order(Env& env);
 bool test_hold_set_full(Env& env);
 bool test_hold_notice_full(Env& env);
+bool test_hold_dirty_full(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -792,6 +793,7 @@ int main(int argc, char** argv) {
       {"model-order", test_model_order},
       {"hold-set-full", test_hold_set_full},
       {"hold-notice-full", test_hold_notice_full},
+      {"hold-dirty-full", test_hold_dirty_full},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

@@ -67,7 +67,7 @@ BANK_DIRECTED += park-replay-younger
 BANK_DIRECTED += line-buffer-offer
 # The reference model's order of a self-snoop write among parked requests, without the design
 BANK_DIRECTED += model-order
-BANK_DIRECTED += hold-set-full hold-notice-full
+BANK_DIRECTED += hold-set-full hold-notice-full hold-dirty-full
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))
