@@ -689,6 +689,11 @@ model here) must:
 - Process D2H messages and host memory completions in the cycle order in
   which the block presents them.
 
+The host may hold the H2D response or data of a device request or eviction
+until its own open host memory port accesses have completed, as a link
+controller with ordered queues does. The block never lets a host memory port
+access wait for a tracker that waits for the host (BI-E-10).
+
 Device memory (HBM master)
 --------------------------
 
@@ -1386,12 +1391,13 @@ One line, two agents
        after the host write waits until HBM has acknowledged the write.
    * - Host memory read and write of one line
      - Handshake order, the write first when both are accepted in one cycle.
-   * - Host memory write and device port requests parked on one line
-     - A host access may be ordered ahead of device requests to its line
-       that arrived earlier, but only while they wait for a free tracker of
-       their bank. A device request that waits behind another operation on
-       its line is never passed, so a stream of host accesses to one line
-       cannot hold it back for longer than the bank's trackers stay busy.
+   * - Host memory access and device port requests parked on one line
+     - A host access is ordered ahead of every parked device request of its
+       line once the oldest of them waits for a bank resource that no
+       operation of the line holds (BI-E-10), and the passed requests see it. It waits behind a request
+       that waits on a fill, lock or victim entry of the line, so a stream of
+       host accesses to one line cannot hold a device request back for
+       longer than the bank's trackers stay busy.
    * - Host memory access to a host-bias line and a device copy
      - Not resolved by the block. The host must first take the line back
        from the device by a snoop.
@@ -1673,7 +1679,9 @@ HP-E-23
 
 HP-E-24
    The host sends an H2D response whenever it holds a response credit,
-   whatever the state of its H2D data credits and data queue.
+   whatever the state of its H2D data credits and data queue. It may still
+   hold a response until its own open host memory port accesses have
+   completed, as the host's duties allow.
 
 HP-E-25
    From the GO-E of a flip's RdOwnNoData the host records the device as
@@ -1877,16 +1885,24 @@ BI-E-07
 
 BI-E-08
    A self-snoop may be ordered ahead of device requests to its line that
-   are parked without a tracker, within the limit of BI-E-10.
+   are parked without a tracker, within the limit of BI-E-10. The requests
+   that it passes keep their order among themselves and are performed after
+   it, so a device read that a host write passes returns the line with that
+   write, and a host read never sees a device write that it passes.
 
 BI-E-09
    No bias table read of a word is sent to HBM while a write of that word
    is outstanding.
 
 BI-E-10
-   A self-snoop is ordered ahead of a parked device request of its line only
-   while that request waits for a free tracker of its bank, never while it
-   waits behind another operation on the line.
+   A self-snoop never waits for a bank resource that no operation of its
+   line holds (a free tracker, a way of its set, a victim entry for its
+   set's eviction, or a line buffer), directly or behind parked device
+   requests of its line. It is ordered ahead of every parked device request
+   of its line once the oldest of them waits for such a resource, and it
+   passes none while the oldest waits behind an operation of the line that
+   holds a tracker, a lock or a victim entry. A host memory access therefore
+   never waits for a tracker or victim entry that waits for the host.
 
 BI-E-11
    In a flip to device bias, no host read completion of the page with
