@@ -916,3 +916,26 @@ proofs and from the progress bound of HP-T-08.
      - ``lockdrop-prove`` (induction, depth 3, one bank at four trackers).
        ``bank-snoop-parked-lock-drop-large`` and ``-small`` stay known
        failures, because they ask for the case.
+   * - 7
+     - Every way of a set is reserved by host-memory misses whose GO the
+       host holds. A port read of a device-bias line of the set parks on a
+       tracker of another line (then ``WAIT_TRACKER``), and the host reads
+       the line. The self-snoop counted only a wait for a free tracker as
+       one it may pass, so it waited behind the read and the host never
+       released the GOs. Clean-evict notices whose GO-I is held
+       (``WAIT_NOTICE_GRANT``), dirty victims whose write-pull is held
+       (``WAIT_DIRTY_GRANT``) and line buffers (``WAIT_LINE_BUFFER``) held
+       the self-snoop in the same way.
+     - High
+     - A miss that waits for a way now parks with its own reason
+       (``WAIT_WAY``), and every wait for a bank resource that no operation
+       of the line holds lets the self-snoop pass (a free tracker, a way, a
+       victim grant or a line buffer). A wait on the tracker, lock or
+       victim entry of the line still holds it. BI-E-10 states the rule.
+       Each wait-buffer entry keeps the class of its reason in a register.
+       Assertions ``self_snoop_bank_wait_a``, ``bank_wait_reason_a`` and
+       ``pass_withheld_a``.
+     - Bank tests ``bank-hold-set-full``, ``bank-hold-notice-full`` and
+       ``bank-hold-dirty-full`` of both builds, where the host holds its
+       answers and the self-snoop must answer within a few cycles. No test
+       holds line buffers yet.

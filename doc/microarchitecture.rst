@@ -541,45 +541,92 @@ behind two replaying readers. The argument is not proved formally.
 Self-snoop pass
 ---------------
 
-The host may hold the GO and data of a device request until its own host
+The host may hold the GO and data of a device request, the GO-I of a
+clean-evict notice and the write-pull of a dirty victim until its own host
 memory accesses have completed. A self-snoop that waited behind port
-requests parked for a free tracker would then close a cycle: the trackers
-wait for the host, the host waits for its access, and the access waits for
-the trackers. A self-snoop therefore waits only for an operation that holds
-a tracker, a lock or a victim entry of its line, and passes the rest when
-the oldest parked request of the line waits for a free tracker:
+requests parked for such a resource would then close a cycle: the bank
+resource waits for the host, the host waits for its access, and the access
+waits for the resource. A self-snoop therefore waits only for an operation
+that holds a tracker, a lock or a victim entry of its line. It passes the
+parked requests of its line when the oldest of them waits for a bank
+resource that no operation of the line holds. The park reasons split as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Reason
+     - Parked for
+     - Self-snoop
+   * - ``WAIT_ANY_TRACKER``
+     - a free tracker
+     - passes
+   * - ``WAIT_WAY``
+     - the tracker of another line that reserves a way of the set
+     - passes
+   * - ``WAIT_DIRTY_GRANT``, ``WAIT_NOTICE_GRANT``
+     - a victim entry for the set's eviction
+     - passes
+   * - ``WAIT_LINE_BUFFER``
+     - a free line buffer
+     - passes
+   * - ``WAIT_TRACKER``
+     - the tracker or write lock of the line
+     - waits
+   * - ``WAIT_VICTIM``
+     - the victim entry of the line
+     - waits
+   * - ``WAIT_READY``
+     - order or replay
+     - waits
+
+``WAIT_WAY`` is set at stage 5 for a miss whose set has every way reserved.
+The stage-5 tracker hit is checked first, so the tracker it names is always
+of another line. A self-snoop never parks for one of the passing reasons
+itself (a self-snoop write that finds no tracker uses
+``WAIT_FREE_TRACKER``, which reaches the kept trackers). The pass is made in
+two places:
 
 - A new self-snoop passes at stage 5 when its stage-3 lookup finds the
-  oldest entry of the line parked for a free tracker and no entry of the
+  oldest entry of the line parked for a passing reason and no entry of the
   line in flight. The oldest entry is the one without a predecessor. A
   record in the park register counts as the oldest when it has no
   predecessor, and otherwise as an entry behind it.
 - A parked self-snoop is offered ahead of the entries of its line once the
-  oldest entry in its line-order set waits for a free tracker and none of
+  oldest entry in its line-order set waits for a passing reason and none of
   them is in flight. The self-snoop then passes every entry of the set.
 - Otherwise the self-snoop keeps its place at the tail, and the test is made
   again each cycle, so it passes as soon as the oldest entry parks for a
-  free tracker.
+  passing reason.
 
 The passed requests keep their order among themselves and come after the
 self-snoop. A read passed by a self-snoop write finds the write's lock,
 misses after the unlock and fills from HBM after the write, so it returns
 the host's data. A passed port write is performed over the host write's
-line in the same way. Both tests read registered flags only
-(oldest-and-waiting and blocking, one bit each per entry), and each adds one
-reduction beside the one it replaced. In synthesis of the large bank alone
-at the slow corner, the pass register of the tag pipeline keeps 482 ps of
-slack (591 ps before) and the offer registers 139 ps (277 ps before). The
-bank's worst paths, from the stage-5 free into the predecessor flags, pass
-through neither test.
+line in the same way.
+
+Each entry keeps the class of its reason in a flag (``bank_wait_q``), written
+with the park record, so the pass test for a parked self-snoop reads one
+register per entry as before. Only the park register's record is decoded
+from its reason, which is a register too. In synthesis of the large bank
+alone at the slow corner, before ``WAIT_WAY`` and the grant and line-buffer
+reasons were added, the pass register of the tag pipeline kept 482 ps of
+slack and the offer registers 139 ps. The bank has not been synthesized
+again since. The bank's worst paths, from the stage-5 free into the
+predecessor flags, pass through neither test.
 
 A port request that parks at stage 5 in the self-snoop's stage-3 or stage-4
 cycle is not seen by the lookup. When it has a predecessor it waits behind
 the oldest entry and may be passed. When it has none, the self-snoop passes
 it at stage 5 and then meets the same tracker, lock or victim entry at its
 own stage-5 checks. Only a request replayed at stage 5 or parked for a
-resource (a victim way, a grant or a line buffer) is passed this way, and
-neither holds anything of the line.
+passing reason is passed this way, and neither holds anything of the line.
+
+The assertions ``self_snoop_bank_wait_a`` (no self-snoop parks for a
+passing reason), ``bank_wait_reason_a`` (the flag matches the reason) and
+``pass_withheld_a`` (a parked self-snoop whose line is at rest behind a
+passing reason is awake and may pass) check the rule in every bank test.
 
 Port admission
 --------------

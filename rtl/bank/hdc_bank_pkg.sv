@@ -65,15 +65,16 @@ package hdc_bank_pkg;
   } bank_op_t;
 
   // WAIT BUFFER
-  typedef enum logic [2:0] {
-    WAIT_READY        = 3'd0,  // order or replay only
-    WAIT_TRACKER      = 3'd1,  // until that tracker frees
-    WAIT_ANY_TRACKER  = 3'd2,
-    WAIT_VICTIM       = 3'd3,  // until the victim-buffer entry retires
-    WAIT_DIRTY_GRANT  = 3'd4,
-    WAIT_NOTICE_GRANT = 3'd5,
-    WAIT_LINE_BUFFER  = 3'd6,
-    WAIT_FREE_TRACKER = 3'd7   // kept trackers included
+  typedef enum logic [3:0] {
+    WAIT_READY        = 4'd0,  // order or replay only
+    WAIT_TRACKER      = 4'd1,  // until that tracker of the line frees
+    WAIT_ANY_TRACKER  = 4'd2,
+    WAIT_VICTIM       = 4'd3,  // until the victim-buffer entry retires
+    WAIT_DIRTY_GRANT  = 4'd4,
+    WAIT_NOTICE_GRANT = 4'd5,
+    WAIT_LINE_BUFFER  = 4'd6,
+    WAIT_FREE_TRACKER = 4'd7,  // kept trackers included
+    WAIT_WAY          = 4'd8   // until the tracker of another line in the set frees
   } wait_reason_e;
 
   typedef struct packed {
@@ -147,7 +148,7 @@ package hdc_bank_pkg;
     vb_idx_t                  vb_idx;
     logic                     devmem;
     logic [MAX_WAYS-1:0]      reserved;       // ways that trackers reserve
-    logic                     wait_pass;      // parked entries of the line all want a tracker
+    logic                     wait_pass;      // oldest parked entry of the line waits for the bank
     line_addr_t               way_line;       // line of the way a set-and-way pass names
     logic                     way_devmem;
   } stage5_t;

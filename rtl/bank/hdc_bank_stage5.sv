@@ -417,7 +417,7 @@ module hdc_bank_stage5
                 park_rec_o.reason = WAIT_ANY_TRACKER;
               end else if (!upgrade && !no_alloc && !st5_i.victim_ok) begin
                 park_o = 1'b1;
-                park_rec_o.reason = WAIT_TRACKER;
+                park_rec_o.reason = WAIT_WAY;
                 park_rec_o.wake_trk = st5_i.set_trk;
               end else if (!upgrade && !no_alloc && victim_dirty && !dirty_grant_i.valid) begin
                 park_o = 1'b1;

@@ -182,8 +182,8 @@ module hdc_bank_stage5_pass
 
         BOP_SELF_SNOOP: begin
           // SELF-SNOOP
-          // Parked device requests of the line are passed only while each of
-          // them waits for a free tracker.
+          // Parked device requests of the line are passed only while the
+          // oldest of them waits for a bank resource of no line.
           if (st5_i.pred_valid && !st5_i.wait_pass) begin
             park_o = 1'b1;
           end else if (st5_i.vb_hit) begin

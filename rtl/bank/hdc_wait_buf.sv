@@ -26,7 +26,7 @@ module hdc_wait_buf
     input  line_addr_t lookup_line_i,
     output logic       lookup_valid_o,
     output wait_idx_t  lookup_tail_o,
-    output logic       lookup_pass_o,   // the oldest entry of the line waits for a free tracker
+    output logic       lookup_pass_o,   // the oldest entry of the line waits for a bank resource
 
     // Parking at stage 5, with the predecessor found by the lookup. The entry
     // is written from the park register in the next cycle.
@@ -86,6 +86,12 @@ module hdc_wait_buf
   typedef entry_mask_t index_mask_t;
   typedef wait_idx_t index_t;
   `include "hdc_first_index.svh"
+
+  // Waits for a bank resource that no operation of the parked line holds
+  function automatic logic wait_for_bank(wait_reason_e reason);
+    return reason == WAIT_ANY_TRACKER || reason == WAIT_WAY || reason == WAIT_DIRTY_GRANT ||
+        reason == WAIT_NOTICE_GRANT || reason == WAIT_LINE_BUFFER;
+  endfunction
 
   logic        [WAIT_ENTRIES-1:0] valid_q;
   logic        [WAIT_ENTRIES-1:0] flight_q;
@@ -159,10 +165,11 @@ module hdc_wait_buf
   logic        [WAIT_ENTRIES-1:0] link_valid;
   wait_idx_t   [WAIT_ENTRIES-1:0] link;
   logic        [WAIT_ENTRIES-1:0] passed_q;  // released ahead of its predecessors
-  logic        [WAIT_ENTRIES-1:0] tracker_wait;
-  logic        [WAIT_ENTRIES-1:0] head_wait;  // oldest of its line, parked for a free tracker
-  logic        [WAIT_ENTRIES-1:0] pass_block;  // in flight, or oldest and waiting for anything else
-  logic        [WAIT_ENTRIES-1:0] pass_ready;  // the oldest entry ahead waits for a free tracker
+  logic        [WAIT_ENTRIES-1:0] bank_wait_q;  // reason is a bank resource of no line
+  logic        [WAIT_ENTRIES-1:0] bank_wait;
+  logic        [WAIT_ENTRIES-1:0] head_wait;  // oldest of its line, and a bank wait
+  logic        [WAIT_ENTRIES-1:0] pass_block;  // in flight, or oldest and waiting on the line
+  logic        [WAIT_ENTRIES-1:0] pass_ready;  // the oldest entry ahead is a bank wait
   logic        [WAIT_ENTRIES-1:0] may_pass;
   entry_mask_t [WAIT_ENTRIES-1:0] ahead_q;  // entries of the line ahead of each entry
   entry_mask_t [WAIT_ENTRIES-1:0] ahead_d;
@@ -342,9 +349,9 @@ module hdc_wait_buf
   end
 
   // LOOKUP
-  // A self-snoop passes the line when its oldest entry waits for a free
-  // tracker and none is in flight. A record in the park register with a
-  // predecessor waits behind it, and one without is the oldest.
+  // A self-snoop passes the line when its oldest entry waits for a bank
+  // resource of no line and none is in flight. A record in the park register
+  // with a predecessor waits behind it, and one without is the oldest.
   logic [WAIT_ENTRIES-1:0] lookup_tails;
   logic [WAIT_ENTRIES-1:0] lookup_match;
   logic                    lookup_head_wait;
@@ -369,7 +376,7 @@ module hdc_wait_buf
     lookup_head_wait = |(lookup_match & head_wait);
     lookup_block = |(lookup_match & pass_block);
     if (insert_same && insert_head) begin
-      if (insert_rec_q.reason == WAIT_ANY_TRACKER && !insert_held_q) begin
+      if (wait_for_bank(insert_rec_q.reason) && !insert_held_q) begin
         lookup_head_wait = 1'b1;
       end else begin
         lookup_block = 1'b1;
@@ -405,7 +412,7 @@ module hdc_wait_buf
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       unique case (park_q[entry].reason)
         WAIT_READY: awake[entry] = 1'b1;
-        WAIT_TRACKER: awake[entry] = !trk_busy_i[park_q[entry].wake_trk];
+        WAIT_TRACKER, WAIT_WAY: awake[entry] = !trk_busy_i[park_q[entry].wake_trk];
         WAIT_ANY_TRACKER: awake[entry] = trk_room_i;
         WAIT_VICTIM: awake[entry] = !victim_held[entry];
         WAIT_DIRTY_GRANT: awake[entry] = dirty_grant_i;
@@ -421,20 +428,21 @@ module hdc_wait_buf
 
   // SELF-SNOOP PASSING
   // A parked self-snoop is offered ahead of the entries of its line once the
-  // oldest of them is parked for a free tracker of the bank and none is in
-  // flight. The others wait behind the oldest in line order, and the
-  // self-snoop passes them all. An entry whose predecessor has gone but whose
-  // link has not yet dropped is not taken for the oldest, which only delays
-  // the pass. The decision reads registered state only. An entry ahead
-  // that is on offer now may be taken before the self-snoop's own offer, so
-  // the self-snoop waits a round.
+  // oldest of them waits for a bank resource that no operation of the line
+  // holds (a free tracker, a way of the set, a victim grant or a line buffer)
+  // and none is in flight. A wait on a tracker or victim entry of the line, or
+  // on order, holds the self-snoop back. The others wait behind the oldest in
+  // line order, and the self-snoop passes them all. An entry whose
+  // predecessor has gone but whose link has not yet dropped is not taken for
+  // the oldest, which only delays the pass. The decision reads registered
+  // state only. An entry ahead that is on offer now may be taken before the
+  // self-snoop's own offer, so the self-snoop waits a round.
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      tracker_wait[entry] = valid_q[entry] && !flight_q[entry] &&
-          park_q[entry].reason == WAIT_ANY_TRACKER;
-      head_wait[entry] = tracker_wait[entry] && !pred_valid_q[entry];
+      bank_wait[entry] = valid_q[entry] && !flight_q[entry] && bank_wait_q[entry];
+      head_wait[entry] = bank_wait[entry] && !pred_valid_q[entry];
       pass_block[entry] = valid_q[entry] &&
-          (flight_q[entry] || (!pred_valid_q[entry] && !tracker_wait[entry]));
+          (flight_q[entry] || (!pred_valid_q[entry] && !bank_wait[entry]));
     end
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       pass_ready[entry] = park_q[entry].op.kind == BOP_SELF_SNOOP &&
@@ -572,6 +580,7 @@ module hdc_wait_buf
       replayed_q <= '0;
       pred_q <= '0;
       park_q <= '0;
+      bank_wait_q <= '0;
     end else begin
       if (release_take_i) begin
         flight_q[offer_idx_q] <= 1'b1;
@@ -593,6 +602,7 @@ module hdc_wait_buf
       end
 
       if (insert_valid_q) begin
+        bank_wait_q[insert_idx_q] <= wait_for_bank(insert_rec_q.reason);
         if (insert_held_q) begin
           flight_q[insert_idx_q] <= 1'b0;
           park_q[insert_idx_q]   <= insert_rec_q;
@@ -617,6 +627,7 @@ module hdc_wait_buf
       end
 
       if (park_data_i) begin
+        bank_wait_q[park_data_target] <= 1'b0;
         if (park_data_rec_i.op.wait_held) begin
           flight_q[park_data_rec_i.op.wait_idx]   <= 1'b0;
           replayed_q[park_data_rec_i.op.wait_idx] <= 1'b1;
@@ -672,6 +683,38 @@ module hdc_wait_buf
       pass_order_a,
       release_take_i && pred_valid_q[offer_idx_q] && !(|(ahead_q[offer_idx_q] & head_wait)))
   `HDC_COVER(pass_taken_c, release_take_i && pred_valid_q[offer_idx_q])
+
+  // A self-snoop never parks for a bank resource itself, and once the oldest
+  // entry of its line waits for one with nothing of the line in flight it is
+  // awake and may pass, unless an entry ahead is on offer.
+`ifndef SYNTHESIS
+  logic [WAIT_ENTRIES-1:0] pass_owed;
+  logic [WAIT_ENTRIES-1:0] way_head;
+  logic [WAIT_ENTRIES-1:0] bank_wait_bad;
+  logic                    park_bank_reason;
+
+  assign park_bank_reason = wait_for_bank(park_i_rec.reason);
+
+  always_comb begin
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      bank_wait_bad[entry] = valid_q[entry] &&
+          bank_wait_q[entry] != wait_for_bank(park_q[entry].reason);
+      pass_owed[entry] = valid_q[entry] && !flight_q[entry] && pred_valid_q[entry] &&
+          park_q[entry].op.kind == BOP_SELF_SNOOP && park_q[entry].reason == WAIT_READY &&
+          $onehot(ahead_q[entry] & valid_q & ~pred_valid_q) && |(ahead_q[entry] & head_wait) &&
+          !(|(ahead_q[entry] & valid_q & flight_q)) &&
+          !(offer_valid_q && ahead_q[entry][offer_idx_q]);
+      way_head[entry] = head_wait[entry] && park_q[entry].reason == WAIT_WAY;
+    end
+  end
+
+  `HDC_ASSERT_NEVER(self_snoop_bank_wait_a,
+                    park_i && park_i_rec.op.kind == BOP_SELF_SNOOP && park_bank_reason)
+  `HDC_ASSERT(bank_wait_reason_a, !(|bank_wait_bad))
+  `HDC_ASSERT_NEVER(pass_withheld_a, |(pass_owed & ~(awake_q & may_pass)))
+  `HDC_COVER(pass_over_way_c,
+             release_take_i && pred_valid_q[offer_idx_q] && |(ahead_q[offer_idx_q] & way_head))
+`endif
   `HDC_COVER(pass_spliced_c, leave_q && tail_q[leave_idx_q] && pred_valid_q[leave_idx_q])
   `HDC_ASSERT_NEVER(leave_twice_a, leave_q && free_i && free_idx_i == leave_idx_q)
   `HDC_COVER(pass_held_by_offer_c,
