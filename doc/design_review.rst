@@ -937,5 +937,8 @@ proofs and from the progress bound of HP-T-08.
        ``pass_withheld_a``.
      - Bank tests ``bank-hold-set-full``, ``bank-hold-notice-full`` and
        ``bank-hold-dirty-full`` of both builds, where the host holds its
-       answers and the self-snoop must answer within a few cycles. No test
-       holds line buffers yet.
+       answers and every self-snoop answers 6 cycles after it is sent.
+       ``top_self_snoop_order_parked_reads`` and
+       ``top_self_snoop_order_back_to_back`` of both builds, which now pass.
+       No test holds line buffers, because a miss takes its buffer only
+       once its fill can be read.
