@@ -803,8 +803,11 @@ are listed as weaknesses in the README:
   behaviour predates the round, and whether stage 5 makes it unreachable is
   not proved.
 
-Three further cases came from the tracker and bank proofs and from the
-progress bound of HP-T-08. They are added here with their outcome.
+The rows below are failing cases found after the round, in the park and
+self-snoop bank tests and in the open cases above. Row 1 changed rule
+BI-E-10 of the interface specification, and the microarchitecture notes give
+the new pass (Self-snoop pass). Rows 4 to 6 came from the tracker and bank
+proofs and from the progress bound of HP-T-08.
 
 .. list-table::
    :header-rows: 1
@@ -816,6 +819,59 @@ progress bound of HP-T-08. They are added here with their outcome.
      - Fix
      - Covered by
    * - 1
+     - Every port tracker of a bank waits for GO. A port read of a
+       device-bias line parks for a free tracker, a second read of the line
+       parks behind it, and the host reads the line. The old BI-E-10 let the
+       self-snoop pass only requests that wait for a free tracker
+       themselves, so it waited behind the second read. A host that holds
+       its GOs until its own host memory accesses complete then never
+       answers, and the block hangs. The message model finds this trace in
+       six steps.
+     - High
+     - A self-snoop waits only for an operation that holds a tracker, a
+       lock or a victim entry of its line. Once the oldest parked request of
+       the line waits for a free tracker and none is in flight, the
+       self-snoop passes every parked request of the line, and the passed
+       requests see it (a passed read returns a host write's data). The
+       wait buffer's stage-3 pass test and its pass test for a parked
+       self-snoop look at the oldest entry of the line instead of every
+       entry. Assertions ``pass_order_a`` and ``pass_two_heads_a``.
+     - Bank tests ``bank-park-leave-same-cycle``, ``bank-park-leave-two``
+       and ``bank-park-leave-two-write`` of both builds, where a port read
+       parks behind the waiting read in the self-snoop's cycle or before
+       it, and the reference model gives the reads that a self-snoop write
+       passes the write's data. The host-port model with parked requests
+       under ``make model``.
+   * - 2
+     - ``bank-park-leave-two``: of two self-snoops of one line queued in
+       one cycle, one never answered while the trackers were held. The host
+       memory engine sends one access of a line at a time, so the second
+       self-snoop reached the bank about 7 cycles after the first had
+       completed. At offsets 0 to 7 the port requests of the line had
+       parked behind the waiting read by then, and the old rule held the
+       self-snoop behind them. Nothing was lost.
+     - High
+     - The rule of row 1. The test's description now says when the second
+       self-snoop is sent.
+     - Bank tests ``bank-park-leave-two`` and ``bank-park-leave-two-write``
+       of both builds.
+   * - 3
+     - A younger entry frees at stage 5 in the cycle a reader replays from
+       the data stages into a new entry, and the entry behind it is left as
+       a head with the reader in its line-order set.
+     - None
+     - Not reachable. A reader that replays into a new entry passed stage 5
+       with no live entry of its line, so every other entry of the line
+       parked after it, and no such entry reaches stage 5 again within the
+       two cycles to the replay. The reasoning is in the microarchitecture
+       notes (Wait-buffer leave and replay order). It is not proved
+       formally.
+     - Assertion ``replay_beside_younger_free_a`` in every bank and
+       top-level test. Bank tests ``bank-park-replay-younger-large`` and
+       ``bank-park-replay-younger-small``, two replaying readers with a
+       write and a read of the line 0 to 10 cycles behind, where the
+       readers return the line as it was before the write.
+   * - 4
      - A bank sent the release pulses of freed trackers by fixed priority.
        While trackers 0 and 1 took turns to free, a higher-numbered tracker
        that had freed waited for its pulse without bound, and a snoop
@@ -827,7 +883,7 @@ progress bound of HP-T-08. They are added here with their outcome.
      - ``tracker-release`` proves the bound by induction at four trackers.
        Assertion ``release_bound_a`` in the tracker slice at 32 trackers,
        in the bank tests and the top-level tests.
-   * - 2
+   * - 5
      - The 64-cycle bound of HP-T-08 on the answer of a snoop that waits
        for an install or a write was neither proved nor checked with the
        real banks in the large build, where the bound modules are left out.
@@ -844,7 +900,7 @@ progress bound of HP-T-08. They are added here with their outcome.
      - Assertion ``hp_t_08_wake_bound_a`` in every top-level test of both
        builds, and ``release_bound_a`` in the tracker slice. The engine
        prints the largest count of each run.
-   * - 3
+   * - 6
      - A snoop parks on the write lock of a partial write hit, and the write
        drops the lock after a data error (the case of row 4 of the first
        review). The bank tests never reached it and the bank check was
@@ -860,3 +916,29 @@ progress bound of HP-T-08. They are added here with their outcome.
      - ``lockdrop-prove`` (induction, depth 3, one bank at four trackers).
        ``bank-snoop-parked-lock-drop-large`` and ``-small`` stay known
        failures, because they ask for the case.
+   * - 7
+     - Every way of a set is reserved by host-memory misses whose GO the
+       host holds. A port read of a device-bias line of the set parks on a
+       tracker of another line (then ``WAIT_TRACKER``), and the host reads
+       the line. The self-snoop counted only a wait for a free tracker as
+       one it may pass, so it waited behind the read and the host never
+       released the GOs. Clean-evict notices whose GO-I is held
+       (``WAIT_NOTICE_GRANT``), dirty victims whose write-pull is held
+       (``WAIT_DIRTY_GRANT``) and line buffers (``WAIT_LINE_BUFFER``) held
+       the self-snoop in the same way.
+     - High
+     - A miss that waits for a way now parks with its own reason
+       (``WAIT_WAY``), and every wait for a bank resource that no operation
+       of the line holds lets the self-snoop pass (a free tracker, a way, a
+       victim grant or a line buffer). A wait on the tracker, lock or
+       victim entry of the line still holds it. BI-E-10 states the rule.
+       Each wait-buffer entry keeps the class of its reason in a register.
+       Assertions ``self_snoop_bank_wait_a``, ``bank_wait_reason_a`` and
+       ``pass_withheld_a``.
+     - Bank tests ``bank-hold-set-full``, ``bank-hold-notice-full`` and
+       ``bank-hold-dirty-full`` of both builds, where the host holds its
+       answers and every self-snoop answers 6 cycles after it is sent.
+       ``top_self_snoop_order_parked_reads`` and
+       ``top_self_snoop_order_back_to_back`` of both builds, which now pass.
+       No test holds line buffers, because a miss takes its buffer only
+       once its fill can be read.

@@ -412,12 +412,7 @@ Pipeline rules
   or back to its tracker for an install.
 - The wait buffer releases the entries of one line in arrival order, and a
   new operation to a line with entries in the buffer queues behind them. A
-  host self-snoop is the exception: it passes parked port requests to its
-  line that wait for a free tracker. It never passes one that waits behind
-  another operation on the line, such as a lock, because a stream of host
-  writes to one line would otherwise starve that request. Passing is needed
-  only to break the cycle where every tracker waits for the host and the
-  host waits for a host-memory tracker held by a self-snoop.
+  host self-snoop is the exception (Self-snoop pass, below).
 - Every operation that can park reserves a wait-buffer entry when the
   arbiter picks it and gives it back at stage 5 if it does not park. A
   released entry keeps its slot until it leaves stage 5 without parking, and
@@ -488,7 +483,7 @@ Line order is kept with these rules:
   in the arrays. The park register is bypassed into that lookup, so an
   operation of the same line takes the new entry as its predecessor, ahead
   of the tail the arrays show. The self-snoop pass test of that lookup also
-  counts the register's record.
+  counts the register's record (Self-snoop pass, below).
 - A predecessor that leaves in the stage-5 cycle as a passed self-snoop is
   replaced in the park register by its own predecessor, as stages 3 and 4
   do. A predecessor that is freed in the stage-5 cycle is not valid in the
@@ -563,6 +558,107 @@ We keep the order of a line with these rules:
 The bank test of a self-snoop that leaves ahead of parked requests sends
 requests of the line 1 to 16 cycles after the self-snoop, so that their
 lookups, parks and inserts fall before, in and after the leave.
+
+A reader that replays into a new entry passed stage 5 with no live entry of
+its line in the buffer, so every other entry of the line entered the buffer
+after that, as a park or as an older reader's replay. A parked entry needs
+at least five cycles from its insert to stage 5, and the reader replays two
+cycles after its own stage 5. No younger entry can therefore free at stage 5
+in the replay cycle and leave the entry behind it as a head with the reader
+in its line-order set. The assertion ``replay_beside_younger_free_a`` checks
+this in every bank and top-level test, and the bank test
+``park-replay-younger`` sends a write and a read of the line 0 to 10 cycles
+behind two replaying readers. The argument is not proved formally.
+
+Self-snoop pass
+---------------
+
+The host may hold the GO and data of a device request, the GO-I of a
+clean-evict notice and the write-pull of a dirty victim until its own host
+memory accesses have completed. A self-snoop that waited behind port
+requests parked for such a resource would then close a cycle: the bank
+resource waits for the host, the host waits for its access, and the access
+waits for the resource. A self-snoop therefore waits only for an operation
+that holds a tracker, a lock or a victim entry of its line. It passes the
+parked requests of its line when the oldest of them waits for a bank
+resource that no operation of the line holds. The park reasons split as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Reason
+     - Parked for
+     - Self-snoop
+   * - ``WAIT_ANY_TRACKER``
+     - a free tracker
+     - passes
+   * - ``WAIT_WAY``
+     - the tracker of another line that reserves a way of the set
+     - passes
+   * - ``WAIT_DIRTY_GRANT``, ``WAIT_NOTICE_GRANT``
+     - a victim entry for the set's eviction
+     - passes
+   * - ``WAIT_LINE_BUFFER``
+     - a free line buffer
+     - passes
+   * - ``WAIT_TRACKER``
+     - the tracker or write lock of the line
+     - waits
+   * - ``WAIT_VICTIM``
+     - the victim entry of the line
+     - waits
+   * - ``WAIT_READY``
+     - order or replay
+     - waits
+
+``WAIT_WAY`` is set at stage 5 for a miss whose set has every way reserved.
+The stage-5 tracker hit is checked first, so the tracker it names is always
+of another line. A self-snoop never parks for one of the passing reasons
+itself (a self-snoop write that finds no tracker uses
+``WAIT_FREE_TRACKER``, which reaches the kept trackers). The pass is made in
+two places:
+
+- A new self-snoop passes at stage 5 when its stage-3 lookup finds the
+  oldest entry of the line parked for a passing reason and no entry of the
+  line in flight. The oldest entry is the one without a predecessor. A
+  record in the park register counts as the oldest when it has no
+  predecessor, and otherwise as an entry behind it.
+- A parked self-snoop is offered ahead of the entries of its line once the
+  oldest entry in its line-order set waits for a passing reason and none of
+  them is in flight. The self-snoop then passes every entry of the set.
+- Otherwise the self-snoop keeps its place at the tail, and the test is made
+  again each cycle, so it passes as soon as the oldest entry parks for a
+  passing reason.
+
+The passed requests keep their order among themselves and come after the
+self-snoop. A read passed by a self-snoop write finds the write's lock,
+misses after the unlock and fills from HBM after the write, so it returns
+the host's data. A passed port write is performed over the host write's
+line in the same way.
+
+Each entry keeps the class of its reason in a flag (``bank_wait_q``), written
+with the park record, so the pass test for a parked self-snoop reads one
+register per entry as before. Only the park register's record is decoded
+from its reason, which is a register too. In synthesis of the large bank
+alone at the slow corner, before ``WAIT_WAY`` and the grant and line-buffer
+reasons were added, the pass register of the tag pipeline kept 482 ps of
+slack and the offer registers 139 ps. The bank has not been synthesized
+again since. The bank's worst paths, from the stage-5 free into the
+predecessor flags, pass through neither test.
+
+A port request that parks at stage 5 in the self-snoop's stage-3 or stage-4
+cycle is not seen by the lookup. When it has a predecessor it waits behind
+the oldest entry and may be passed. When it has none, the self-snoop passes
+it at stage 5 and then meets the same tracker, lock or victim entry at its
+own stage-5 checks. Only a request replayed at stage 5 or parked for a
+passing reason is passed this way, and neither holds anything of the line.
+
+The assertions ``self_snoop_bank_wait_a`` (no self-snoop parks for a
+passing reason), ``bank_wait_reason_a`` (the flag matches the reason) and
+``pass_withheld_a`` (a parked self-snoop whose line is at rest behind a
+passing reason is awake and may pass) check the rule in every bank test.
 
 Port admission
 --------------

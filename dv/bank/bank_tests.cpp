@@ -727,9 +727,16 @@ bool test_park_leave(Env& env);
 bool test_park_leave_same_cycle(Env& env);
 bool test_park_leave_two(Env& env);
 bool test_park_leave_two_write(Env& env);
+bool test_park_replay_younger(Env& env);
 
 // LINE BUFFER OFFER TESTS
 bool test_line_buffer_offer(Env& env);
+
+// REFERENCE MODEL TESTS
+bool test_model_order(Env& env);
+bool test_hold_set_full(Env& env);
+bool test_hold_notice_full(Env& env);
+bool test_hold_dirty_full(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -778,10 +785,15 @@ int main(int argc, char** argv) {
       {"park-leave-same-cycle", test_park_leave_same_cycle},
       {"park-leave-two", test_park_leave_two},
       {"park-leave-two-write", test_park_leave_two_write},
+      {"park-replay-younger", test_park_replay_younger},
       {"park-release", test_park_release},
       {"park-full-replays", test_park_full_replays},
       {"park-full", test_park_full},
       {"line-buffer-offer", test_line_buffer_offer},
+      {"model-order", test_model_order},
+      {"hold-set-full", test_hold_set_full},
+      {"hold-notice-full", test_hold_notice_full},
+      {"hold-dirty-full", test_hold_dirty_full},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");
