@@ -942,3 +942,55 @@ proofs and from the progress bound of HP-T-08.
        ``top_self_snoop_order_back_to_back`` of both builds, which now pass.
        No test holds line buffers, because a miss takes its buffer only
        once its fill can be read.
+
+Review of the self-snoop pass and the shared order list
+-------------------------------------------------------
+
+Two changes at the ports went to a reviewer who had no part in them: the
+self-snoop pass of the revised BI-E-10 in the wait buffer, and the reorder
+buffer's later head with the order list it now shares with the B channel.
+The reviewer worked the cases through the RTL and the specification, and
+built bench cases where a fault was suspected. Its one high-severity case,
+a self-snoop held behind a request that waits for a way, a clean-evict
+notice or a dirty victim entry, is row 7 of the table above. The other two
+are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The bank bench counted a self-snoop write's lock from the cycle it
+       was sent, so a parked request that was rightly ordered ahead of a
+       still-parked self-snoop and filled from HBM was reported as a read
+       under the lock.
+     - Low
+     - Not changed. The hold tests did not trip the check. The message may
+       be this false alarm where it was seen before, in
+       ``bank-park-leave-two-write`` under the old rule.
+     - Round 1 of the hold tests, with no lock error reported.
+   * - 2
+     - A passed host read and a passed device write. BI-E-08 says the host
+       read never sees a device write that it passes. The host memory
+       engine reads HBM after the self-snoop answers, and the device memory
+       interface does not order that read behind a later write of the same
+       line, so a passed write that is performed and evicted to HBM before
+       the host read reaches HBM would be seen.
+     - Open
+     - Not built as a case and not fixed. Listed as a weakness in the
+       README.
+     - None yet.
+
+No case failed in the order list. The reviewer ran a random bench of the
+order list alone against per-ID queues for about 14 million cycles (pops by
+ID and by entry, a second pop, entry reuse one and two cycles after a pop,
+and resets in mid-traffic), and two planted one-line faults were caught
+within 20 cycles. That bench is not part of the project. The ingress tests
+``rob_order``, ``b_order``, ``reset``, ``id_order`` and ``random`` pass in
+both builds, and ``rob_order`` and ``b_order`` count each hazard (a refill
+as the list empties, beside a bypassed line, and with the buffer full).
