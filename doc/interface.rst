@@ -692,7 +692,8 @@ model here) must:
 The host may hold the H2D response or data of a device request or eviction
 until its own open host memory port accesses have completed, as a link
 controller with ordered queues does. The block never lets a host memory port
-access wait for a tracker that waits for the host (BI-E-10).
+access wait for a tracker, victim entry or line buffer that waits for the
+host (BI-E-10).
 
 Device memory (HBM master)
 --------------------------
