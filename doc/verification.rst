@@ -2318,7 +2318,11 @@ A row leaves the table only when its mutant does not build
 prune``). A line is found by its number and text, or by its text alone
 when that stands once in the file. A row may also name the line that
 follows its own (column ``next``), and a line whose text stands several
-times is then found by the pair. ``mutate.py restore`` brings a row that
+times is then found by the pair. ``mutate.py relocate`` points a row at the
+line its text moved to, which must hold the row's text exactly, and records
+the line after it. Row 19 was pointed that way at the reset of the B
+channel's split flag, whose text stands twice in its file and moved when the
+order list was shared. ``mutate.py restore`` brings a row that
 left back as a new row. It takes the row's last committed version, puts the
 same fault (the text taken out and put in, placed where the surrounding
 text matches best) on the line that now does that job, keeps its tests and

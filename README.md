@@ -65,10 +65,15 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 - Host snoops (SnpData, SnpInv, SnpCur) through the snoop engine, with the
   conflict rules of the specification: snoops wait in the engine for an
   install or a write lock, and dirty victims are served from the victim
-  buffer.
+  buffer. Freed trackers send their release pulses round robin, each within
+  the tracker count of cycles.
 - The host memory port: reads and full or byte-masked writes of device
   memory, self-snoops of device-bias lines with a line lock until HBM has
   the write, per-line order, completions with poison, keep and error flags.
+  A self-snoop never waits for a bank resource that waits for the host: it
+  passes the parked device requests of its line once the oldest of them
+  waits for a free tracker, a way, a victim entry or a line buffer, and the
+  requests it passes see it.
 - Bias flips from an eight-entry command queue, run in the five steps of the
   specification (hold, drain, flush, ownership, switch).
 - Maintenance flush and invalidate of a range or the whole cache, and a
@@ -106,23 +111,20 @@ bandwidth figures are from the `make test` run of the final RTL.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/waivers.vlt` |
-| `make test` | every unit and top-level test (`dv/*/rules.mk`), summary line at the end |
+| `make test` | CI's tier (`TESTS_CI`, @@CI_COUNT@@ tests): every unit test in both builds, every directed top-level test in the small build, and the large-build tests named in `dv/tiers.mk`, each with the reason it needs the large build. Summary line at the end |
+| `make regress` | every unit and top-level test of both builds with every seed (`TESTS`, @@ALL_COUNT@@ tests), outside CI |
 | `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
-| `make formal` | the proofs of the trackers, stage 5 and the snoop engine at 4 trackers and 2 sets, and the bounded check of one bank (`dv/formal`) |
+| `make formal` | the proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, and the lock-drop proof of one bank (`dv/formal`) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of the rows that survive their test |
-| `make coverage` | every test of `make test` again on Verilator builds with line, branch and cover-point coverage, report in `build/coverage` (outside CI) |
+| `make coverage` | every unit test of CI's tier in both builds and a stated set of small top-level tests again on Verilator builds, with line, branch and cover-point coverage, report in `build/coverage` |
 | `make synth` | both builds through synthesis at the slow corner, reports in `build/synth/<build>/report.md` (outside CI) |
+| `make synth-unit UNIT=<module> BUILD_NAME=<build>` | one unit of one build through the same synthesis script and constraints (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make test-NAME` | one test |
 
-CI runs `.ci/run`, which calls `make lint test elab formal mutants`. On a
-clean clone on an 8-core machine it took 76 minutes: lint 3 minutes, the
-478 tests 55 minutes, elab and formal 2 minutes, and the 71 mutant rows with
-their proofs 17 minutes. Synthesis runs shared the machine during the first
-20 minutes of the tests. That run failed `make formal` alone, because the
-bank check could not read a `$onehot` in the wait buffer, and after the fix
-`make formal` passed on its own on the final tree. The
-tools and their versions are listed in `tools/README.rst`.
+CI runs `.ci/run`, which calls `make lint test elab formal mutants coverage`
+with one job a core and prints the time of each target. @@CI_PARAGRAPH@@
+The tools and their versions are listed in `tools/README.rst`.
 
 ## Documents
 
@@ -140,116 +142,97 @@ Every test of `make test` passes except the ones listed in
 `dv/known_failures.txt`, which run, are reported, and do not fail
 `make test`:
 
-- `bank-snoop-parked-lock-drop-large` and `-small` look for a snoop parked
-  on a partial write's lock when the write drops the lock after a data
-  error (rule HP-T-10). In 60 timings per build the case never occurs. The
-  bounded check `lockdrop-bmc` of `make formal` (one bank at the formal
-  configuration, depth 20) finds no such snoop either: the lock is busy for
-  only the two cycles before its drop, so a snoop that sees it at stage 3
-  reaches stage 5 after the drop. The check is bounded, and a side check of
-  one of its abandoned invariants failed in a way not yet explained
-  (`doc/verification.rst`, Formal), so the case is not proved unreachable.
-- `bank-park-leave-same-cycle-large` and `-small`. With every port tracker
-  waiting for GO, a port read of a line parks for a free tracker, then a
-  self-snoop read of the line and a second port read arrive in one cycle.
-  The port read reaches stage 5 first and parks behind the older read, and
-  the self-snoop, which BI-E-10 lets pass only requests that wait for a
-  free tracker themselves, then waits until the trackers free. The test
-  expects it to answer while they are held. A change that let the
-  self-snoop pass requests parked behind a tracker waiter made these pass,
-  and was withdrawn, because with a self-snoop write it handed passed reads
-  the new data where the model, following BI-E-10, expects the old line.
-  Whether the rule can hang the block when the held trackers wait on the
-  host is not settled.
-- `bank-park-leave-two-large` and `-small`, and `bank-park-leave-two-write`
-  of both builds: two self-snoops of one line sent in one cycle, with port
-  requests of the line 0 to 16 cycles later. One self-snoop does not answer
-  while the port trackers are held, at every offset. The cause is not yet
-  found.
+- `bank-snoop-parked-lock-drop-large` and `-small` ask for a snoop parked
+  on a partial write's lock before the write drops it after a data error
+  (HP-T-10). `lockdrop-prove` in `make formal` proves by induction, for one
+  bank at the formal configuration, that this cannot happen: taking the
+  lock replays every operation of its set in stages 1 to 4, and the drop
+  comes two cycles later. The tests stay listed until they are rewritten to
+  check what the proof leaves reachable.
 
-`make formal` lists one proof as a known failure in
-`dv/formal/known_failures.txt`:
-
-- `tracker-release`. A bank picks the release pulses of its freed trackers
-  by fixed priority, lowest number first, so a freed tracker can wait
-  without bound while lower-numbered trackers keep freeing (a trace of 12
-  steps at 4 trackers). The specification gives no bound for the pulse
-  itself. The 64-cycle bound for a parked snoop's answer (HP-T-08) is not
-  proved either: it does not close by induction and is too deep for a
-  bounded run.
+`make formal` has no known failure.
 
 Targets missed and features not complete:
 
-- Timing. Both builds still miss 1876 ps at the slow corner in synthesis,
-  after the second round of changes to the microarchitecture. This round
-  took the wait buffer's leave from registers stored a cycle early, moved
-  the tag pipeline's wait-buffer tail lookup into stage 4, made the
-  reorder buffer pick by ID from ready flags worked out a cycle ahead with
-  a registered fill mask and a ready head slot per ID, computed the B
-  order list's empty test from the one-hot grant, registered the host
-  memory engine's window base, allocator outcome, line buffer write port
-  and self-snoop bank decode, selected its and the bias unit's answer
-  fields one-hot, offered the trackers their line buffer from flops,
-  registered the maintenance range compare and gave the write line buffer
-  an issue queue. `make synth` on the final RTL gives a layout estimate of -63 ps in the large build and -16 ps in the small one (-87 ps and -42 ps before the round), and a netlist slack of -606.4 ps with 2,359 failing endpoints and -610.0 ps with 434 (-352.1 ps with 7,316 and -313.8 ps with 1,643 before). Trees in the middle of the round reached -224.5 ps (2,731) and -107.4 ps (356) in the netlist. The
-  worst paths left are the reorder buffer's per-ID ready look-ahead, from its ready flags back to themselves and to its head-slot registers (-610 ps small, -606 ps large), the host memory engine's line-buffer event queue into its read tracker register (-269 ps small) and its per-line order compare into the trackers (-238 ps large), the bank's stage-5 register into the tag RAM's write data and the wait buffer's predecessor flags (-220 ps large), and the B order list from the BREADY pins (-144 ps large). Results move by up to 100 ps between runs
-  after small unrelated edits, so a single path fix is not always visible
-  in one run.
+- Timing. Neither build is shown to meet 1876 ps at the slow corner. The
+  third round cut the reorder buffer's ready loop (a line pushed as its
+  list empties becomes head a cycle later), shared one order list between
+  the reorder buffer and the B channel, registered the pick's outcomes and
+  the buffer's read address, and added `make synth-unit`. `make synth-small`
+  on the tree of that round gave a netlist slack of -80.2 ps with 66 failing
+  endpoints (-610.0 ps with 434 before) and a layout estimate of -47 ps.
+  The worst paths left are the snoop engine (-80.2 ps), the banks
+  (-71.9 ps) and the B order list's head and non-empty flags (-53.9 ps, its
+  best figure after two attempts). The ingress alone meets in both builds
+  (`make synth-unit`, +8.1 ps small, +95.1 ps large). The large block was
+  not synthesized in this round, so its last figures (-63 ps layout
+  estimate, -606.4 ps netlist slack with 2,359 failing endpoints) are from
+  the previous RTL. Neither build was synthesized after the fair release
+  pulses and the wider self-snoop pass went in. Results move by up to
+  100 ps between runs after small unrelated edits.
 - Read hits to a bank still wait behind that bank's misses. With one port
   piling device-memory misses on one bank, another port's hits to the same
-  bank run at the bank's fill rate (158 lines per 1,000 cycles against 1,000,
-  `top_devmem_one_bank_backlog_large`). A bound on parked misses with a
-  retry answer to the port was designed and reviewed, and left out, because
-  its review found that a retried operation can be overtaken by a younger
-  operation of its port to the same line (`doc/design_review.rst`, review of
-  the wait-buffer insert and port admission, row 1). The port side needs to
-  learn which of its operations have passed stage 5 first.
+  bank run at the bank's fill rate (158 lines per 1,000 cycles against
+  1,000, `top_devmem_one_bank_backlog_large`, now in `make regress`). A
+  bound on parked misses with a retry answer to the port was designed and
+  reviewed, and left out, because its review found that a retried operation
+  can be overtaken by a younger operation of its port to the same line
+  (`doc/design_review.rst`, review of the wait-buffer insert and port
+  admission, row 1).
 - The crossbar's per-bank queues let a port's reads to other banks pass a
   congested bank. A read whose line has an older write still in flight
   still waits at the head of the port's read split, so a write held by a
   congested bank still holds that port's later reads to other banks.
-- `make coverage` is not part of CI, and no run has taken the whole list.
-  Its runs so far: 83 tests before the drain was changed to range flushes
-  (lines 87.5%, branches 83.7% over `rtl/`, 18 of 35 cover points not hit),
-  and 10 maintenance, error log and top-level tests (lines 87.9%, branches
-  81.5%, 29 points not hit), against 90% each and every point. The
-  Verilator builds compile at -O0 and then run at about the simulator's
-  speed. A large top-level build at -O1 with split output had not finished
-  after 40 minutes, so the whole list would still push CI past its limit.
-  No exclusion has been written yet.
-- `.ci/run` took 76 minutes on 8 cores against its half-hour aim, and
-  was not timed on 2 cores. Its tests alone added up to 24,071 seconds of
-  wall time per test on 8 jobs, which on 2 cores would be about 200 minutes,
-  twice the 100-minute bound. The top-level tests of the large build take
-  most of it. The protocol assertions bound into the trackers and the snoop
-  engine run in the small build's top level only, because in the large
-  build they double the simulator's time per cycle.
-- Mutant rows 36 and 33 are waived on written arguments, the two waivers
-  the table allows. The proof that made row 33 equivalent closed on the
-  wait buffer before its park register was added and no longer closes
-  (`doc/verification.rst`, Mutants). Row 76 left the table when its line
-  left the host memory allocator.
-- The mutant draw over the crossbar, arbiters, line buffers, host memory
-  order and trackers, victim read side and memory return (rows 85 to 100)
-  is done, but no row has been drawn over the units this timing round
-  changed: the wait buffer, tag pipeline, reorder buffer and its order
-  lists, host memory engine, bias unit, write line buffer and maintenance
-  engine.
+- CI time. @@CI_TIME_ISSUE@@
+- `make coverage` collects over every unit test of both builds and
+  @@COV_TOP@@ small top-level tests, not the whole small top level, because
+  the whole list does not fit CI's time. @@COV_ISSUE@@ The snoop engine's
+  bound assertions are left out of the coverage builds of the small top
+  level and the snoop bench, because under Verilator a `$past` in a
+  generate loop keeps one copy of its state and fires falsely.
+- `make regress` has not been run in full on this tree. Its large-build
+  tests outside CI's tier last ran in the previous tree's CI run.
+- Mutant row 36 is waived on a written argument, the one waiver in use of
+  the two allowed: its fault changes only the order of dirty-victim grants
+  among banks, for which the specification gives no order or bound. Rows
+  37 and 45, dropped earlier while their loops stayed in the design, came
+  back as rows 101 and 102: row 101 is killed and row 102 proved.
+  No row has been drawn yet over the units that this round changed (the
+  wait buffer, the order list, the reorder buffer and the tracker slice).
+- The 64-cycle bound of HP-T-08 on a woken snoop's answer is checked in
+  simulation only, as 64 cycles from the tracker's release pulse
+  (assertion `hp_t_08_wake_bound_a`, in every top-level test of both
+  builds). The pulse follows the install by up to 33 cycles, so the bound
+  from the install is not checked in full. The largest count seen was 56
+  cycles (`top_snoops_behind_delayed_responses_small`).
 - Layout, equivalence of the netlist and gate-level simulation
   (`make pnr`) are not run yet.
 
 Weaknesses found and not yet mended:
 
-- The reference model of the bank tests is thought to move expected data
-  only for earlier port writes that a self-snoop write passes, and not for
-  earlier reads it passes under BI-E-10. This is not yet confirmed.
-- No test lands a passed self-snoop's leave in the same cycle as a reader's
-  replay from the data stages. When a younger entry frees at stage 5 in the
-  cycle a reader replays, the entry behind it is left as a head with the
-  reader in its line-order set and might be released ahead of the reader.
-  This predates the timing round, and whether stage 5 makes it unreachable
-  is not proved (`doc/design_review.rst`, review of the second timing
-  round).
+- A passed host read and a passed device write. BI-E-08 says a host read
+  never sees a device write that it passes, but the host memory engine
+  reads HBM after the self-snoop answers, and the device memory interface
+  does not order that read behind a later write of the same line. A passed
+  write that is performed and evicted to HBM before the host read reaches
+  HBM would be seen. No case has been built.
+- No test holds a bank's line buffers while a self-snoop waits, so the
+  line-buffer wait of the self-snoop pass is asserted but never exercised.
+- The top-level reference model orders a host write after every device
+  write of a device-bias line accepted before it, which is wrong when the
+  device write is parked and passed. The random tests avoid the
+  combination, and the self-snoop order tests declare the order they set
+  up.
+- The bank bench's lock check counts a self-snoop write's lock from the
+  cycle it is sent, not from its answer, so it can report a read under a
+  lock that the bank has not yet given.
+- A younger entry freeing at stage 5 in the cycle a reader replays is
+  argued unreachable (`doc/microarchitecture.rst`), checked by the
+  assertion `replay_beside_younger_free_a` and the bank test
+  `park-replay-younger`, and not proved formally.
+- The bank pipeline's Murphi model does not follow the self-snoop pass, the
+  parked self-snoop's offer or their wait-buffer links
+  (`doc/protocol_models.rst`).
 - The host memory unit test `land` catches a stale registered bank decode
   of a self-snoop when the copy lags about 10 cycles, not 3, because
   self-snoop asks come later than that.
@@ -265,8 +248,7 @@ Weaknesses found and not yet mended:
   snoop whose life spans a change of containment, because the engine takes
   containment when the line enters its output queue. The host link poisons
   D2H data at its output register, and the top-level tests check that.
-- `rtl/top/hdc_top.sv` has about 1,100 lines, past the 600-line split
-  guide. Nearly all of them are declarations, port connections of the
-  units and the assertions of the block's own ports.
+- `rtl/top/hdc_top.sv` has about 1,100 lines, and `rtl/bank/hdc_tag_pipe.sv`
+  and `rtl/bank/hdc_wait_buf.sv` are past the 600-line split guide.
 - The crossbar grew to about 197,000 cells in the large build (crossbar
   synthesized alone) with its per-bank queues and response hold registers.
