@@ -914,8 +914,9 @@ proofs and from the progress bound of HP-T-08.
        for, the case is proved unreachable: taking the lock replays its set
        in stages 1 to 4, and the drop comes two cycles later.
      - ``lockdrop-prove`` (induction, depth 3, one bank at four trackers).
-       ``bank-snoop-parked-lock-drop-large`` and ``-small`` stay known
-       failures, because they ask for the case.
+       ``bank-snoop-parked-lock-drop-large`` and ``-small``, which asked for
+       the case, now check at full size that no snoop parks on the lock
+       before its drop, beside every answer, in 60 timings each.
    * - 7
      - Every way of a set is reserved by host-memory misses whose GO the
        host holds. A port read of a device-bias line of the set parks on a

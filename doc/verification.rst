@@ -502,12 +502,12 @@ Every bank test checks, besides its own checks:
    * - ``bank-snoop-parked-lock-drop-{large,small}``
      - A partial write hit of a clean line with a bad granule, and each
        snoop kind one to ten cycles behind it, 60 timings per build
-     - That a snoop parked on the write's lock before the lock was dropped
-       is answered. The case never occurs: the lock replays every younger
-       operation of its set, and the write finds its error two cycles
-       later
+     - That every snoop is answered, and that none parks on the write's
+       lock before the lock is dropped, which ``lockdrop-prove`` shows
+       cannot happen: the lock replays every younger operation of its set,
+       and the write finds its error two cycles later
      - HP-T-10, second review row 4
-     - Known failure, case not reached
+     - Passes (0 of 60 snoops parked in each build)
    * - ``bank-maint-line-{large,small}``
      - Flush and invalidate by line of every home in every state, and a flush
        of a line whose miss waits for GO

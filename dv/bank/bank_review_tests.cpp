@@ -295,12 +295,15 @@ bool test_replay_younger_write(Env& env) {
   return finish(env);
 }
 
-// SNOOP PARKED ON A PARTIAL WRITE'S LOCK BEFORE THE WRITE DROPS IT (HP-T-10)
+// SNOOP BESIDE A PARTIAL WRITE'S LOCK THAT THE WRITE DROPS (HP-T-10)
 // A partial write hits a clean line with an uncorrectable granule, takes its
 // lock, finds the error two stages later, drops the lock and replays as a miss.
 // The snoop reaches the bank 1 to 10 cycles behind the write, so its first
 // stage 5 falls on every cycle from the one after the lock's to past the
-// clean line's invalidation.
+// clean line's invalidation. Taking the lock replays the set in stages 1 to 4
+// and the drop follows two cycles later, so no snoop can park on the lock
+// before its drop; lockdrop-prove shows this at the formal configuration, and
+// this test checks it at full size beside every answer.
 bool test_snoop_parked_lock_drop(Env& env) {
   start(env);
   Rams rams = find_rams(env);
@@ -377,8 +380,8 @@ bool test_snoop_parked_lock_drop(Env& env) {
     }
   }
   env.chk.info("%u of %u snoops parked on the write lock before it was dropped", parked, timings);
-  env.chk.check(parked > 0, "no snoop parked on a partial write's lock before the lock was dropped, in %u timings",
-                timings);
+  env.chk.check(parked == 0, "%u snoops parked on a partial write's lock before the lock was dropped, in %u timings",
+                parked, timings);
   return finish(env);
 }
 
