@@ -138,17 +138,10 @@ The tools and their versions are listed in `tools/README.rst`.
 
 ## Known issues
 
-Every test of `make test` passes except the ones listed in
-`dv/known_failures.txt`, which run, are reported, and do not fail
-`make test`:
-
-- `bank-snoop-parked-lock-drop-large` and `-small` ask for a snoop parked
-  on a partial write's lock before the write drops it after a data error
-  (HP-T-10). `lockdrop-prove` in `make formal` proves by induction, for one
-  bank at the formal configuration, that this cannot happen: taking the
-  lock replays every operation of its set in stages 1 to 4, and the drop
-  comes two cycles later. The tests stay listed until they are rewritten to
-  check what the proof leaves reachable.
+`dv/known_failures.txt` lists no test. The two lock-drop tests that asked
+for a snoop parked on a partial write's lock before its drop (HP-T-10) now
+check that none parks, the case that `lockdrop-prove` in `make formal`
+proves unreachable by induction for one bank at the formal configuration.
 
 `make formal` has no known failure.
 
@@ -204,7 +197,11 @@ Targets missed and features not complete:
   (assertion `hp_t_08_wake_bound_a`, in every top-level test of both
   builds). The pulse follows the install by up to 33 cycles, so the bound
   from the install is not checked in full. The largest count seen was 56
-  cycles (`top_snoops_behind_delayed_responses_small`).
+  cycles from the pulse (`top_snoops_behind_delayed_responses_small`), and
+  a count held to 31 cycles, which would have checked the bound from the
+  install, fired in that test, so the specification's 64 cycles from the
+  install may be missed there. No snoop was woken in
+  `top_snoop_latency_loaded_large`.
 - Layout, equivalence of the netlist and gate-level simulation
   (`make pnr`) are not run yet.
 
