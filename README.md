@@ -139,13 +139,14 @@ The tools and their versions are listed in `tools/README.rst`.
 ## Known issues
 
 Every test of `make test` passes except the one listed in
-`dv/known_failures.txt`, which runs, is reported, and does not fail
-`make test`. The two lock-drop tests that asked for a snoop parked on a
+`dv/known_failures.txt` (with its large-build copy of `make regress`),
+which runs, is reported, and does not fail `make test`. The two lock-drop tests that asked for a snoop parked on a
 partial write's lock before its drop (HP-T-10) now check that none parks,
 the case that `lockdrop-prove` in `make formal` proves unreachable by
 induction for one bank at the formal configuration, and they left the list.
 
-- `top_snoops_behind_delayed_responses_small`. The snoop engine's new
+- `top_snoops_behind_delayed_responses_small`, and its large-build copy in
+  `make regress`. The snoop engine's new
   wake bound (HP-T-08: a woken snoop answered within 64 cycles, counted
   from its tracker's release pulse in cycles with D2H credits) fires. Many
   snoops of the test's 48 lines wake together behind port traffic, and one
