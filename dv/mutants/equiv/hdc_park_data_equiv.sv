@@ -347,6 +347,7 @@ module hdc_park_data_equiv
   `HDC_SAME(fix_way, u_gold.g_gold.u_data_path.fix_way_q, u_mutant.g_mutant.u_data_path.fix_way_q)
   `HDC_SAME(wait_ahead, u_gold.u_wait_buf.ahead_q, u_mutant.u_wait_buf.ahead_q)
   `HDC_SAME(wait_awake, u_gold.u_wait_buf.awake_q, u_mutant.u_wait_buf.awake_q)
+  `HDC_SAME(wait_bank_wait, u_gold.u_wait_buf.bank_wait_q, u_mutant.u_wait_buf.bank_wait_q)
   `HDC_SAME(wait_flight, u_gold.u_wait_buf.flight_q, u_mutant.u_wait_buf.flight_q)
   `HDC_SAME(wait_leave_idx, u_gold.u_wait_buf.leave_idx_q, u_mutant.u_wait_buf.leave_idx_q)
   `HDC_SAME(wait_leave, u_gold.u_wait_buf.leave_q, u_mutant.u_wait_buf.leave_q)
