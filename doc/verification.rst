@@ -3274,21 +3274,25 @@ or ``|=>`` to signals declared in the loop.
 What has been run
 -----------------
 
-For this release ``.ci/run`` ran once on a clean clone on an 8-core
-machine, in 76 minutes, while synthesis runs shared the machine for the
-first 20 minutes of the tests. ``make lint`` and ``make elab`` passed.
-``make test`` ran 478 tests: 470 passed and the eight listed known failures
-failed. ``make mutants`` accounted for all 71 rows (killed, proved
-equivalent or waived). ``make formal`` failed on ``lockdrop-bmc``, whose
-prover could not read a ``$onehot`` of the wait buffer. The wait buffer now
-goes through the same one-count copy as the tag pipeline, and ``make
-formal`` then passed on its own on the final tree (four runs passed, the
-listed ``tracker-release`` failed). After that run only the bank check's
-file list and rules, the reason text of one known failure and the
-documents changed. ``make synth`` ran both builds on the final RTL.
-``make coverage`` ran twice on subsets, 83 tests before the range-flush
-drain and 10 after the maintenance checks were changed, so its figures
-above are partial, and it is not part of CI. Not run: ``make model``
-(the bank pipeline's stalls and bypasses did not change), ``make pnr``, a
-simulation of the synthesized netlist, and a timing of ``.ci/run`` on two
-cores.
+``.ci/run`` ran once on a clean clone with an empty HOME on an 8-core
+machine, in 43 minutes, on the tree before the last fixes. ``make lint``,
+``make elab`` and ``make formal`` (five runs proved) passed. ``make test``
+ran the 360 tests of CI's tier: 357 passed, the two lock-drop tests failed
+as then listed, and ``top_snoops_behind_delayed_responses_small`` failed on
+the snoop engine's new wake bound (HP-T-08), which is now listed.
+``make mutants`` killed 65 rows, proved 6 and waived 1, and row 33's proof
+failed because its invariant lacked the wait buffer's bank-wait flags.
+``make coverage`` passed (lines 98.6%, branches 98.1%, 30 of 35 cover
+points). After that run the lock-drop test was changed to check that no
+snoop parks on the lock, the known failures and row 33's proof were
+mended, and these were run again alone: the two lock-drop tests in the
+simulator and in the coverage build, the snoop test (failing as listed),
+and row 33 with its proof. ``make regress`` was not run in full: its
+large-build copies outside CI's tier last ran in the previous tree's CI run,
+and of them only ``top_snoops_behind_delayed_responses_large`` ran on this
+tree (it fails the same bound and is listed). ``make model`` ran both
+models (``doc/protocol_models.rst``). ``make synth-small`` ran on the tree
+of the third timing round, before the fair release pulses and the wider
+self-snoop pass were merged, and ``make synth-large`` did not run. Not run:
+``make pnr``, a simulation of the synthesized netlist, and a timing of
+``.ci/run`` on two cores.

@@ -87,32 +87,35 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | idle read hit, AR handshake to first R beat | 12 cycles | 12 cycles, both builds | make test (top_idle_read_hit_latency_large, _small) |
-| host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | 99.6% | make test (top_host_bandwidth_large) |
+| host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | 99.5% | make test (top_host_bandwidth_large) |
 | snoop response with no conflicting tracker, idle | 16 cycles | 12 cycles, both builds | make test (top_snoop_latency_idle_large, _small) |
-| snoop response, 99th percentile, all ports saturated, large build | 48 cycles | 20 cycles | make test (top_snoop_latency_loaded_large) |
+| snoop response, 99th percentile, all ports saturated, large build | 48 cycles | 18 cycles (median 12, worst 21) | make test (top_snoop_latency_loaded_large) |
 | flip time, large build, idle page, to device and to host bias | reported | 836 and 132 cycles | make test (top_flip_time_large) |
 | flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,014 and 388 cycles | make test (top_flip_time_large) |
-| device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 24.6 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
-| one port piling device-memory misses on one bank, large build: hits of another port to that bank, and reads of the same port to other banks, lines per 1,000 cycles | reported | 42.7 (1,000 without the misses) and 535 (500 without) | make test (top_admission_device_misses_other_port_large, _same_port_large) |
-| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | large -63 ps, small -16 ps | make synth |
-| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | large -606.4 ps (2,359 failing endpoints), small -610.0 ps (434) | make synth |
-| cells and area, macros included, before layout | reported | large 2,091,356 cells, 776,045 um2; small 672,127 cells, 186,451 um2 | make synth |
-| proofs of the trackers, stage 5 and the snoop engine at 4 trackers and 2 sets, and a bounded check of one bank | every run proved | 3 of 5 runs proved by induction (704 assertions), the bank check passed to depth 20, 1 run listed as a known failure | make formal |
-| line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | partial runs only: 83 tests gave lines 87.5%, branches 83.7% and 17 of 35 points; 10 tests after the maintenance checks were mended gave 87.9%, 81.5% and 6 points | make coverage |
+| device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 24.9 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
+| one port piling device-memory misses on one bank, large build: hits of another port to that bank, and reads of the same port to other banks, lines per 1,000 cycles | reported | 42.7 (1,000 without the misses) and 424 (500 without) | make test (top_admission_device_misses_other_port_large, _same_port_large) |
+| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | small -47 ps; large -63 ps on the previous RTL | make synth-small; make synth |
+| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | small -80.2 ps (66 failing endpoints); large -606.4 ps (2,359) on the previous RTL | make synth-small; make synth |
+| cells and area, macros included, before layout | reported | large 2,091,356 cells, 776,045 um2; small 672,127 cells, 186,451 um2, both on the previous RTL | make synth |
+| proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, and of one bank's lock drop | every run proved | 5 of 5 runs proved by induction | make formal |
+| line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | lines 98.6%, branches 98.1%, 30 of 35 points, over every unit test of CI's tier in both builds and 17 small top-level tests | make coverage |
+| mutant rows killed or proved equivalent | every row, at most two waived | 73 rows: 65 killed, 7 proved, 1 waived | make mutants |
 
 The synthesis figures are the synthesis tool's estimate before layout, with
-10% of the period held back for layout (`syn/README.rst`). Both builds miss
-the clock, listed below. Line, branch and cover-point coverage
-(`make coverage`) was run only in part, listed below. The latency and
-bandwidth figures are from the `make test` run of the final RTL.
+10% of the period held back for layout (`syn/README.rst`). The small
+build's figures are from the tree of the third timing round, before the
+fair release pulses and the wider self-snoop pass were merged, and the
+large build was not synthesized in that round. Both builds miss the clock,
+listed below. The latency, bandwidth, coverage, proof and mutant figures
+are from the `.ci/run` of the final RTL.
 
 ## Running
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/waivers.vlt` |
-| `make test` | CI's tier (`TESTS_CI`, @@CI_COUNT@@ tests): every unit test in both builds, every directed top-level test in the small build, and the large-build tests named in `dv/tiers.mk`, each with the reason it needs the large build. Summary line at the end |
-| `make regress` | every unit and top-level test of both builds with every seed (`TESTS`, @@ALL_COUNT@@ tests), outside CI |
+| `make test` | CI's tier (`TESTS_CI`, 360 tests): every unit test in both builds, every directed top-level test in the small build, and the large-build tests named in `dv/tiers.mk`, each with the reason it needs the large build. Summary line at the end |
+| `make regress` | every unit and top-level test of both builds with every seed (`TESTS`, 494 tests), outside CI |
 | `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, and the lock-drop proof of one bank (`dv/formal`) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of the rows that survive their test |
@@ -123,7 +126,17 @@ bandwidth figures are from the `make test` run of the final RTL.
 | `make test-NAME` | one test |
 
 CI runs `.ci/run`, which calls `make lint test elab formal mutants coverage`
-with one job a core and prints the time of each target. @@CI_PARAGRAPH@@
+with one job a core and prints the time of each target. On a clean clone with an empty HOME on an
+8-core machine it took 43 minutes: lint 138 s, the 360 tests of CI's tier
+1,455 s (9,033 s of CPU), elab 6 s, formal 65 s, the 73 mutant rows with
+their proofs 376 s, and coverage 546 s (3,635 s of CPU). That run was made
+before the last fixes: it listed the two lock-drop tests as known failures,
+failed `top_snoops_behind_delayed_responses_small` (now listed below) and
+failed mutant row 33, whose proof then lacked a register of the wider
+self-snoop pass. After it, the lock-drop test, the known-failure list, that
+proof and the documents changed, and the two lock-drop tests, the snoop
+test, row 33 with its proof and the lock-drop tests' coverage were run
+again alone. `.ci/run` was not timed on two cores.
 The tools and their versions are listed in `tools/README.rst`.
 
 ## Documents
@@ -187,10 +200,22 @@ Targets missed and features not complete:
   congested bank. A read whose line has an older write still in flight
   still waits at the head of the port's read split, so a write held by a
   congested bank still holds that port's later reads to other banks.
-- CI time. @@CI_TIME_ISSUE@@
+- CI time. `.ci/run` took 43 minutes on 8 cores against its half-hour
+  aim, and was not timed on two cores. From its CPU times it would take
+  about 130 minutes there, past the 100-minute bound and CI's 120-minute
+  limit: the tests of CI's tier use about 9,000 s of CPU (75 minutes on two
+  cores), of which the 19 large-build top-level tests take about 3,000 s,
+  coverage about 3,600 s (30 minutes), and the mutants about 20 minutes.
+  Letting the coverage build serve as the test build of the unit benches,
+  so they are not simulated twice, is the next step.
 - `make coverage` collects over every unit test of both builds and
-  @@COV_TOP@@ small top-level tests, not the whole small top level, because
-  the whole list does not fit CI's time. @@COV_ISSUE@@ The snoop engine's
+  17 small top-level tests, not the whole small top level, because the
+  whole list does not fit CI's time. Five cover points are not hit:
+  `cp_wait_buffer_full`, `cp_pull_before_data`,
+  `cp_containment_waiting_beat`, `cp_snoop_go_same_cycle` and
+  `cp_snoop_dropped_lock` (the lock-drop case, proved unreachable). The
+  line and branch goals are met and now fail the run if missed; the
+  cover-point goal is printed and does not fail it yet. The snoop engine's
   bound assertions are left out of the coverage builds of the small top
   level and the snoop bench, because under Verilator a `$past` in a
   generate loop keeps one copy of its state and fires falsely.
