@@ -107,7 +107,8 @@ build's figures are from the tree of the third timing round, before the
 fair release pulses and the wider self-snoop pass were merged, and the
 large build was not synthesized in that round. Both builds miss the clock,
 listed below. The latency, bandwidth, coverage, proof and mutant figures
-are from the `.ci/run` of the final RTL.
+are from the `.ci/run` described under Running, with row 33's proof from
+its run on the final tree.
 
 ## Running
 
@@ -126,8 +127,8 @@ are from the `.ci/run` of the final RTL.
 | `make test-NAME` | one test |
 
 CI runs `.ci/run`, which calls `make lint test elab formal mutants coverage`
-with one job a core and prints the time of each target. On a clean clone with an empty HOME on an
-8-core machine it took 43 minutes: lint 138 s, the 360 tests of CI's tier
+with one job a core and prints the time of each target. On a clean clone
+with an empty HOME on an 8-core machine it took 43 minutes: lint 138 s, the 360 tests of CI's tier
 1,455 s (9,033 s of CPU), elab 6 s, formal 65 s, the 73 mutant rows with
 their proofs 376 s, and coverage 546 s (3,635 s of CPU). That run was made
 before the last fixes: it listed the two lock-drop tests as known failures,
@@ -153,19 +154,21 @@ The tools and their versions are listed in `tools/README.rst`.
 
 Every test of `make test` passes except the one listed in
 `dv/known_failures.txt` (with its large-build copy of `make regress`),
-which runs, is reported, and does not fail `make test`. The two lock-drop tests that asked for a snoop parked on a
-partial write's lock before its drop (HP-T-10) now check that none parks,
-the case that `lockdrop-prove` in `make formal` proves unreachable by
-induction for one bank at the formal configuration, and they left the list.
+which runs, is reported, and does not fail `make test`. The two lock-drop
+tests that asked for a snoop parked on a partial write's lock before its
+drop (HP-T-10) now check that none parks, the case that `lockdrop-prove`
+in `make formal` proves unreachable by induction for one bank at the
+formal configuration, and they left the list.
 
 - `top_snoops_behind_delayed_responses_small`, and its large-build copy in
-  `make regress`. The snoop engine's new
-  wake bound (HP-T-08: a woken snoop answered within 64 cycles, counted
-  from its tracker's release pulse in cycles with D2H credits) fires. Many
-  snoops of the test's 48 lines wake together behind port traffic, and one
-  counts past 64. Before the self-snoop pass and the reorder buffer changes
-  were merged, the largest count in this test was 56. The cause is not yet
-  analysed, and the specification's bound is not met in this test.
+  `make regress`. The snoop engine's new wake bound (HP-T-08: a woken
+  snoop answered within 64 cycles, counted from its tracker's release pulse
+  in cycles with D2H credits) fires. The test sends snoops of 48 lines
+  behind port traffic, and one woken snoop counts past 64 (at cycle 7,265
+  in the small build and 1,157 in the large one). Before the self-snoop
+  pass and the reorder buffer changes were merged, the largest count in
+  this test was 56. The cause is not yet analysed, and the specification's
+  bound is not met in this test.
 
 `make formal` has no known failure.
 
