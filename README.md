@@ -94,18 +94,17 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,014 and 388 cycles | make test (top_flip_time_large) |
 | device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 24.9 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
 | one port piling device-memory misses on one bank, large build: hits of another port to that bank, and reads of the same port to other banks, lines per 1,000 cycles | reported | 42.7 (1,000 without the misses) and 424 (500 without) | make test (top_admission_device_misses_other_port_large, _same_port_large) |
-| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | small -47 ps; large -63 ps on the previous RTL | make synth-small; make synth |
-| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | small -80.2 ps (66 failing endpoints); large -606.4 ps (2,359) on the previous RTL | make synth-small; make synth |
-| cells and area, macros included, before layout | reported | large 2,091,356 cells, 776,045 um2; small 672,127 cells, 186,451 um2, both on the previous RTL | make synth |
+| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | small -56 ps; large -63 ps on the previous RTL | make synth-small; make synth |
+| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | small -102.7 ps (139 failing endpoints); large -606.4 ps (2,359) on the previous RTL | make synth-small; make synth |
+| cells and area, macros included, before layout | reported | small 675,803 cells, 187,513 um2; large 2,091,356 cells, 776,045 um2 on the previous RTL | make synth-small; make synth |
 | proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, and of one bank's lock drop | every run proved | 5 of 5 runs proved by induction | make formal |
 | line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | lines 98.6%, branches 98.1%, 30 of 35 points, over every unit test of CI's tier in both builds and 17 small top-level tests | make coverage |
 | mutant rows killed or proved equivalent | every row, at most two waived | 73 rows: 65 killed, 7 proved, 1 waived | make mutants |
 
 The synthesis figures are the synthesis tool's estimate before layout, with
 10% of the period held back for layout (`syn/README.rst`). The small
-build's figures are from the tree of the third timing round, before the
-fair release pulses and the wider self-snoop pass were merged, and the
-large build was not synthesized in that round. Both builds miss the clock,
+build's figures are from the final RTL (2.6 minutes on 8 threads). The
+large build was not synthesized in this round. Both builds miss the clock,
 listed below. The latency, bandwidth, coverage, proof and mutant figures
 are from the `.ci/run` described under Running, with row 33's proof from
 its run on the final tree.
@@ -180,16 +179,20 @@ Targets missed and features not complete:
   the reorder buffer and the B channel, registered the pick's outcomes and
   the buffer's read address, and added `make synth-unit`. `make synth-small`
   on the tree of that round gave a netlist slack of -80.2 ps with 66 failing
-  endpoints (-610.0 ps with 434 before) and a layout estimate of -47 ps.
-  The worst paths left are the snoop engine (-80.2 ps), the banks
-  (-71.9 ps) and the B order list's head and non-empty flags (-53.9 ps, its
-  best figure after two attempts). The ingress alone meets in both builds
+  endpoints (-610.0 ps with 434 before). On the final RTL, with the fair
+  release pulses and the wider self-snoop pass, it gives -102.7 ps with 139
+  failing endpoints and a layout estimate of -56 ps. The worst paths left
+  are the tag pipeline's free index into its stage-5 register and set
+  address (-102.7 ps), the maintenance engine (-100.7 ps), the host memory
+  engine (-78.5 ps), the release pulses' round-robin priority (-64.6 ps)
+  and the wait buffer's predecessor flags (-57.1 ps). The B order list's
+  head and non-empty flags reached -53.9 ps on the third-round tree, their
+  best figure after two attempts. The ingress alone meets in both builds
   (`make synth-unit`, +8.1 ps small, +95.1 ps large). The large block was
   not synthesized in this round, so its last figures (-63 ps layout
   estimate, -606.4 ps netlist slack with 2,359 failing endpoints) are from
-  the previous RTL. Neither build was synthesized after the fair release
-  pulses and the wider self-snoop pass went in. Results move by up to
-  100 ps between runs after small unrelated edits.
+  the previous RTL. Results move by up to 100 ps between runs after small
+  unrelated edits.
 - Read hits to a bank still wait behind that bank's misses. With one port
   piling device-memory misses on one bank, another port's hits to the same
   bank run at the bank's fill rate (158 lines per 1,000 cycles against
