@@ -3291,7 +3291,7 @@ and row 33 with its proof. ``make regress`` was not run in full: its
 large-build copies outside CI's tier last ran in the previous tree's CI run,
 and of them only ``top_snoops_behind_delayed_responses_large`` ran on this
 tree (it fails the same bound and is listed). ``make model`` ran both
-models (``doc/protocol_models.rst``). ``make synth-small`` ran on the final
-RTL. Not run:
+models (``doc/protocol_models.rst``). ``make synth`` ran both builds on the
+final RTL. Not run:
 ``make pnr``, a simulation of the synthesized netlist, and a timing of
 ``.ci/run`` on two cores.

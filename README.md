@@ -94,17 +94,17 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,014 and 388 cycles | make test (top_flip_time_large) |
 | device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 24.9 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
 | one port piling device-memory misses on one bank, large build: hits of another port to that bank, and reads of the same port to other banks, lines per 1,000 cycles | reported | 42.7 (1,000 without the misses) and 424 (500 without) | make test (top_admission_device_misses_other_port_large, _same_port_large) |
-| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | small -56 ps; large -63 ps on the previous RTL | make synth-small; make synth |
-| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | small -102.7 ps (139 failing endpoints); large -606.4 ps (2,359) on the previous RTL | make synth-small; make synth |
-| cells and area, macros included, before layout | reported | small 675,803 cells, 187,513 um2; large 2,091,356 cells, 776,045 um2 on the previous RTL | make synth-small; make synth |
+| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | small -56 ps, large -86 ps | make synth |
+| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | small -102.7 ps (139 failing endpoints), large -288.2 ps (5,495) | make synth |
+| cells and area, macros included, before layout | reported | small 675,803 cells, 187,513 um2; large 2,103,453 cells, 778,074 um2 | make synth |
 | proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, and of one bank's lock drop | every run proved | 5 of 5 runs proved by induction | make formal |
 | line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | lines 98.6%, branches 98.1%, 30 of 35 points, over every unit test of CI's tier in both builds and 17 small top-level tests | make coverage |
 | mutant rows killed or proved equivalent | every row, at most two waived | 73 rows: 65 killed, 7 proved, 1 waived | make mutants |
 
 The synthesis figures are the synthesis tool's estimate before layout, with
 10% of the period held back for layout (`syn/README.rst`). The small
-build's figures are from the final RTL (2.6 minutes on 8 threads). The
-large build was not synthesized in this round. Both builds miss the clock,
+and large builds' figures are from the final RTL (2.6 and 5.6 minutes on
+8 threads). Both builds miss the clock,
 listed below. The latency, bandwidth, coverage, proof and mutant figures
 are from the `.ci/run` described under Running, with row 33's proof from
 its run on the final tree.
@@ -188,11 +188,13 @@ Targets missed and features not complete:
   and the wait buffer's predecessor flags (-57.1 ps). The B order list's
   head and non-empty flags reached -53.9 ps on the third-round tree, their
   best figure after two attempts. The ingress alone meets in both builds
-  (`make synth-unit`, +8.1 ps small, +95.1 ps large). The large block was
-  not synthesized in this round, so its last figures (-63 ps layout
-  estimate, -606.4 ps netlist slack with 2,359 failing endpoints) are from
-  the previous RTL. Results move by up to 100 ps between runs after small
-  unrelated edits.
+  (`make synth-unit`, +8.1 ps small, +95.1 ps large). The large build on
+  the final RTL gives -288.2 ps with 5,495 failing endpoints (-606.4 ps
+  with 2,359 before the round) and a layout estimate of -86 ps (-63 ps
+  before). Its worst paths are the banks' stage-5 register and data
+  syndrome into the wait buffer's predecessor, tail and line-order flags
+  (-279.0 ps) and into the tag RAM's inputs (-170.9 ps). Results move by
+  up to 100 ps between runs after small unrelated edits.
 - Read hits to a bank still wait behind that bank's misses. With one port
   piling device-memory misses on one bank, another port's hits to the same
   bank run at the bank's fill rate (158 lines per 1,000 cycles against
