@@ -9,7 +9,6 @@ using hdc::Line;
 
 namespace {
 
-constexpr uint64_t kDrain = 200000;
 constexpr unsigned kTagCheckBits = 7;
 constexpr unsigned kGranuleBits = 72;
 constexpr unsigned kDataRowBits = 576;
@@ -81,18 +80,6 @@ void flip_data(Env& env, const Rams& rams, int row, const std::vector<unsigned>&
   if (row < 0) return;
   for (unsigned bit : bits) env.flip(rams.data.c_str(), row, int(bit));
   env.steps(2);
-}
-
-void start(Env& env) {
-  env.reset_pulse(4);
-  env.wait_init(200);
-}
-
-bool finish(Env& env) {
-  bool ok = env.drain(kDrain);
-  ok = env.read_back_all(kDrain) && ok;
-  ok = env.flush_and_compare(kDrain) && ok;
-  return ok;
 }
 
 Op& serial_read(Env& env, uint64_t line, unsigned port) {

@@ -1011,4 +1011,16 @@ bool Env::flush_and_compare(uint64_t limit) {
   return bad == 0;
 }
 
+void start(Env& env) {
+  env.reset_pulse(4);
+  env.wait_init(200);
+}
+
+bool finish(Env& env) {
+  bool ok = env.drain(kDrain);
+  ok = env.read_back_all(kDrain) && ok;
+  ok = env.flush_and_compare(kDrain) && ok;
+  return ok;
+}
+
 }  // namespace bank_tb

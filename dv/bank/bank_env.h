@@ -333,4 +333,13 @@ class Env {
   Timed go_now_, note_now_;
 };
 
+// Cycles a test gives its drain, read-back and flush
+constexpr uint64_t kDrain = 200000;
+
+// Reset and wait for the bank's initialization
+void start(Env& env);
+
+// Drain, read every line back and compare the flushed memory with the model
+bool finish(Env& env);
+
 }  // namespace bank_tb

@@ -8,22 +8,9 @@ using namespace bank_tb;
 
 namespace {
 
-constexpr uint64_t kDrain = 200000;
 constexpr unsigned kLineBuffers = 8;    // per bank
 constexpr unsigned kKeptTrackers = 2;   // per bank, for host self-snoops
 constexpr unsigned kWriteFillBuffers = kLineBuffers - 2;  // most held by write misses waiting for HBM
-
-void start(Env& env) {
-  env.reset_pulse(4);
-  env.wait_init(200);
-}
-
-bool finish(Env& env) {
-  bool ok = env.drain(kDrain);
-  ok = env.read_back_all(kDrain) && ok;
-  ok = env.flush_and_compare(kDrain) && ok;
-  return ok;
-}
 
 // HBM reads in flight, all of them or those of the given lines
 unsigned hbm_open(const Env& env, const std::set<uint64_t>* lines = nullptr) {

@@ -8,20 +8,6 @@ using namespace bank_tb;
 
 namespace {
 
-constexpr uint64_t kDrain = 200000;
-
-void start(Env& env) {
-  env.reset_pulse(4);
-  env.wait_init(200);
-}
-
-bool finish(Env& env) {
-  bool ok = env.drain(kDrain);
-  ok = env.read_back_all(kDrain) && ok;
-  ok = env.flush_and_compare(kDrain) && ok;
-  return ok;
-}
-
 void fixed_timing(Env& env) {
   env.knobs.hbm_min = env.knobs.hbm_max = 200;
   env.knobs.wdata_min = env.knobs.wdata_max = 60;

@@ -11,21 +11,8 @@ using hdc::Line;
 
 namespace {
 
-constexpr uint64_t kDrain = 200000;
 constexpr unsigned kHbmLatency = 200;
 constexpr unsigned kWdataLatency = 60;  // pull to write data, so a write holds its line that long
-
-void start(Env& env) {
-  env.reset_pulse(4);
-  env.wait_init(200);
-}
-
-bool finish(Env& env) {
-  bool ok = env.drain(kDrain);
-  ok = env.read_back_all(kDrain) && ok;
-  ok = env.flush_and_compare(kDrain) && ok;
-  return ok;
-}
 
 // Fixed latencies, so that a sweep of arrival times moves one event across another
 void fixed_timing(Env& env) {

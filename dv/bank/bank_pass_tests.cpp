@@ -12,20 +12,6 @@ using hdc::LineMask;
 
 namespace {
 
-constexpr uint64_t kDrain = 200000;
-
-void start(Env& env) {
-  env.reset_pulse(4);
-  env.wait_init(200);
-}
-
-bool finish(Env& env) {
-  bool ok = env.drain(kDrain);
-  ok = env.read_back_all(kDrain) && ok;
-  ok = env.flush_and_compare(kDrain) && ok;
-  return ok;
-}
-
 unsigned lookup(const std::map<uint64_t, unsigned>& counts, uint64_t line) {
   auto found = counts.find(line);
   return found == counts.end() ? 0 : found->second;

@@ -16,7 +16,6 @@ using hdc::LineMask;
 
 namespace {
 
-constexpr uint64_t kDrain = 200000;
 constexpr unsigned kGranuleBits = 72;
 constexpr unsigned kDataRowBits = 576;
 
@@ -64,18 +63,6 @@ void break_granule(Env& env, const Rams& rams, int row, unsigned granule) {
   env.flip(rams.data.c_str(), row, int(granule_bit(granule, 3)));
   env.flip(rams.data.c_str(), row, int(granule_bit(granule, 29)));
   env.steps(2);
-}
-
-void start(Env& env) {
-  env.reset_pulse(4);
-  env.wait_init(200);
-}
-
-bool finish(Env& env) {
-  bool ok = env.drain(kDrain);
-  ok = env.read_back_all(kDrain) && ok;
-  ok = env.flush_and_compare(kDrain) && ok;
-  return ok;
 }
 
 unsigned count_of(const std::map<uint64_t, unsigned>& counts, uint64_t line) {

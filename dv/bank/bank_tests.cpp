@@ -16,20 +16,7 @@ using hdc::LineMask;
 
 namespace {
 
-constexpr uint64_t kDrain = 200000;
 constexpr unsigned kIdleHitCycles = 8;  // request presented to an idle bank until rsp_valid_o
-
-void start(Env& env) {
-  env.reset_pulse(4);
-  env.wait_init(200);
-}
-
-bool finish(Env& env) {
-  bool ok = env.drain(kDrain);
-  ok = env.read_back_all(kDrain) && ok;
-  ok = env.flush_and_compare(kDrain) && ok;
-  return ok;
-}
 
 unsigned count_kind(const Env& env, uint64_t line, unsigned kind) {
   unsigned count = 0;

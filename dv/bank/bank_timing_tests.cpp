@@ -6,20 +6,7 @@ using namespace bank_tb;
 
 namespace {
 
-constexpr uint64_t kDrain = 200000;
 constexpr unsigned kLineBuffers = 8;  // per bank
-
-void start(Env& env) {
-  env.reset_pulse(4);
-  env.wait_init(200);
-}
-
-bool finish(Env& env) {
-  bool ok = env.drain(kDrain);
-  ok = env.read_back_all(kDrain) && ok;
-  ok = env.flush_and_compare(kDrain) && ok;
-  return ok;
-}
 
 struct OfferCounts {
   unsigned high = 0;          // tracker takes
