@@ -111,8 +111,12 @@ uncorrectable data error) arrive between clock edges in any order.
 
 The bank has one set of one way in use and 3 trackers. Lines 0 and 1 share
 the set, so misses evict. The port issues 3 line operations, each a read or a
-full-line write of either line, and the host sends one SnpInv to line 0 at any
-time.
+full-line write of either line. Line 0 is a host-bias line, filled from the
+host, and line 1 a device-bias line, filled from HBM. A run takes either one
+host SnpInv to line 0 and one data error, or one host memory access (a read or
+a full-line write) of line 1 as its self-snoop. The host may hold the fill of
+line 0 while its access is open, as the specification lets it. Keeping the
+snoop and the host access apart keeps the run within five minutes.
 
 The model contains the following:
 
@@ -143,6 +147,17 @@ The model contains the following:
 - Every stage-5 action that changes a lookup updates the lookups of younger
   same-set operations in stages 2 to 4. This is the bypass that the
   microarchitecture allows in place of a replay.
+- Decision 5, the self-snoop pass. Each parked entry keeps whether it waits
+  for a bank resource that no operation of its line holds (a free tracker, or
+  a way or victim entry of its set). A self-snoop waits for a tracker, lock or
+  victim entry of its line, and for the entries of its line that are older
+  than it unless the oldest waits for a bank resource and none is in flight.
+  Then it passes them. A parked self-snoop is offered ahead of its line once
+  that holds, and the entries it passes are not released until it has gone. A
+  self-snoop write locks the line (its dirty data is first written back) until
+  the host's write reaches HBM, and a self-snoop read takes the line as the
+  bank or HBM holds it. Port operations younger than a self-snoop queue
+  behind it.
 - Decision 4: a read that goes to the data array keeps its entry until the
   data correct stage. A clean line with an uncorrectable error sends a fix-up
   pass, and the read parks in its own entry and replays. A dirty line returns
@@ -172,15 +187,19 @@ The model contains the following:
    * - same-line order (assertion)
      - a write never completes ahead of, or behind, an older operation to its
        line that has not completed, and reads of one line may pass each other
+   * - stale host read (assertion)
+     - a self-snoop read takes the last written value
    * - progress (liveness)
-     - every port operation completes, every tracker frees and the wait buffer
-       drains
+     - every port operation completes, every tracker frees, the wait buffer
+       drains and the host memory access completes
 
-Nine cover points show that operations park, the buffer fills, the buffer
+Twelve cover points show that operations park, the buffer fills, the buffer
 fills with an entry in the park register, an operation of the parked line
 follows one stage behind, a released operation parks again, a read replays
-after a data error, the snoop meets a lock, a dirty victim is in flight and
-same-set operations share stages 2 to 5.
+after a data error, the snoop meets a lock, a dirty victim is in flight,
+same-set operations share stages 2 to 5, a self-snoop parks, a self-snoop
+goes ahead of an older parked request, and the host holds a fill while its
+access is open.
 
 Results
 -------
@@ -196,17 +215,17 @@ Results
    * - host_port
      - 1,874,713
      - 7,673,629
-     - 96 s
+     - 97 s
      - no error, 16 of 16 covers
    * - bank_pipe
-     - 704,760
-     - 1,184,264
-     - 30 s
-     - no error, 9 of 9 covers
+     - 1,533,779
+     - 2,450,948
+     - 106 s
+     - no error, 12 of 12 covers
 
-The figures were measured by one run of ``make model MODEL_THREADS=4`` with
+The figures were measured by one run of ``make model MODEL_THREADS=2`` with
 rumur 2025.02.02, on a machine that other jobs kept loaded (a load average
-of about 40 on eight cores), so the run times are upper bounds. The
+of about 50 on eight cores), so the run times are upper bounds. The
 one-line start states alone reach 29,285 states, and the parked-request
 start state makes up the rest. The state and rule counts do not depend on
 the thread count. The bank model is generated with rumur's deadlock check
@@ -294,6 +313,11 @@ also pass, because the flush empties the page before the bit changes.
      - liveness, every operation completes
    * - the stage-3 lookup and the stage-5 bypass do not see the park register
      - same-line order
+   * - a self-snoop never passes parked requests, the first form of BI-E-10
+       (``SELF_PASS`` false, its cover taken out)
+     - liveness: a read of line 0 takes a tracker whose fill the host holds, a
+       write of line 1 parks for the way, and the host's read of line 1 waits
+       behind it
 
 Decisions
 ---------
@@ -410,12 +434,12 @@ The message model leaves out the following:
 The bank model leaves out the following, and the run time rules out more
 operations or entries:
 
-- Host self-snoops, their kept trackers and entries, maintenance, flip and
-  scrub passes. Decision 5 is checked only in the message model, at the
-  level of line order and tracker waits. The bank model is not up to the
-  stalls and bypasses of the present RTL around self-snoops (the pass test
-  at stage 5, a parked self-snoop offered ahead of its line, and their
-  links in the wait buffer), and none of that is model-checked.
+- Maintenance, flip and scrub passes, and more than one host memory access
+  in a run. A self-snoop decides at stage 5 on the state of that cycle, where
+  the RTL decides on its stage-3 lookup with the stage-5 bypass, and its
+  kept tracker and entry are always free. Its links in the wait buffer are
+  not modelled, and the self-snoop with a snoop or a data error in one run
+  is not checked.
 - Partial writes and the old-line read of a partial write hit, merged reads,
   response slots and the reorder buffer. Writes are full lines.
 - Tag errors and their replay, poison values (a dirty line with a data error

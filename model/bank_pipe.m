@@ -6,6 +6,9 @@ const
   PORT_OPS: 3;
   STAGES: 7;        -- five tag stages, then data read and data correct
   WAKE_LAG: false;  -- offer parked entries a cycle after their condition holds
+  HOST_LINE: 0;     -- host-bias line, filled from the host
+  SELF_LINE: 1;     -- device-bias line, filled from HBM and reached by the host memory port
+  SELF_PASS: true;  -- a self-snoop passes parked requests that wait for a bank resource
 
 -- TYPES
 type
@@ -20,7 +23,7 @@ type
   stage_t: 1..STAGES;
   value_t: 0..1;
   row_state_t: enum { INVALID, CLEAN, DIRTY };
-  class_t: enum { C_NONE, C_PORT, C_RELEASE, C_INSTALL, C_WRITE_PASS, C_SNOOP, C_FIXUP };
+  class_t: enum { C_NONE, C_PORT, C_RELEASE, C_INSTALL, C_WRITE_PASS, C_SNOOP, C_FIXUP, C_SELF };
 
   operation_t: record
     class: class_t;
@@ -45,6 +48,7 @@ type
     write: boolean;
     seq: seq_t;
     awake: boolean;        -- wake condition as sampled at the start of the cycle
+    bank_wait: boolean;    -- parked for a bank resource that no operation of the line holds
   end;
 
   insert_kind_t: enum { I_NONE, I_NEW, I_HELD };
@@ -54,7 +58,11 @@ type
     line: line_t;
     write: boolean;
     seq: seq_t;
+    bank_wait: boolean;
   end;
+
+  -- one host memory access of the device-bias line, as its self-snoop in the bank
+  self_state_t: enum { S_NONE, S_ASKED, S_PIPE, S_PARKED, S_LOCK, S_DONE };
 
   tracker_kind_t: enum { T_FILL, T_LOCK };
   tracker_phase_t: enum { T_EXTERNAL, T_READY, T_PASS, T_DONE };
@@ -104,6 +112,11 @@ var
   snoop_line: line_t;
   error_left: boolean;
   error_armed: boolean;
+  self_state: self_state_t;
+  self_write: boolean;
+  self_bound: seq_count_t;                 -- port operations from this sequence number on are younger
+  self_passed: boolean;                    -- performed ahead of an older parked request
+  self_offered: boolean;                   -- offered from the park, ahead of the older entries
   tag_write: boolean;                      -- stage 5 writes the tag row this cycle
 
 -- HELPERS
@@ -140,8 +153,14 @@ end;
 
 function line_tracked(line: line_t): boolean;
 begin
-  return exists t: tracker_t do
-    tracker[t].busy & tracker[t].line = line & tracker[t].phase != T_DONE end;
+  return (exists t: tracker_t do
+    tracker[t].busy & tracker[t].line = line & tracker[t].phase != T_DONE end) |
+    (self_state = S_LOCK & line = SELF_LINE);
+end;
+
+function self_outstanding(): boolean;
+begin
+  return self_state = S_ASKED | self_state = S_PIPE | self_state = S_PARKED | self_state = S_LOCK;
 end;
 
 function line_blocked(line: line_t): boolean;
@@ -175,6 +194,10 @@ begin
       result := true;
     end;
   end;
+  if (op.class = C_PORT | op.class = C_RELEASE) & op.line = SELF_LINE & op.seq >= self_bound &
+     (self_state = S_PIPE | self_state = S_PARKED) then
+    result := true;
+  end;
   return result;
 end;
 
@@ -201,6 +224,7 @@ begin
       wait[w].write := write;
       wait[w].seq := seq;
       wait[w].awake := false;
+      wait[w].bank_wait := false;
       placed := true;
     end;
   end;
@@ -220,7 +244,7 @@ end;
 
 -- Park an operation into the park register. A released operation keeps its
 -- entry, which stays in flight until the insert writes its new record.
-procedure park(op: operation_t);
+procedure park(op: operation_t; bank_wait: boolean);
 begin
   assert park_reg.kind = I_NONE "two parks in one cycle";
   if op.class = C_RELEASE then
@@ -232,6 +256,7 @@ begin
   park_reg.line := op.line;
   park_reg.write := op.write;
   park_reg.seq := op.seq;
+  park_reg.bank_wait := bank_wait;
 end;
 
 -- The insert cycle: the reservation is given back as the entry becomes valid.
@@ -241,10 +266,12 @@ begin
   case I_NEW:
     reserved := reserved - 1;
     append_entry(W_PARKED, inserting.line, inserting.write, inserting.seq);
+    wait[find_entry(inserting.seq)].bank_wait := inserting.bank_wait;
   case I_HELD:
     assert wait[find_entry(inserting.seq)].state = W_RELEASED "held entry not in flight";
     wait[find_entry(inserting.seq)].state := W_PARKED;
     wait[find_entry(inserting.seq)].awake := false;
+    wait[find_entry(inserting.seq)].bank_wait := inserting.bank_wait;
   else
   end;
   undefine inserting;
@@ -332,6 +359,96 @@ begin
   op.class := C_NONE;
 end;
 
+-- SELF-SNOOP ORDER
+-- The oldest request of the line that is older than the self-snoop, in the
+-- buffer or in the park register, decides. A released entry whose park record
+-- is in the register counts as parked with that record's reason.
+function record_of(seq: seq_t; var bank_wait: boolean): boolean;
+begin
+  if inserting.kind = I_HELD & inserting.seq = seq then
+    bank_wait := inserting.bank_wait;
+    return true;
+  elsif park_reg.kind = I_HELD & park_reg.seq = seq then
+    bank_wait := park_reg.bank_wait;
+    return true;
+  end;
+  return false;
+end;
+
+-- Returns true when no older request of the line is left, or when the oldest
+-- is parked for a bank resource and none of them is in flight.
+function self_may_go(): boolean;
+var found: boolean;
+var go: boolean;
+var bank_wait: boolean;
+begin
+  found := false;
+  go := true;
+  bank_wait := false;
+  for w: wait_t do
+    if wait[w].state != W_FREE & wait[w].line = SELF_LINE & wait[w].seq < self_bound then
+      if wait[w].state = W_PARKED then
+        if !found then
+          go := wait[w].bank_wait & SELF_PASS;
+        end;
+      elsif wait[w].state = W_RELEASED & record_of(wait[w].seq, bank_wait) then
+        if !found then
+          go := bank_wait & SELF_PASS;
+        end;
+      else
+        go := false;
+      end;
+      found := true;
+    end;
+  end;
+  if !found then
+    if inserting.kind = I_NEW & inserting.line = SELF_LINE & inserting.seq < self_bound then
+      go := inserting.bank_wait & SELF_PASS;
+      found := true;
+    elsif park_reg.kind = I_NEW & park_reg.line = SELF_LINE & park_reg.seq < self_bound then
+      go := park_reg.bank_wait & SELF_PASS;
+      found := true;
+    end;
+  end;
+  return go;
+end;
+
+function self_has_older(): boolean;
+begin
+  return (exists w: wait_t do
+      wait[w].state != W_FREE & wait[w].line = SELF_LINE & wait[w].seq < self_bound end) |
+    (inserting.kind = I_NEW & inserting.line = SELF_LINE & inserting.seq < self_bound) |
+    (park_reg.kind = I_NEW & park_reg.line = SELF_LINE & park_reg.seq < self_bound);
+end;
+
+-- Performs the self-snoop. A write locks the line until the host's write
+-- reaches HBM, and a read takes the line as the bank or HBM holds it.
+procedure self_perform(s: set_t);
+begin
+  if row[s].state != INVALID & row[s].line = SELF_LINE then
+    assert row[s].value = latest[SELF_LINE] "stale host read";
+    if row[s].state = DIRTY then
+      memory[SELF_LINE] := row[s].value;
+    end;
+    if self_write then
+      undefine row[s];
+      row[s].state := INVALID;
+      tag_write := true;
+    elsif row[s].state = DIRTY then
+      row[s].state := CLEAN;
+      tag_write := true;
+    end;
+  else
+    assert memory[SELF_LINE] = latest[SELF_LINE] "stale host read";
+  end;
+  if self_write then
+    self_state := S_LOCK;
+  else
+    self_state := S_DONE;
+  end;
+  self_offered := false;
+end;
+
 -- STAGE 5
 -- Returns true when the action changes what a younger lookup sees.
 function stage_five(var op: operation_t): boolean;
@@ -346,7 +463,7 @@ begin
   switch op.class
   case C_PORT, C_RELEASE:
     if op.blocked | op.queued then
-      park(op);
+      park(op, false);
       clear_op(op);
       changed := true;
     elsif op.hit & !op.write then
@@ -362,7 +479,7 @@ begin
       changed := true;
     elsif !free_tracker_exists() |
           (!op.hit & (way_reserved(s) | (row[s].state = DIRTY & victim_busy))) then
-      park(op);
+      park(op, true);
       clear_op(op);
       changed := true;
     else
@@ -426,6 +543,19 @@ begin
       changed := true;
     end;
     clear_op(op);
+
+  case C_SELF:
+    if line_blocked(x) | (!self_offered & !self_may_go()) then
+      self_state := S_PARKED;
+      self_offered := false;
+    else
+      if self_has_older() then
+        self_passed := true;
+      end;
+      self_perform(s);
+    end;
+    clear_op(op);
+    changed := true;
 
   case C_FIXUP:
     if row[s].state = CLEAN & row[s].line = x then
@@ -506,9 +636,22 @@ begin
     end;
   end;
 
-  -- oldest parked entry of a line whose blocking has cleared
+  -- a parked self-snoop goes ahead of the entries of its line
+  if !picked & self_state = S_PARKED & !line_blocked(SELF_LINE) & self_may_go() then
+    op.class := C_SELF;
+    op.line := SELF_LINE;
+    op.write := self_write;
+    op.entry := false;
+    self_state := S_PIPE;
+    self_offered := true;
+    picked := true;
+  end;
+
+  -- Oldest parked entry of a line whose blocking has cleared. Entries that an
+  -- offered self-snoop passes stay behind it.
   for w: wait_t do
     if !picked & wait[w].state = W_PARKED & wait[w].awake &
+       !(self_offered & wait[w].line = SELF_LINE & wait[w].seq < self_bound) &
        !(exists v: wait_t do v < w & wait[v].state != W_FREE & wait[v].line = wait[w].line end) then
       op.class := C_RELEASE;
       op.line := wait[w].line;
@@ -518,6 +661,20 @@ begin
       wait[w].state := W_RELEASED;
       picked := true;
     end;
+  end;
+
+  if !picked & self_state = S_ASKED then
+    op.class := C_SELF;
+    op.line := SELF_LINE;
+    op.write := self_write;
+    op.entry := false;
+    self_state := S_PIPE;
+    if port_valid then
+      self_bound := issued - 1;
+    else
+      self_bound := issued;
+    end;
+    picked := true;
   end;
 
   if !picked & port_valid & wait_used() < WAIT_ENTRIES then
@@ -579,6 +736,11 @@ begin
   undefine snoop_line;
   error_left := true;
   error_armed := false;
+  self_state := S_NONE;
+  undefine self_write;
+  self_bound := 0;
+  self_passed := false;
+  self_offered := false;
 end;
 
 -- ENVIRONMENT
@@ -598,7 +760,7 @@ end;
 
 -- Line 0 shares its set with line 1, so one snoop line covers the same-set cases.
 rule "host snoop"
-  snoop_left
+  snoop_left & self_state = S_NONE
 ==>
 begin
   snoop_left := false;
@@ -607,16 +769,40 @@ begin
 end;
 
 rule "arm a data error"
-  error_left & (stage[5].class = C_PORT | stage[5].class = C_RELEASE)
+  error_left & self_state = S_NONE & (stage[5].class = C_PORT | stage[5].class = C_RELEASE)
 ==>
 begin
   error_left := false;
   error_armed := true;
 end;
 
+-- A run takes either the host memory access or the snoop and the data
+-- error, which keeps the state count within the run time.
+ruleset write: boolean do
+  rule "host memory access"
+    self_state = S_NONE & snoop_left & error_left
+  ==>
+  begin
+    self_state := S_ASKED;
+    self_write := write;
+  end;
+end;
+
+rule "host write reaches HBM"
+  self_state = S_LOCK
+==>
+begin
+  memory[SELF_LINE] := other_value(latest[SELF_LINE]);
+  latest[SELF_LINE] := memory[SELF_LINE];
+  self_state := S_DONE;
+end;
+
+-- The host may hold the answer of a host-bias fill while its own host memory
+-- access is open.
 ruleset t: tracker_t do
   rule "fill data arrives"
-    tracker[t].busy & tracker[t].phase = T_EXTERNAL
+    tracker[t].busy & tracker[t].phase = T_EXTERNAL &
+    !(tracker[t].line = HOST_LINE & self_outstanding())
   ==>
   begin
     tracker[t].phase := T_READY;
@@ -637,7 +823,8 @@ end;
 rule "clock"
   exists i: stage_t do !idle(stage[i]) end | snoop_pending | fixup_pending | port_valid |
   (exists t: tracker_t do tracker[t].busy & tracker[t].phase = T_READY end) |
-  (exists w: wait_t do wait[w].state = W_PARKED end) | park_reg.kind != I_NONE
+  (exists w: wait_t do wait[w].state = W_PARKED end) | park_reg.kind != I_NONE |
+  self_state = S_ASKED | self_state = S_PARKED
 ==>
 var changed: boolean;
 var five_set: set_t;
@@ -749,10 +936,11 @@ invariant "wait buffer within its size"
   wait_used() <= WAIT_ENTRIES;
 
 -- PROGRESS
-liveness "every operation, tracker and wait entry retires"
+liveness "every operation, tracker, wait entry and self-snoop retires"
   (forall s: seq_t do s < issued -> op_done[s] end) &
   (forall t: tracker_t do !tracker[t].busy end) &
-  (forall w: wait_t do wait[w].state = W_FREE end) & park_reg.kind = I_NONE;
+  (forall w: wait_t do wait[w].state = W_FREE end) & park_reg.kind = I_NONE &
+  !self_outstanding();
 
 -- REACHED
 cover "operation parked behind a tracker" exists w: wait_t do wait[w].state = W_PARKED end;
@@ -768,3 +956,8 @@ cover "dirty victim in flight" victim_busy;
 cover "same-set operations in stages 2 to 5" exists i: stage_t do exists j: stage_t do
   i >= 2 & i < j & j <= 5 & !idle(stage[i]) & !idle(stage[j]) &
   set_of(stage[i].line) = set_of(stage[j].line) end end;
+cover "self-snoop parked" self_state = S_PARKED;
+cover "self-snoop ahead of an older parked request" self_passed;
+cover "host fill held for a host memory access"
+  self_outstanding() & exists t: tracker_t do
+    tracker[t].busy & tracker[t].phase = T_EXTERNAL & tracker[t].line = HOST_LINE end;
