@@ -271,9 +271,11 @@ Weaknesses found and not yet mended:
   argued unreachable (`doc/microarchitecture.rst`), checked by the
   assertion `replay_beside_younger_free_a` and the bank test
   `park-replay-younger`, and not proved formally.
-- The bank pipeline's Murphi model does not follow the self-snoop pass, the
-  parked self-snoop's offer or their wait-buffer links
-  (`doc/protocol_models.rst`).
+- The bank pipeline's Murphi model follows the self-snoop pass and the
+  parked self-snoop's offer, but decides the pass on the state of the stage-5
+  cycle rather than the RTL's stage-3 lookup with its bypass, leaves out the
+  wait-buffer links, and never runs a self-snoop together with a snoop or a
+  data error (`doc/protocol_models.rst`, `make model`).
 - The host memory unit test `land` catches a stale registered bank decode
   of a self-snoop when the copy lags about 10 cycles, not 3, because
   self-snoop asks come later than that.
