@@ -1,0 +1,46 @@
+# Layout of the block or of one top-level unit on ASAP7
+PNR_SETUP_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+HDC_ROOT := $(abspath $(PNR_SETUP_DIR)/..)
+
+# The macro list, the libraries of the slow corner and the barred cells are
+# those of synthesis.
+include $(HDC_ROOT)/syn/config.mk
+
+export PLATFORM = asap7
+export PLATFORM_DIR
+export DESIGN_NAME ?= hdc_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# NETLIST AND CONSTRAINTS
+ifeq ($(strip $(SYNTH_NETLIST_FILES)),)
+  $(error SYNTH_NETLIST_FILES must name the netlist of the block or unit)
+endif
+export SYNTH_NETLIST_FILES
+export SDC_FILE = $(HDC_ROOT)/syn/hdc_top.sdc
+
+# Placement keeps the synthesis constraints, so that its slack compares with
+# the synthesis report. Give LAYOUT_TIMING=1 to time recovery with the
+# layout's smaller margin.
+export LAYOUT_TIMING ?= 0
+
+# CORNERS
+# The macros have a single timing view, which both corners take.
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+export ADDITIONAL_LEFS
+export ADDITIONAL_LIBS
+export MACRO_PLACE_HALO = 10 10
+export GDS_ALLOW_EMPTY = fakeram7_.*|fakeregfile_.*
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# HOOKS
+export POST_DETAIL_PLACE_TCL = $(PNR_SETUP_DIR)/detail_place_report.tcl
+export POST_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_SETUP_DIR)/repair_timing_report.tcl
