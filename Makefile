@@ -44,6 +44,20 @@ synth-%:
 synth-%: BUILD_NAME = $*
 synth-%: SYNTH_DIR = $(BUILD_DIR)/synth/$*
 
+# PLACEMENT
+# One unit of one build through synthesis and the layout flow up to placement
+# and its timing repair, with the placed slack at the slow corner in
+# $(BUILD_DIR)/pnr/unit/<build>/<module>/report.md (outside CI).
+include tools/pnr.mk
+
+.PHONY: place-unit
+place-unit: PNR_DIR = $(BUILD_DIR)/pnr/unit/$(BUILD_NAME)/$(UNIT)
+place-unit: PNR_NETLIST = $(BUILD_DIR)/synth/unit/$(BUILD_NAME)/$(UNIT)/netlist.v
+place-unit: PLACE_TARGET = make place-unit UNIT=$(UNIT) BUILD_NAME=$(BUILD_NAME)
+place-unit: synth-unit
+	$(PNR_PLACE)
+	$(PLACE_REPORT)
+
 # TESTS
 # Each dv area adds its test names to TESTS and a rule test-NAME that exits non-zero on failure.
 include $(sort $(wildcard dv/*/rules.mk))
