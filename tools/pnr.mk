@@ -19,6 +19,7 @@ PNR_FLOW_RUN = MAKEFLAGS= MAKEOVERRIDES= make --no-print-directory -f $(PNR_FLOW
 	NUM_CORES=$(PNR_THREADS)
 
 PNR_PLACE = test -x "$(PNR_EXE)" || { echo "router not found: $(PNR)"; exit 1; }; \
+	test -f "$(PNR_FLOW)" || { echo "layout flow not found: $(PNR_FLOW)"; exit 1; }; \
 	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && \
 	start=$$(date +%s) && \
 	{ $(PNR_FLOW_RUN) do-yosys && \
