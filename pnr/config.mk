@@ -41,6 +41,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# PINS
+# The link's host channels have more pins than every second track of its
+# edge holds at this utilization, so its pins may take every track.
+WIDE_PIN_UNITS := hdc_link
+ifneq ($(filter $(DESIGN_NAME),$(WIDE_PIN_UNITS)),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # HOOKS
 export POST_DETAIL_PLACE_TCL = $(PNR_SETUP_DIR)/detail_place_report.tcl
 export POST_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_SETUP_DIR)/repair_timing_report.tcl

@@ -55,7 +55,7 @@ END_HEADER = [
     re.compile(r"^Endpoint\s+Delay\s+Delay\s+Slack$"),
     re.compile(r"^-+$"),
 ]
-END_LINE = re.compile(rf"^(\S+) \(\S+\) ({NUMBER}) ({NUMBER})\s+({NUMBER}) \((MET|VIOLATED)\)$")
+END_LINE = re.compile(rf"^(\S+) \(\S+\)\s+({NUMBER})\s+({NUMBER})\s+({NUMBER}) \((MET|VIOLATED)\)$")
 
 
 def parse_corners(path, corners):
