@@ -9,6 +9,10 @@ PNR_SLOW_CORNER := WC
 # PNR_PLACE and PLACE_REPORT take UNIT, BUILD_NAME, PNR_DIR and PNR_NETLIST
 # from the rule that calls them. The flow's own step copies the netlist in,
 # and the second call gets -o on the copies so that it does not copy again.
+# Layout settings given on the command line of make reach the flow.
+PNR_SETTINGS := LAYOUT_TIMING CORE_UTILIZATION PLACE_DENSITY
+PNR_OVERRIDES = $(foreach name,$(PNR_SETTINGS),$(if $(filter command line,$(origin $(name))),$(name)=$($(name))))
+
 PNR_RESULTS = $(abspath $(PNR_DIR))/results/asap7/$(UNIT)/base
 PNR_FLOW_RUN = MAKEFLAGS= MAKEOVERRIDES= make --no-print-directory -f $(PNR_FLOW) \
 	DESIGN_CONFIG=$(abspath pnr/config.mk) \
@@ -16,7 +20,8 @@ PNR_FLOW_RUN = MAKEFLAGS= MAKEOVERRIDES= make --no-print-directory -f $(PNR_FLOW
 	WORK_HOME=$(abspath $(PNR_DIR)) \
 	SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
 	OPENROAD_EXE=$(PNR_EXE) \
-	NUM_CORES=$(PNR_THREADS)
+	NUM_CORES=$(PNR_THREADS) \
+	$(PNR_OVERRIDES)
 
 PNR_PLACE = test -x "$(PNR_EXE)" || { echo "router not found: $(PNR)"; exit 1; }; \
 	test -f "$(PNR_FLOW)" || { echo "layout flow not found: $(PNR_FLOW)"; exit 1; }; \
