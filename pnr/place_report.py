@@ -45,6 +45,7 @@ PATH_LINES = [
     re.compile(rf"^\s*{NUMBER}\s+[v^]\s+\S.*$"),
     re.compile(rf"^\s*{NUMBER}\s+data (arrival|required) time$"),
 ]
+UNCERTAINTY_LINE = re.compile(rf"^\s*-({NUMBER})\s+{NUMBER}\s+clock uncertainty$")
 SLACK_LINE = re.compile(rf"^\s*({NUMBER})\s+slack \((MET|VIOLATED)\)$")
 CORNER_LINE = re.compile(r"^Corner: (\S+)$")
 
@@ -73,7 +74,8 @@ def parse_corners(path, corners):
         if match:
             section, corner = match.groups()
             entry = result["corners"].setdefault(corner, {"worst": None, "failing": 0, "tns": 0.0,
-                                                         "path_corner": None, "no_path": False})
+                                                         "path_corner": None, "no_path": False,
+                                                         "uncertainty": None})
             continue
         if line == "end of report":
             section = "end"
@@ -89,11 +91,17 @@ def parse_corners(path, corners):
                 entry["no_path"] = True
             continue
         if section == "worst path":
+            # One worst path per path group, such as the clock and the
+            # asynchronous pins once recovery is timed
             match = SLACK_LINE.match(line)
             if match:
-                if entry["worst"] is not None:
-                    fail(path, number, line, "second worst path")
-                entry["worst"] = float(match.group(1))
+                slack = float(match.group(1))
+                if entry["worst"] is None or slack < entry["worst"]:
+                    entry["worst"] = slack
+                continue
+            match = UNCERTAINTY_LINE.match(line)
+            if match:
+                entry["uncertainty"] = float(match.group(1))
                 continue
             match = CORNER_LINE.match(line)
             if match:
@@ -125,6 +133,8 @@ def parse_corners(path, corners):
             raise ReportError(f"{path}: corner {name} has no timed path")
         if entry["worst"] is None:
             raise ReportError(f"{path}: no worst slack for corner {name}")
+        if entry["uncertainty"] is None:
+            raise ReportError(f"{path}: no setup uncertainty for corner {name}")
         if entry["path_corner"] not in (None, name):
             raise ReportError(f"{path}: the worst path of corner {name} is of corner {entry['path_corner']}")
         if (entry["worst"] < 0) != (entry["failing"] > 0):
@@ -184,6 +194,7 @@ def main():
         return 1
 
     placed = stages[-1][1]["corners"][args.corner]["worst"]
+    placed_uncertainty = stages[-1][1]["corners"][args.corner]["uncertainty"]
     nearer = "estimate" if abs(placed - synth["estimate"]) < abs(placed - synth["netlist"]) else "netlist"
     rows = [
         ("Synthesis, layout estimate", f"{synth['estimate']:.1f} ps", "", f"{int(synth['cells'])}"),
@@ -199,8 +210,9 @@ def main():
         f"# Placement of {args.dir.name}",
         "",
         f"Measured by `{args.target}` in {seconds} s. Placed slacks are at corner {args.corner} "
-        "under an ideal clock, with wires estimated from the placement. Failing endpoints of "
-        "placement are followed by their total negative slack.",
+        "under an ideal clock, with wires estimated from the placement, and a setup uncertainty "
+        f"of {placed_uncertainty:.1f} ps. Failing endpoints of placement are followed by their "
+        "total negative slack.",
         "",
         "| Figure | Worst setup slack | Failing endpoints | Cells |",
         "|---|---:|---:|---:|",
