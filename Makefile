@@ -53,7 +53,7 @@ include tools/pnr.mk
 .PHONY: place-unit
 place-unit: PNR_DIR = $(BUILD_DIR)/pnr/unit/$(BUILD_NAME)/$(UNIT)
 place-unit: PNR_NETLIST = $(BUILD_DIR)/synth/unit/$(BUILD_NAME)/$(UNIT)/netlist.v
-place-unit: PLACE_TARGET = make place-unit UNIT=$(UNIT) BUILD_NAME=$(BUILD_NAME)
+place-unit: PLACE_TARGET = $(strip make place-unit UNIT=$(UNIT) BUILD_NAME=$(BUILD_NAME) $(PNR_OVERRIDES))
 place-unit: synth-unit
 	$(PNR_PLACE)
 	$(PLACE_REPORT)
