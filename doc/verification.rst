@@ -2420,6 +2420,46 @@ is a fault of the two-level arbiter, which only the host memory engine
 uses, so ``lib_flow`` does not reach it and ``hostmem-random-large-s1``
 kills it.
 
+The order list and the reorder buffer had no rows, and both changed in the
+last timing round. A sixth draw (seed 6, eight rows) and a seventh (seed 7,
+three rows) over ``hdc_order_list.sv`` and ``hdc_rob.sv`` gave rows 103 to
+113, six in control logic and five in data paths. Each names
+``ingress_rob_order_large`` first and ``ingress_random_large`` after it.
+Three rows of the sixth draw fell in the checks. Row 103 is on a signal
+that only an assertion reads, and rows 104 and 108 are on the second line of
+an assertion, which the draw does not take for one. Each of the three is
+killed by the assertion it breaks, so those kills say nothing of the tests.
+The seventh draw was made to add three rows in the logic instead. The
+eleven rows were run alone (``mutate.py run --ids``, two jobs), and every
+one was killed by ``ingress_rob_order_large``, in 35 s to 74 s each. The
+table now holds 84 rows.
+
+====  ==========================================  ==============================
+Row   Fault                                       What failed
+====  ==========================================  ==============================
+103   ``hdc_order_list``, same-ID flags of the    ``late_alone_a``, the check
+      late entry, ``==`` to ``!=``                that reads them
+104   ``hdc_order_list``, second line of          ``successor_same_id_a`` itself
+      ``successor_same_id_a``, ``==`` to ``!=``
+105   ``hdc_rob``, beat busy flag set at the      the testbench: an R beat with
+      last beat instead of cleared                no read outstanding on its ID
+106   ``hdc_rob``, grant slot taken on a pick     ``grant_slot_a``
+      or an ID grant
+107   ``hdc_rob``, first free slot searched in    ``free_slot_a``
+      the busy slots
+108   ``hdc_rob``, second line of                 ``head_slot_a`` itself
+      ``head_slot_a``, ``==`` to ``!=``
+109   ``hdc_rob``, free slot registers loaded     ``free_slot_a``
+      in reset and reset out of it
+110   ``hdc_rob``, kept slots masked to the       ``id_ready_a``
+      bypassed slot instead of clearing it
+111   ``hdc_rob``, second ready slot, ``&`` to    ``grant_ready_a``
+      ``|``
+112   ``hdc_rob``, ready slots, ``&`` to ``|``    ``id_ready_a``
+113   ``hdc_rob``, free slot flag inverted when   ``free_slot_a``
+      a slot opens
+====  ==========================================  ==============================
+
 Restored rows
 ~~~~~~~~~~~~~
 
