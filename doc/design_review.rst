@@ -943,6 +943,19 @@ proofs and from the progress bound of HP-T-08.
        ``top_self_snoop_order_back_to_back`` of both builds, which now pass.
        No test holds line buffers, because a miss takes its buffer only
        once its fill can be read.
+   * - 8
+     - Row 3 rested on an argument and on simulation. A check of one bank
+       was written for it: a reader that replays from the data stages into
+       a new entry never meets a stage-5 free of an entry of its line that
+       is not a replayed reader.
+     - None
+     - No change to the design. No run reached the case. The bounded check
+       holds it with the invariants of the argument to depth 12. The
+       induction over those invariants and the wait buffer's line order
+       neither failed nor finished, so the case is not proved.
+     - ``replay-bmc`` (bounded, depth 12, one bank at four trackers) in
+       ``make formal``. ``replay-prove`` (induction, depth 3) and
+       ``replay-cover`` by hand.
 
 Review of the self-snoop pass and the shared order list
 -------------------------------------------------------

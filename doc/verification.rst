@@ -2246,6 +2246,36 @@ Findings
   a largest count of 56 cycles (51 in the large build). How late the pulses were in that run was
   not measured, so whether the answer met 64 cycles from the install is not
   known. The engine prints the largest count of a run at its end.
+- A reader that replays from the data stages into a new entry never meets
+  a stage-5 free of an entry of its line that is not a replayed reader
+  (``replay_beside_younger_free``, the case of row 3 of the review of the
+  second timing round). The replay run (``hdc_replay_formal``) builds one
+  bank as the lock-drop run does, under the same constraints, and reads the
+  wait buffer, the tag stages, stage 5 and the data stages through
+  hierarchical names. ``replay-bmc`` holds the property and every invariant
+  below to depth 12, and is part of ``make formal``. It is a bounded check,
+  not a proof.
+- ``replay-prove`` tries k-induction at depth 3. Its invariants state the
+  argument of the microarchitecture notes in register terms. A new port
+  operation at stage 4 or 5 without a predecessor has no live entry of its
+  line. A new reader in a data stage has no live entry of its line but
+  replayed readers, and in the first data stage none in the park register
+  either. A predecessor given at stage 4 or 5 is the tail of its line. These
+  rest on the wait buffer's own order: one tail per line with every other
+  entry of the line ahead of it, ordered line-order sets built from the
+  predecessor's, entries in flight that head their line or passed it and
+  stand in exactly one stage or the park register, passed entries that are
+  self-snoops, replayed entries that are readers ahead of the rest, and
+  reservations that match the operations holding them. Each was added for a
+  failed induction step that started from a state breaking it, and each
+  holds in ``replay-bmc``. With all of them, the step neither failed nor
+  finished in 10 minutes, at depth 3 or at depth 5, under a load of about
+  25, so the case is still not proved. The run is kept for runs by hand.
+- The covers of ``replay-cover`` (run by hand, 9 minutes under a load of
+  about 25) reach a replay into a new entry in the cycle of a stage-5 free
+  at step 16, and a replay three cycles after a stage-5 free of the
+  reader's own line at step 19. Three cycles is the nearest the argument
+  allows, because the free makes the reader's stage-4 predecessor invalid.
 
 Runs
 ~~~~
@@ -2284,9 +2314,14 @@ Runs
      - Induction, depth 3
      - 79
      - Proved
+   * - ``replay-bmc``
+     - Whole bank, 4 trackers, 2 sets
+     - Bounded, depth 12
+     - 18
+     - Passed
 
 The assertion counts hold every loop instance and the invariants. Every
-run uses k-induction in the SMT engine, with Bitwuzla but for
+run but ``replay-bmc`` uses k-induction in the SMT engine, with Bitwuzla but for
 ``tracker-release``, which uses Yices. The prover's own times were 1 s,
 43 s, 89 s, 6 s and 84 s, in the order of the table. ``make formal`` took
 9 min 50 s of wall time and 3 min 44 s of processor time with one job, on a

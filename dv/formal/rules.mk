@@ -33,3 +33,22 @@ $(LOCKDROP_COPIES): $(LOCKDROP_SRC)/%.sv: rtl/bank/%.sv
 	@mkdir -p $(@D)
 	sed -E 's/\$$onehot\(([^()]+)\)/($$countones(\1) == 1)/g' $< > $@
 	! grep -n '\$$onehot(' $@
+
+# The replay check reads the same bank as the lock-drop proof, through the same
+# copies. Its runs are added here, so they get their own rule. Its induction
+# does not close yet, so make formal runs the bounded check and the induction
+# is run by hand.
+REPLAY_RUNS := replay-bmc
+REPLAY_COVERS := replay-cover replay-prove
+FORMAL_RUNS += $(REPLAY_RUNS)
+FORMAL_COVERS += $(REPLAY_COVERS)
+
+formal: $(addprefix formal-,$(REPLAY_RUNS))
+
+.PHONY: $(addprefix formal-,$(REPLAY_RUNS) $(REPLAY_COVERS))
+$(addprefix formal-,$(REPLAY_RUNS) $(REPLAY_COVERS)): formal-%: $(LOCKDROP_COPIES)
+	@mkdir -p $(FORMAL_BUILD)
+	rm -rf $(FORMAL_BUILD)/$*
+	-TMPDIR=/tmp timeout $(if $(filter %-cover,$*),2000,900) $(SBY) -f dv/formal/hdc_replay_formal.sby \
+		-d $(FORMAL_BUILD)/$* $(word 2,$(subst -, ,$*)) > $(FORMAL_BUILD)/$*.txt 2>&1
+	@tail -n 1 $(FORMAL_BUILD)/$*.txt
