@@ -2466,7 +2466,7 @@ an assertion, which the draw does not take for one. Each of the three is
 killed by the assertion it breaks, so those kills say nothing of the tests.
 The seventh draw was made to add three rows in the logic instead. The
 eleven rows were run alone (``mutate.py run --ids``, two jobs), and every
-one was killed by ``ingress_rob_order_large``, in 35 s to 74 s each. The
+one was killed by ``ingress_rob_order_large``, in 34 s to 74 s each. The
 table now holds 84 rows.
 
 ====  ==========================================  ==============================
