@@ -2253,8 +2253,8 @@ Findings
   bank as the lock-drop run does, under the same constraints, and reads the
   wait buffer, the tag stages, stage 5 and the data stages through
   hierarchical names. ``replay-bmc`` holds the property and every invariant
-  below to depth 12, and is part of ``make formal``. It is a bounded check,
-  not a proof.
+  below to depth 12, and is part of ``make formal``, where it took 96 s of
+  the prover's time. It is a bounded check, not a proof.
 - ``replay-prove`` tries k-induction at depth 3. Its invariants state the
   argument of the microarchitecture notes in register terms. A new port
   operation at stage 4 or 5 without a predecessor has no live entry of its
@@ -2269,10 +2269,11 @@ Findings
   reservations that match the operations holding them. Each was added for a
   failed induction step that started from a state breaking it, and each
   holds in ``replay-bmc``. With all of them, the step neither failed nor
-  finished in 10 minutes, at depth 3 or at depth 5, under a load of about
-  25, so the case is still not proved. The run is kept for runs by hand.
+  finished in 30 minutes at depth 3, with Bitwuzla or with Yices, nor in 10
+  minutes at depth 5, on the shared machine under a load of 25 to 50. The
+  case is therefore still not proved, and the run is kept for runs by hand.
 - The covers of ``replay-cover`` (run by hand, 9 minutes under a load of
-  about 25) reach a replay into a new entry in the cycle of a stage-5 free
+  about 25, with an earlier and smaller set of the invariants) reach a replay into a new entry in the cycle of a stage-5 free
   at step 16, and a replay three cycles after a stage-5 free of the
   reader's own line at step 19. Three cycles is the nearest the argument
   allows, because the free makes the reader's stage-4 predecessor invalid.
