@@ -2253,7 +2253,7 @@ Findings
   bank as the lock-drop run does, under the same constraints, and reads the
   wait buffer, the tag stages, stage 5 and the data stages through
   hierarchical names. ``replay-bmc`` holds the property and every invariant
-  below to depth 12, and is part of ``make formal``, where it took 96 s of
+  below to depth 12, and is part of ``make formal``, where it took 123 s of
   the prover's time. It is a bounded check, not a proof.
 - ``replay-prove`` tries k-induction at depth 3. Its invariants state the
   argument of the microarchitecture notes in register terms. A new port
