@@ -2246,6 +2246,37 @@ Findings
   a largest count of 56 cycles (51 in the large build). How late the pulses were in that run was
   not measured, so whether the answer met 64 cycles from the install is not
   known. The engine prints the largest count of a run at its end.
+- A reader that replays from the data stages into a new entry never meets
+  a stage-5 free of an entry of its line that is not a replayed reader
+  (``replay_beside_younger_free``, the case of row 3 of the review of the
+  second timing round). The replay run (``hdc_replay_formal``) builds one
+  bank as the lock-drop run does, under the same constraints, and reads the
+  wait buffer, the tag stages, stage 5 and the data stages through
+  hierarchical names. ``replay-bmc`` holds the property and every invariant
+  below to depth 12, and is part of ``make formal``, where it took 123 s of
+  the prover's time. It is a bounded check, not a proof.
+- ``replay-prove`` tries k-induction at depth 3. Its invariants state the
+  argument of the microarchitecture notes in register terms. A new port
+  operation at stage 4 or 5 without a predecessor has no live entry of its
+  line. A new reader in a data stage has no live entry of its line but
+  replayed readers, and in the first data stage none in the park register
+  either. A predecessor given at stage 4 or 5 is the tail of its line. These
+  rest on the wait buffer's own order: one tail per line with every other
+  entry of the line ahead of it, ordered line-order sets built from the
+  predecessor's, entries in flight that head their line or passed it and
+  stand in exactly one stage or the park register, passed entries that are
+  self-snoops, replayed entries that are readers ahead of the rest, and
+  reservations that match the operations holding them. Each was added for a
+  failed induction step that started from a state breaking it, and each
+  holds in ``replay-bmc``. With all of them, the step neither failed nor
+  finished in 30 minutes at depth 3, with Bitwuzla or with Yices, nor in 10
+  minutes at depth 5, on the shared machine under a load of 25 to 50. The
+  case is therefore still not proved, and the run is kept for runs by hand.
+- The covers of ``replay-cover`` (run by hand, 9 minutes under a load of
+  about 25, with an earlier and smaller set of the invariants) reach a replay into a new entry in the cycle of a stage-5 free
+  at step 16, and a replay three cycles after a stage-5 free of the
+  reader's own line at step 19. Three cycles is the nearest the argument
+  allows, because the free makes the reader's stage-4 predecessor invalid.
 
 Runs
 ~~~~
@@ -2284,9 +2315,14 @@ Runs
      - Induction, depth 3
      - 79
      - Proved
+   * - ``replay-bmc``
+     - Whole bank, 4 trackers, 2 sets
+     - Bounded, depth 12
+     - 18
+     - Passed
 
 The assertion counts hold every loop instance and the invariants. Every
-run uses k-induction in the SMT engine, with Bitwuzla but for
+run but ``replay-bmc`` uses k-induction in the SMT engine, with Bitwuzla but for
 ``tracker-release``, which uses Yices. The prover's own times were 1 s,
 43 s, 89 s, 6 s and 84 s, in the order of the table. ``make formal`` took
 9 min 50 s of wall time and 3 min 44 s of processor time with one job, on a
@@ -2419,6 +2455,46 @@ access of the line waits on a tracker that has already performed. Row 89
 is a fault of the two-level arbiter, which only the host memory engine
 uses, so ``lib_flow`` does not reach it and ``hostmem-random-large-s1``
 kills it.
+
+The order list and the reorder buffer had no rows, and both changed in the
+last timing round. A sixth draw (seed 6, eight rows) and a seventh (seed 7,
+three rows) over ``hdc_order_list.sv`` and ``hdc_rob.sv`` gave rows 103 to
+113, six in control logic and five in data paths. Each names
+``ingress_rob_order_large`` first and ``ingress_random_large`` after it.
+Three rows of the sixth draw fell in the checks. Row 103 is on a signal
+that only an assertion reads, and rows 104 and 108 are on the second line of
+an assertion, which the draw does not take for one. Each of the three is
+killed by the assertion it breaks, so those kills say nothing of the tests.
+The seventh draw was made to add three rows in the logic instead. The
+eleven rows were run alone (``mutate.py run --ids``, two jobs), and every
+one was killed by ``ingress_rob_order_large``, in 34 s to 74 s each. The
+table now holds 84 rows.
+
+====  ==========================================  ==============================
+Row   Fault                                       What failed
+====  ==========================================  ==============================
+103   ``hdc_order_list``, same-ID flags of the    ``late_alone_a``, the check
+      late entry, ``==`` to ``!=``                that reads them
+104   ``hdc_order_list``, second line of          ``successor_same_id_a`` itself
+      ``successor_same_id_a``, ``==`` to ``!=``
+105   ``hdc_rob``, beat busy flag set at the      the testbench: an R beat with
+      last beat instead of cleared                no read outstanding on its ID
+106   ``hdc_rob``, grant slot taken on a pick     ``grant_slot_a``
+      or an ID grant
+107   ``hdc_rob``, first free slot searched in    ``free_slot_a``
+      the busy slots
+108   ``hdc_rob``, second line of                 ``head_slot_a`` itself
+      ``head_slot_a``, ``==`` to ``!=``
+109   ``hdc_rob``, free slot registers loaded     ``free_slot_a``
+      in reset and reset out of it
+110   ``hdc_rob``, kept slots masked to the       ``id_ready_a``
+      bypassed slot instead of clearing it
+111   ``hdc_rob``, second ready slot, ``&`` to    ``grant_ready_a``
+      ``|``
+112   ``hdc_rob``, ready slots, ``&`` to ``|``    ``id_ready_a``
+113   ``hdc_rob``, free slot flag inverted when   ``free_slot_a``
+      a slot opens
+====  ==========================================  ==============================
 
 Restored rows
 ~~~~~~~~~~~~~
