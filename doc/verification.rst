@@ -1385,6 +1385,15 @@ response, for snoops of lines that no tracker holds.
      - HP-T-08, BI-E-08, BI-E-10, first review rows 8 and 19
      - Passes
 
+The reference model keeps, for a device-bias line with host writes and port
+writes open at once, one list of versions for every order of those writes
+that the ports leave open. A host write goes after the host writes before it
+and after every write that has completed, and may go ahead of any open port
+write, and a port write likewise against open host writes. A host read, an
+HBM write and the final image must each fit at least one order, and the
+orders they do not fit are dropped. A port read is checked against the
+values that any order still allows, but does not drop orders itself.
+
 The row layout of the host memory line buffer and of the snoop data buffer
 is not visible at the ports. The double-bit round of
 ``top_buffer_upsets_host_memory_snoop`` therefore flips bits 4, 13, 277 and

@@ -8,16 +8,19 @@ namespace hdc {
 
 void RefModel::invalidated(uint64_t line) {
   LineState& s = state(line);
-  s.versions.assign(1, {initial(line), 0});
-  s.floor = 0;
+  s.orders.assign(1, Order());
+  s.orders.front().versions.push_back({initial(line), 0});
 }
 
 bool RefModel::image_matches(uint64_t line) {
   LineState& s = state(line);
   if (s.unchecked) return true;
-  const MemLine& want = s.versions.back().value;
   MemLine got = in_window(line) ? hbm_.read(hbm_addr(line)) : host_.read(line);
-  return got.poison == want.poison && (want.poison || got.data == want.data);
+  for (const Order& o : s.orders) {
+    const MemLine& want = o.versions.back().value;
+    if (got.poison == want.poison && (want.poison || got.data == want.data)) return true;
+  }
+  return false;
 }
 
 void maint_invalidated(RefModel& model, HostLink& host, uint64_t line) {

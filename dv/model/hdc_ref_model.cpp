@@ -75,22 +75,111 @@ RefModel::LineState& RefModel::state(uint64_t line) {
   auto it = lines_.find(line);
   if (it != lines_.end()) return it->second;
   LineState& s = lines_[line];
-  s.versions.push_back({initial(line), 0});
+  s.orders.emplace_back();
+  s.orders.back().versions.push_back({initial(line), 0});
   touched_.insert(line);
   return s;
 }
 
-MemLine RefModel::current(uint64_t line) { return state(line).versions.back().value; }
+MemLine RefModel::current(uint64_t line) { return state(line).orders.front().versions.back().value; }
 
-void RefModel::apply(uint64_t line, const Line& data, LineMask mask, bool poison, bool clear_by_mask, uint64_t serial) {
+size_t RefModel::orders(uint64_t line) { return state(line).orders.size(); }
+
+void RefModel::reapply(Order& o, size_t from) {
+  for (size_t i = std::max<size_t>(from, 1); i < o.versions.size(); i++) {
+    Version& v = o.versions[i];
+    MemLine m = o.versions[i - 1].value;
+    if (v.from == kFromFixed) {
+      m.poison = true;
+    } else {
+      merge(m.data, v.data, v.mask);
+      if (v.poison)
+        m.poison = true;
+      else if (v.mask == kFullMask)
+        m.poison = false;
+    }
+    v.value = m;
+  }
+}
+
+// A write goes after the writes of its own kind, and after every write that
+// has completed. Where its order against the open writes of the other kind is
+// free, it may go before any of them, and each place gives an order of its
+// own. A write placed ahead goes before every open accelerator write.
+void RefModel::place(uint64_t line, const Version& v, bool free, bool ahead) {
   LineState& s = state(line);
-  MemLine v = s.versions.back().value;
-  merge(v.data, data, mask);
-  if (poison)
-    v.poison = true;
-  else if (clear_by_mask && mask == kFullMask)
-    v.poison = false;
-  s.versions.push_back({v, serial, data, mask, poison});
+  bool host = v.from == kFromHost;
+  std::vector<Order> next;
+  for (Order& o : s.orders) {
+    size_t lo = o.floor + 1, end = o.versions.size();
+    for (size_t i = o.floor + 1; i < end; i++) {
+      int from = o.versions[i].from;
+      bool same = host ? from == kFromHost : from >= 0;
+      if (same || from == kFromFixed || from == kFromInitial) lo = i + 1;
+    }
+    size_t first = ahead ? lo : free ? lo : end;
+    size_t last = ahead ? lo : end;
+    for (size_t p = first; p <= last; p++) {
+      Order n;
+      n.floor = o.floor;
+      n.versions.reserve(end + 1);
+      n.versions.assign(o.versions.begin(), o.versions.begin() + long(p));
+      n.versions.push_back(v);
+      n.versions.insert(n.versions.end(), o.versions.begin() + long(p), o.versions.end());
+      reapply(n, p);
+      next.push_back(std::move(n));
+    }
+  }
+  if (next.size() > s.orders.size()) orders_split += next.size() - s.orders.size();
+  s.orders = std::move(next);
+  merge_orders(line, s);
+}
+
+// Orders that agree from their oldest visible version on are one order from
+// then on. They stay apart while a host read of the line is open, because such
+// a read can still return an older version.
+void RefModel::merge_orders(uint64_t line, LineState& s) {
+  if (s.orders.size() > 1 && !hm_reads_per_line_.count(line)) {
+    std::vector<Order> kept;
+    for (Order& o : s.orders) {
+      bool same = false;
+      for (const Order& k : kept) {
+        if (k.versions.size() - k.floor != o.versions.size() - o.floor) continue;
+        same = true;
+        for (size_t i = 0; same && i < o.versions.size() - o.floor; i++) {
+          const Version& x = k.versions[k.floor + i];
+          const Version& y = o.versions[o.floor + i];
+          same = x.serial == y.serial && x.value.poison == y.value.poison && x.value.data == y.value.data;
+        }
+        if (same) break;
+      }
+      if (!same) kept.push_back(std::move(o));
+    }
+    s.orders = std::move(kept);
+  }
+  max_orders = std::max<uint64_t>(max_orders, s.orders.size());
+  if (s.orders.size() > kMaxOrders) {
+    chk_.error("line 0x%llx: %zu orders of its open writes are possible, more than the model follows (%zu)",
+               (unsigned long long)line, s.orders.size(), kMaxOrders);
+    s.orders.resize(kMaxOrders);
+  }
+}
+
+// A write that has completed is performed in every order, and so is every
+// write ahead of it
+void RefModel::retire(uint64_t line, uint64_t serial) {
+  if (!serial) return;
+  LineState& s = state(line);
+  bool trim = !hm_reads_per_line_.count(line);
+  for (Order& o : s.orders) {
+    for (size_t i = o.floor; i < o.versions.size(); i++)
+      if (o.versions[i].serial == serial) o.floor = std::max(o.floor, i);
+    if (trim && o.floor > 0) {
+      o.versions.erase(o.versions.begin(), o.versions.begin() + long(o.floor));
+      o.floor = 0;
+    }
+  }
+  merge_orders(line, s);
 }
 
 bool RefModel::matches(const MemLine& v, const Line& data, bool poison) const {
@@ -98,23 +187,40 @@ bool RefModel::matches(const MemLine& v, const Line& data, bool poison) const {
   return v.poison == poison && (poison || v.data == data);
 }
 
+// Data that left the cache is a visible version of the line in at least one
+// order, and the orders where it is not are dropped
 void RefModel::check_line(uint64_t line, const Line& data, bool poison, const char* what) {
   LineState& s = state(line);
   if (s.unchecked) return;
-  for (size_t i = s.floor; i < s.versions.size(); i++)
-    if (matches(s.versions[i].value, data, poison)) return;
-  const MemLine& want = s.versions.back().value;
-  chk_.error("%s of line 0x%llx: poison %d data %s, expected poison %d data %s (or one of %zu older versions)", what,
+  std::vector<Order> fit;
+  for (const Order& o : s.orders)
+    for (size_t i = o.floor; i < o.versions.size(); i++)
+      if (matches(o.versions[i].value, data, poison)) {
+        fit.push_back(o);
+        break;
+      }
+  if (!fit.empty()) {
+    orders_dropped += s.orders.size() - fit.size();
+    if (fit.size() < s.orders.size()) s.orders = std::move(fit);
+    return;
+  }
+  const Order& o = s.orders.front();
+  const MemLine& want = o.versions.back().value;
+  chk_.error("%s of line 0x%llx: poison %d data %s, expected poison %d data %s (or one of %zu older versions, in %zu orders)", what,
              (unsigned long long)line, poison, hex(data).c_str(), want.poison, hex(want.data).c_str(),
-             s.versions.size() - 1 - s.floor);
+             o.versions.size() - 1 - o.floor, s.orders.size());
 }
 
 void RefModel::poison_line(uint64_t line) {
   LineState& s = state(line);
-  MemLine v = s.versions.back().value;
-  v.poison = true;
-  s.versions.push_back({v, ++write_serial_, Line(), 0, true});
-  s.floor = s.versions.size() - 1;
+  uint64_t serial = ++write_serial_;
+  for (Order& o : s.orders) {
+    MemLine v = o.versions.back().value;
+    v.poison = true;
+    o.versions.push_back({v, serial, Line(), 0, true, kFromFixed});
+    o.floor = o.versions.size() - 1;
+  }
+  merge_orders(line, s);
 }
 
 void RefModel::lose_lines() {
@@ -125,9 +231,8 @@ void RefModel::forget(uint64_t line) { state(line).unchecked = true; }
 
 void RefModel::resync(const std::set<uint64_t>& uncertain) {
   for (auto& [line, s] : lines_) {
-    MemLine image = initial(line);
-    s.versions.assign(1, {image, 0});
-    s.floor = 0;
+    s.orders.assign(1, Order());
+    s.orders.front().versions.push_back({initial(line), 0});
     if (uncertain.count(line)) s.unchecked = true;
   }
   open_writes_.clear();
@@ -137,6 +242,33 @@ void RefModel::resync(const std::set<uint64_t>& uncertain) {
   hm_acks_.clear();
   hm_acks_used_.clear();
   open_reads_.clear();
+  host_reads_.clear();
+  hm_reads_per_line_.clear();
+}
+
+// An accelerator read is ordered after every accelerator write accepted before
+// it, and in a free order against the host writes after those
+std::vector<MemLine> RefModel::read_window(const Order& o) const {
+  size_t lo = o.floor;
+  for (size_t i = o.floor; i < o.versions.size(); i++)
+    if (o.versions[i].from != kFromHost) lo = i;
+  std::vector<MemLine> values;
+  for (size_t i = lo; i < o.versions.size(); i++) values.push_back(o.versions[i].value);
+  return values;
+}
+
+// At its address handshake a read keeps its exact expectation where only one value is possible
+void RefModel::add_read_values(AxiTxn& t, uint64_t line, bool at_address) {
+  std::vector<MemLine> values;
+  for (const Order& o : state(line).orders)
+    for (const MemLine& v : read_window(o))
+      if (std::none_of(values.begin(), values.end(), [&](const MemLine& x) { return x.poison == v.poison && x.data == v.data; }))
+        values.push_back(v);
+  if (at_address && values.size() < 2 && t.alternatives.find(line) == t.alternatives.end()) return;
+  std::vector<MemLine>& alt = t.alternatives[line];
+  for (const MemLine& v : values)
+    if (std::none_of(alt.begin(), alt.end(), [&](const MemLine& x) { return x.poison == v.poison && x.data == v.data; }))
+      alt.push_back(v);
 }
 
 // ACCELERATOR PORTS
@@ -160,12 +292,9 @@ void RefModel::axi_addr(AxiTxn& t) {
       t.expect_poison[n] = v.poison;
     }
 
-    // A read of a line with a host write in flight may see the line before or after that write
     for (uint64_t line : lines_of_read(t)) {
       open_reads_[line].insert(&t);
-      if (!hm_write_open(line)) continue;
-      LineState& s = state(line);
-      for (size_t i = s.floor; i < s.versions.size(); i++) t.alternatives[line].push_back(s.versions[i].value);
+      add_read_values(t, line, true);
     }
     return;
   }
@@ -197,7 +326,8 @@ void RefModel::axi_addr(AxiTxn& t) {
   auto& open = open_writes_[&t];
   for (auto& op : ops) {
     uint64_t serial = ++write_serial_;
-    apply(op.line, op.data, op.mask, poisoned.count(op.line) != 0, true, serial);
+    Version v{MemLine(), serial, op.data, op.mask, poisoned.count(op.line) != 0, int(t.port)};
+    place(op.line, v, in_window(op.line) && device_bias(op.line), false);
     open.push_back({op.line, serial});
   }
 }
@@ -209,15 +339,7 @@ void RefModel::axi_done(AxiTxn& t) {
                (unsigned long long)t.addr);
     auto it = open_writes_.find(&t);
     if (it == open_writes_.end()) return;
-    for (auto& op : it->second) {
-      LineState& s = state(op.line);
-      for (size_t i = s.floor; i < s.versions.size(); i++)
-        if (s.versions[i].serial == op.serial) s.floor = std::max(s.floor, i);
-      if (s.floor > 0) {
-        s.versions.erase(s.versions.begin(), s.versions.begin() + long(s.floor));
-        s.floor = 0;
-      }
-    }
+    for (auto& op : it->second) retire(op.line, op.serial);
     open_writes_.erase(it);
     return;
   }
@@ -290,30 +412,12 @@ std::vector<uint64_t> RefModel::lines_of_read(const AxiTxn& t) const {
 }
 
 // HOST MEMORY PORT
-// A write becomes a version of its line at its request handshake. A read may return
-// any version from the oldest one it can still see at its handshake to the newest at
-// its completion, except versions made by host writes accepted after it.
-
-// The host writes a host-bias line only while the device does not own it, and the device performs
-// an accelerator write of the line only after the host's GO-E, which waits for the host write's
-// completion. An accelerator write accepted earlier is therefore performed after the host write.
-void RefModel::insert_ahead_of_open_writes(uint64_t line, const HmAccess& a, uint64_t serial) {
-  std::set<uint64_t> open;
-  for (auto& [txn, ops] : open_writes_)
-    for (const WriteOp& op : ops)
-      if (op.line == line) open.insert(op.serial);
-  LineState& s = state(line);
-  size_t first = s.versions.size();
-  for (size_t i = s.floor; i < s.versions.size(); i++)
-    if (open.count(s.versions[i].serial)) {
-      first = i;
-      break;
-    }
-  std::vector<Version> later(s.versions.begin() + long(first), s.versions.end());
-  s.versions.resize(first);
-  apply(line, a.data, a.mask, a.poison, true, serial);
-  for (const Version& v : later) apply(line, v.data, v.mask, v.poison, true, v.serial);
-}
+// A write becomes a version of its line at its request handshake. A read
+// returns a version from after every host write accepted before it and every
+// write that had completed at its handshake, and from before every host write
+// accepted after it. Against the open accelerator writes of a device-bias line
+// both are in a free order (Ordering and races), so each order of the line
+// gives the read a window of versions.
 
 bool RefModel::hm_write_open(uint64_t line) const {
   auto it = hm_writes_per_line_.find(line);
@@ -322,6 +426,19 @@ bool RefModel::hm_write_open(uint64_t line) const {
 
 bool RefModel::value_matches(const MemLine& want, const Line& data, bool poison) const {
   return want.poison == poison && (poison || want.data == data);
+}
+
+std::vector<MemLine> RefModel::host_read_window(const Order& o, const HmAccess& a, const HostRead& r) const {
+  size_t lo = 0, hi = o.versions.size();
+  for (size_t i = 0; i < o.versions.size(); i++) {
+    const Version& v = o.versions[i];
+    if (r.seen.count(v.serial)) lo = i;
+    bool later_host = v.from == kFromHost && v.serial > a.serial_mark;
+    if ((later_host || r.passed.count(v.serial)) && i < hi) hi = i;
+  }
+  std::vector<MemLine> values;
+  for (size_t i = lo; i < hi; i++) values.push_back(o.versions[i].value);
+  return values;
 }
 
 void RefModel::hm_accept(HmAccess& a) {
@@ -337,11 +454,13 @@ void RefModel::hm_accept(HmAccess& a) {
       a.expect_error = hbm_.error_writes.count(hbm_addr(a.line) >> kLineShift) && hbm_.error_writes.at(hbm_addr(a.line) >> kLineShift);
       return;
     }
+
+    // The host writes a host-bias line only while the device does not own it, and the device performs an
+    // accelerator write of the line only after the host's GO-E, which waits for the host write's completion.
+    // An accelerator write accepted earlier is therefore performed after the host write.
     uint64_t serial = ++write_serial_;
-    if (home(a.line) == kHostBiasDevice || (host_write_first && host_write_first(a)))
-      insert_ahead_of_open_writes(a.line, a, serial);
-    else
-      apply(a.line, a.data, a.mask, a.poison, true, serial);
+    bool ahead = home(a.line) == kHostBiasDevice || (host_write_first && host_write_first(a));
+    place(a.line, Version{MemLine(), serial, a.data, a.mask, a.poison, kFromHost}, !ahead, ahead);
     open_hm_writes_[a.tag].push_back({a.line, serial});
     hm_write_serials_.insert(serial);
     hm_writes_per_line_[a.line]++;
@@ -349,19 +468,25 @@ void RefModel::hm_accept(HmAccess& a) {
     a.acks_at_accept = hm_acks_[a.line];
 
     // Accelerator reads in flight may be ordered after this write
-    MemLine now = current(a.line);
-    for (AxiTxn* t : open_reads_[a.line]) t->alternatives[a.line].push_back(now);
+    for (AxiTxn* t : open_reads_[a.line]) add_read_values(*t, a.line, false);
     return;
   }
   a.candidates.clear();
   if (in_window(a.line)) {
-    // Every host write accepted before the read, or in its cycle, is seen by it
     LineState& s = state(a.line);
-    size_t oldest = s.floor;
-    for (size_t i = s.floor; i < s.versions.size(); i++)
-      if (hm_write_serials_.count(s.versions[i].serial)) oldest = i;
-    for (size_t i = oldest; i < s.versions.size(); i++) a.candidates.push_back(s.versions[i].value);
     a.serial_mark = write_serial_;
+    HostRead& r = host_reads_[&a];
+    r = HostRead();
+    bool passes = host_read_first && host_read_first(a);
+    for (const Order& o : s.orders)
+      for (size_t i = 0; i < o.versions.size(); i++) {
+        const Version& v = o.versions[i];
+        if (i <= o.floor || v.from == kFromHost) r.seen.insert(v.serial);
+        if (passes && i > o.floor && v.from >= 0) r.passed.insert(v.serial);
+      }
+    for (const Order& o : s.orders)
+      for (const MemLine& v : host_read_window(o, a, r)) a.candidates.push_back(v);
+    hm_reads_per_line_[a.line]++;
     a.expect_keep = !device_bias(a.line);
     uint64_t hbm_line = hbm_addr(a.line) >> kLineShift;
     a.injected = hbm_.poison_reads.count(hbm_line) || (hbm_.error_reads.count(hbm_line) && hbm_.error_reads.at(hbm_line));
@@ -382,22 +507,29 @@ void RefModel::hm_done(HmAccess& a) {
     auto it = open_hm_writes_.find(a.tag);
     if (it == open_hm_writes_.end()) return;
     for (auto& op : it->second) {
-      LineState& s = state(op.line);
-      for (size_t i = s.floor; i < s.versions.size(); i++)
-        if (s.versions[i].serial == op.serial) s.floor = std::max(s.floor, i);
-
       // The completion follows the HBM write response (HP-E-16)
       uint64_t& used = hm_acks_used_[op.line];
       if (chk_.check(hm_acks_[op.line] > used, "host memory write of line 0x%llx completed before HBM acknowledged a write of it",
                      (unsigned long long)op.line))
         used++;
       if (--hm_writes_per_line_[op.line] == 0) hm_writes_per_line_.erase(op.line);
+      retire(op.line, op.serial);
 
       // A failed HBM write leaves the line as HBM holds it, which the model cannot tell
-      if (a.error) s.unchecked = true;
+      if (a.error) state(op.line).unchecked = true;
     }
     open_hm_writes_.erase(it);
     return;
+  }
+
+  // The read's window, taken before its bookkeeping is dropped
+  HostRead r;
+  auto open = host_reads_.find(&a);
+  if (open != host_reads_.end()) {
+    r = open->second;
+    host_reads_.erase(open);
+    auto count = hm_reads_per_line_.find(a.line);
+    if (count != hm_reads_per_line_.end() && --count->second == 0) hm_reads_per_line_.erase(count);
   }
 
   hm_reads_checked++;
@@ -418,16 +550,32 @@ void RefModel::hm_done(HmAccess& a) {
   }
   if (state(a.line).unchecked || (a.injected && a.cpl_poison)) return;
 
-  std::vector<MemLine> allowed = a.candidates;
+  // The orders whose window holds the value stay
   LineState& s = state(a.line);
-  for (const Version& v : s.versions)
-    if (v.serial > a.serial_mark && !hm_write_serials_.count(v.serial)) allowed.push_back(v.value);
-  for (const MemLine& v : allowed)
+  std::vector<Order> fit;
+  std::vector<MemLine> allowed = a.candidates;
+  for (const Order& o : s.orders) {
+    std::vector<MemLine> values = host_read_window(o, a, r);
+    for (const MemLine& v : values)
+      if (std::none_of(allowed.begin(), allowed.end(), [&](const MemLine& x) { return value_matches(x, v.data, v.poison); }))
+        allowed.push_back(v);
+    if (std::any_of(values.begin(), values.end(), [&](const MemLine& v) { return value_matches(v, a.cpl_data, a.cpl_poison); }))
+      fit.push_back(o);
+  }
+  if (!fit.empty()) {
+    orders_dropped += s.orders.size() - fit.size();
+    if (fit.size() < s.orders.size()) s.orders = std::move(fit);
+    merge_orders(a.line, s);
+    return;
+  }
+
+  // A line dropped by maintenance or a flip while the read was open has lost the versions it may return
+  for (const MemLine& v : a.candidates)
     if (value_matches(v, a.cpl_data, a.cpl_poison)) return;
-  const MemLine& want = allowed.back();
-  chk_.error("%s of line 0x%llx: poison %d data %s, expected poison %d data %s (or one of %zu other versions)", what,
+  const MemLine& want = allowed.empty() ? s.orders.front().versions.back().value : allowed.back();
+  chk_.error("%s of line 0x%llx: poison %d data %s, expected poison %d data %s (or one of %zu other values, in %zu orders)", what,
              (unsigned long long)a.line, a.cpl_poison, hex(a.cpl_data).c_str(), want.poison, hex(want.data).c_str(),
-             allowed.size() - 1);
+             allowed.empty() ? 0 : allowed.size() - 1, s.orders.size());
 }
 
 // DEVICE MEMORY
@@ -504,14 +652,19 @@ unsigned RefModel::check_images() {
   for (uint64_t line : touched_) {
     LineState& s = state(line);
     if (s.unchecked) continue;
-    const MemLine& want = s.versions.back().value;
     MemLine got = in_window(line) ? hbm_.read(hbm_addr(line)) : host_.read(line);
     images_checked++;
-    if (got.poison == want.poison && (want.poison || got.data == want.data)) continue;
+    bool fits = false;
+    for (const Order& o : s.orders) {
+      const MemLine& want = o.versions.back().value;
+      fits |= got.poison == want.poison && (want.poison || got.data == want.data);
+    }
+    if (fits) continue;
+    const MemLine& want = s.orders.front().versions.back().value;
     if (++wrong <= 8)
-      chk_.error("final %s image of line 0x%llx: poison %d data %s, expected poison %d data %s",
-                 in_window(line) ? "device memory" : "host memory", (unsigned long long)line, got.poison,
-                 hex(got.data).c_str(), want.poison, hex(want.data).c_str());
+      chk_.error("final %s image of line 0x%llx: poison %d data %s, expected poison %d data %s (or the last version of %zu other orders)",
+                 in_window(line) ? "device memory" : "host memory", (unsigned long long)line, got.poison, hex(got.data).c_str(),
+                 want.poison, hex(want.data).c_str(), s.orders.size() - 1);
   }
   if (wrong > 8) chk_.error("%u lines in all differ in the final images", wrong);
   return wrong;

@@ -34,7 +34,10 @@ struct BuildInfo {
 
 // Transaction-level reference model of the whole block. It keeps the data and
 // poison of every line that the test touched as a list of versions, one for
-// each write performed on it, and predicts every read from them.
+// each write performed on it, and predicts every read from them. Where the
+// specification leaves the order of a host write and a device write of a
+// device-bias line free, the line keeps one list for every order still
+// possible, and an observation drops the lists that cannot give it.
 class RefModel {
  public:
   RefModel(Checker& chk, const BuildInfo& build, HostLink& host, HbmModel& hbm);
@@ -55,6 +58,8 @@ class RefModel {
   std::function<int(const HmAccess& a)> keep_rule;  // expected keep of a read, -1 where it is free; unset uses the bias
   // A host write of a device-bias line that the test knows passed the accelerator writes of the line still open
   std::function<bool(const HmAccess& a)> host_write_first;
+  // A host read of a device-bias line that the test knows passed the accelerator writes of the line still open
+  std::function<bool(const HmAccess& a)> host_read_first;
   uint64_t hm_reads_checked = 0, hm_writes_checked = 0, hm_poisoned_reads = 0, hm_errors_seen = 0;
   bool hm_write_open(uint64_t line) const;
 
@@ -76,7 +81,9 @@ class RefModel {
   void forget(uint64_t line);  // a line whose write was lost in a reset
   void resync(const std::set<uint64_t>& uncertain);  // after a reset, memory is the truth again
   const std::set<uint64_t>& touched() const { return touched_; }
-  MemLine current(uint64_t line);
+  MemLine current(uint64_t line);  // in the first order still possible
+  size_t orders(uint64_t line);  // orders of the line's writes still possible
+  uint64_t orders_split = 0, orders_dropped = 0, max_orders = 0;
 
   // BIAS FLIPS AND MAINTENANCE (hdc_ref_flip.cpp)
   void invalidated(uint64_t line);  // dropped without write-back, so memory holds the line again
@@ -89,27 +96,45 @@ class RefModel {
   bool allow_any_poison = false;  // reads after a reset or fatal error
 
  private:
+  // Source of a version: an accelerator port, or one of these
+  static constexpr int kFromInitial = -3, kFromFixed = -2, kFromHost = -1;
+  static constexpr size_t kMaxOrders = 512;
   struct Version {
     MemLine value;
     uint64_t serial;  // write that made it, zero for the initial value
-    Line data{};  // the write itself, kept so that a host write can be ordered ahead of it
+    Line data{};  // the write itself, kept so that it can be ordered again
     LineMask mask = 0;
     bool poison = false;
+    int from = kFromInitial;
   };
-  struct LineState {
+  // One order of the line's writes
+  struct Order {
     std::vector<Version> versions;  // oldest first, the last is current
     size_t floor = 0;  // oldest version that can still be seen
+  };
+  struct LineState {
+    std::vector<Order> orders;  // never empty
     bool unchecked = false;  // lost by a fatal error or a reset
   };
   struct WriteOp {
     uint64_t line;
     uint64_t serial;
   };
+  struct HostRead {
+    std::set<uint64_t> seen;  // writes the read must see
+    std::set<uint64_t> passed;  // accelerator writes the read is ordered ahead of
+  };
 
   LineState& state(uint64_t line);
   MemLine initial(uint64_t line) const;
-  void apply(uint64_t line, const Line& data, LineMask mask, bool poison, bool set_clear_by_mask, uint64_t serial);
+  void place(uint64_t line, const Version& v, bool free, bool ahead_of_device);
+  static void reapply(Order& o, size_t from);
+  void merge_orders(uint64_t line, LineState& s);
+  void add_read_values(AxiTxn& t, uint64_t line, bool at_address);
+  void retire(uint64_t line, uint64_t serial);
   bool matches(const MemLine& v, const Line& data, bool poison) const;
+  std::vector<MemLine> read_window(const Order& o) const;
+  std::vector<MemLine> host_read_window(const Order& o, const HmAccess& a, const HostRead& r) const;
 
   Checker& chk_;
   BuildInfo build_;
@@ -124,7 +149,8 @@ class RefModel {
   std::map<uint64_t, uint64_t> hm_acks_, hm_acks_used_;  // HBM write responses of the host memory engine, per line
   std::map<uint64_t, std::set<AxiTxn*>> open_reads_;  // accelerator reads not yet done, per line
   bool value_matches(const MemLine& want, const Line& data, bool poison) const;
-  void insert_ahead_of_open_writes(uint64_t line, const HmAccess& a, uint64_t serial);
+  std::map<const HmAccess*, HostRead> host_reads_;
+  std::map<uint64_t, unsigned> hm_reads_per_line_;  // accepted and not completed
   std::vector<uint64_t> lines_of_read(const AxiTxn& t) const;
   uint64_t write_serial_ = 0;
 };

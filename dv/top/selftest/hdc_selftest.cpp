@@ -425,6 +425,76 @@ static void model_check() {
   expect(model.check_images() == 0 && chk.errors == before, "model: a current image passes");
 }
 
+// A HOST WRITE AND AN OPEN ACCELERATOR WRITE OF A DEVICE-BIAS LINE
+// Their order is free, so the line may end with either write on top, and no
+// other value. A host read that the test declares ahead of the open write
+// must not return it.
+struct OrderRun {
+  unsigned errors = 0;
+  size_t orders_after_host_write = 0;
+};
+
+static OrderRun order_run(int final_case, bool read_passes, bool read_sees_write) {
+  Checker chk;
+  chk.quiet = true;
+  Rng rng(5);
+  BuildInfo build = BuildInfo::small();
+  HostLink host(chk, rng, build.link);
+  HbmModel hbm(chk, rng);
+  RefModel model(chk, build, host, hbm);
+  model.devmem_base = 0x4000'0000;
+  model.devmem_size = 0x10'0000;
+  model.bias_table_base = 0x20'0000;
+  model.set_bias(0, true);
+  uint64_t line = model.devmem_base >> 6;
+  Line old = hbm.read(0).data;
+
+  // Accelerator write of bytes 0 to 31, open
+  auto t = std::make_shared<AxiTxn>();
+  t->write = true;
+  t->addr = line << 6;
+  t->size = 5;
+  Beat b;
+  b.strb = 0xffffffffull;
+  for (unsigned i = 0; i < 4; i++) b.data[i] = 0x1111'0000ull + i;
+  t->beats.push_back(b);
+  model.axi_addr(*t);
+  Line device = old;
+  for (unsigned i = 0; i < 32; i++) device.set_byte(i, b.byte(i));
+
+  // Host read, then a host write of bytes 16 to 47
+  HmAccess read;
+  read.line = line;
+  model.host_read_first = [read_passes](const HmAccess&) { return read_passes; };
+  model.hm_accept(read);
+  HmAccess write;
+  write.write = true;
+  write.line = line;
+  write.tag = 1;
+  write.mask = 0x0000'ffff'ffff'0000ull;
+  for (unsigned i = 0; i < 8; i++) write.data.w[i] = 0x2222'0000ull + i;
+  model.hm_accept(write);
+  OrderRun run;
+  run.orders_after_host_write = model.orders(line);
+
+  read.cpl_data = read_sees_write ? device : old;
+  model.hm_done(read);
+  model.axi_done(*t);
+  model.hbm_write_done(3u << 8, 0, 0);
+  write.error = false;
+  model.hm_done(write);
+
+  Line host_last = device, device_last = old;
+  merge(host_last, write.data, write.mask);
+  merge(device_last, write.data, write.mask);
+  for (unsigned i = 0; i < 32; i++) device_last.set_byte(i, b.byte(i));
+  Line image = final_case == 0 ? host_last : final_case == 1 ? device_last : device;
+  hbm.write(0, image, kFullMask, false, true);
+  model.check_images();
+  run.errors = chk.errors;
+  return run;
+}
+
 // AXI MASTER RESET INSIDE A LINE
 // A 256-bit port takes two beats per line. The first beat of ID 1 arrives,
 // then either a beat of ID 2 follows at once, or the master is reset and a
@@ -492,6 +562,14 @@ int main() {
   hbm_check();
   apb_check();
   model_check();
+  OrderRun host_last = order_run(0, false, true), device_last = order_run(1, false, false);
+  expect(host_last.orders_after_host_write == 2, "model: a host write and an open accelerator write of a device-bias line give two orders");
+  expect(host_last.errors == 0 && device_last.errors == 0, "model: either write may end on top of the line");
+  expect(order_run(2, false, true).errors == 1, "model: a line without the host write is refused");
+  expect(order_run(1, false, true).errors == 1,
+         "model: a host read that saw the open write, then the write on top of the host's, is refused");
+  expect(order_run(1, true, false).errors == 0, "model: a host read ahead of the open write returns the line without it");
+  expect(order_run(1, true, true).errors == 1, "model: a host read ahead of the open write that returns it is refused");
   host_link_snoop_checks(passes, failures);
   host_memory_checks(passes, failures);
   printf("%d passed, %d failed\n", passes, failures);
