@@ -1384,6 +1384,14 @@ response, for snoops of lines that no tracker holds.
      - Every request done within 200,000 cycles, data of every line
      - HP-T-08, BI-E-08, BI-E-10, first review rows 8 and 19
      - Passes
+   * - ``top_random_stall_mixed_open_writes_{large,small}``, seed 43
+     - The stalled mixed random test, with host writes also sent to
+       device-bias lines that have port writes in flight
+     - The common checks against every order of each line's host and port
+       writes that the specification allows, at least 20 such host writes
+     - Ordering and races (host memory write and device access), BI-E-08,
+       BI-E-14
+     - Passes in the small build, the large build not run
 
 The reference model keeps, for a device-bias line with host writes and port
 writes open at once, one list of versions for every order of those writes

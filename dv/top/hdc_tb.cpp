@@ -489,6 +489,11 @@ bool Env::may_issue(unsigned port, const AxiTxn& t) {
 
 bool Env::host_write_allowed(uint64_t line) const { return !axi_write_lines_.count(line) && host.may_access(line); }
 
+unsigned Env::device_writes_in_flight(uint64_t line) const {
+  auto it = axi_write_lines_.find(line);
+  return it == axi_write_lines_.end() ? 0 : it->second;
+}
+
 bool Env::host_read_allowed(uint64_t line) const {
   if (model.home(line) != kHostBiasDevice) return true;
   const HostLine* r = host.record(line);

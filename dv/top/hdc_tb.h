@@ -118,6 +118,7 @@ class Env {
   bool hold_writes_behind_host_writes = true;  // hold a write while a host write of one of its lines is open
   bool host_write_allowed(uint64_t line) const;  // no accelerator write of the line in flight, and the host's duties
   bool host_read_allowed(uint64_t line) const;
+  unsigned device_writes_in_flight(uint64_t line) const;
 
   // OBSERVATION
   bool containment_seen = false;

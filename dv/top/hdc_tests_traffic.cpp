@@ -33,15 +33,29 @@ static void enable_snoops(Env& env, const std::vector<uint64_t>& lines, double r
   env.host.knobs.snoop_before_go = 0.2;
 }
 
-static void host_accesses(Env& env, const std::vector<uint64_t>& lines, double rate) {
+// With open_writes, the host also writes device-bias lines that have accelerator
+// writes in flight, whose order against the host write is free.
+struct OpenWriteCount {
+  uint64_t reads = 0, writes = 0;
+};
+
+static void host_accesses(Env& env, const std::vector<uint64_t>& lines, double rate, OpenWriteCount* open_writes = nullptr) {
   if (!env.rng.chance(rate)) return;
   uint64_t line = lines[env.rng.below(lines.size())];
+  auto device_writes_of = [&](uint64_t l) { return env.device_writes_in_flight(l) > 0 && env.model.home(l) == kDeviceBias; };
+  for (unsigned tries = 0; open_writes && tries < 8 && !device_writes_of(line); tries++) line = lines[env.rng.below(lines.size())];
   if (!env.model.in_window(line)) return;
+  bool device_writes = device_writes_of(line);
   if (env.rng.chance(0.5)) {
-    if (env.hm.reads_outstanding() < 16 && env.host_read_allowed(line)) env.hm.read(line);
-  } else if (env.hm.writes_outstanding() < 8 && env.host_write_allowed(line)) {
+    if (env.hm.reads_outstanding() < 16 && env.host_read_allowed(line)) {
+      env.hm.read(line);
+      if (open_writes && device_writes) open_writes->reads++;
+    }
+  } else if (env.hm.writes_outstanding() < 8 &&
+             (env.host_write_allowed(line) || (open_writes && device_writes && env.host.may_access(line)))) {
     LineMask mask = env.rng.chance(0.4) ? kFullMask : env.rng.next();
     env.hm.write(line, env.rng.line(), mask, env.rng.chance(0.02));
+    if (open_writes && device_writes) open_writes->writes++;
   }
 }
 
@@ -54,7 +68,7 @@ static void mixed_summary(Env& env) {
                 "mixed traffic ran too few snoops or host accesses to count");
 }
 
-static bool random_traffic(Env& env, unsigned bursts, double stall, bool mixed = false) {
+static bool random_traffic(Env& env, unsigned bursts, double stall, bool mixed = false, bool open_writes = false) {
   for (unsigned page = 0; page < 64; page++) env.model.set_bias(page * 5, page % 3 != 0);
   for (auto& p : env.ports) {
     p->knobs.addr_idle = stall;
@@ -80,6 +94,7 @@ static bool random_traffic(Env& env, unsigned bursts, double stall, bool mixed =
     env.hm.req_idle = stall / 2;
   }
   unsigned issued = 0;
+  OpenWriteCount open_count;
   while (issued < bursts && !env.chk.stop()) {
     for (unsigned p = 0; p < kPorts && issued < bursts; p++) {
       if (env.ports[p]->reads_in_flight() + env.ports[p]->writes_in_flight() > 24) continue;
@@ -88,7 +103,7 @@ static bool random_traffic(Env& env, unsigned bursts, double stall, bool mixed =
     }
     unsigned wait = unsigned(1 + env.rng.below(6));
     for (unsigned c = 0; c < wait && !env.chk.stop(); c++) {
-      if (mixed) host_accesses(env, lines, 0.3);
+      if (mixed) host_accesses(env, lines, 0.3, open_writes ? &open_count : nullptr);
       env.step();
     }
   }
@@ -97,6 +112,15 @@ static bool random_traffic(Env& env, unsigned bursts, double stall, bool mixed =
   env.chk.info("random traffic: %u bursts, %llu host requests, %llu HBM reads, %llu HBM writes", bursts,
                (unsigned long long)env.host.requests, (unsigned long long)env.hbm.reads, (unsigned long long)env.hbm.writes);
   if (mixed) mixed_summary(env);
+  if (open_writes) {
+    env.chk.info("host accesses of device-bias lines with accelerator writes in flight: %llu reads, %llu writes; "
+                 "%llu orders split off, %llu dropped, at most %llu orders of one line",
+                 (unsigned long long)open_count.reads, (unsigned long long)open_count.writes,
+                 (unsigned long long)env.model.orders_split, (unsigned long long)env.model.orders_dropped,
+                 (unsigned long long)env.model.max_orders);
+    env.chk.check(open_count.writes >= 20 && env.model.orders_split > 0,
+                  "too few host writes met accelerator writes of their line in flight to count");
+  }
   return env.drain();
 }
 
@@ -104,6 +128,7 @@ HDC_TEST(random_light) { return random_traffic(env, 1500, 0.0); }
 HDC_TEST(random_stall) { return random_traffic(env, 1500, 0.3); }
 HDC_TEST(random_light_mixed) { return random_traffic(env, 1500, 0.0, true); }
 HDC_TEST(random_stall_mixed) { return random_traffic(env, 1500, 0.3, true); }
+HDC_TEST(random_stall_mixed_open_writes) { return random_traffic(env, 1500, 0.3, true, true); }
 
 // Heavy flow control on every channel, long jittered host and HBM latencies,
 // data mostly ahead of GO, and a few lines poisoned in the memory images. No
