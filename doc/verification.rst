@@ -1392,6 +1392,15 @@ response, for snoops of lines that no tracker holds.
      - Ordering and races (host memory write and device access), BI-E-08,
        BI-E-14
      - Passes in the small build, the large build not run
+   * - ``top_self_snoop_read_passed_write_evicted_{large,small}``
+     - A full-line write parked for a free tracker, a host read that passes
+       it and whose HBM read address is held, then the write performed and
+       its line evicted to HBM by writes of the same set before the address
+       is taken
+     - The host read returns the line without the write
+     - BI-E-08
+     - Known failure in the small build, the read returns the write, and
+       the large build not run
 
 The reference model keeps, for a device-bias line with host writes and port
 writes open at once, one list of versions for every order of those writes

@@ -236,7 +236,7 @@ void Env::drive() {
   top->hbm_bvalid_i = h.bvalid;
   top->hbm_bid_i = h.bid;
   top->hbm_bresp_i = h.bresp;
-  top->hbm_arready_i = h.arready;
+  top->hbm_arready_i = h.arready && !hbm_hold_reads;
   top->hbm_rvalid_i = h.rvalid;
   top->hbm_rid_i = h.rid;
   sig_set_words(top->hbm_rdata_i, 0, 8, h.rdata.w.data());
@@ -274,6 +274,7 @@ uint64_t Env::progress() const {
 }
 
 void Env::step() {
+  if (hbm_hold_reads) top->hbm_arready_i = 0;
   top->clk_i = 0;
   top->eval();
   context->timeInc(1);
@@ -318,7 +319,10 @@ void Env::step() {
     for (unsigned p = 0; p < kPorts; p++) ports[p]->edge(port_in_[p]);
     if (link_tap) link_tap(link_in_);
     host.edge(link_in_);
-    hbm.edge(hbm_in_);
+    // The HBM model takes no read address that the design did not see taken
+    HbmIn hbm_seen = hbm_in_;
+    if (!top->hbm_arready_i) hbm_seen.arvalid = false;
+    hbm.edge(hbm_seen);
     hm.edge(hm_in_);
   }
   apb.edge(apb_in_);

@@ -129,6 +129,7 @@ class Env {
   std::array<uint64_t, 4> hbm_writes_by_client{};  // bank fill, victim, bias, host memory engine
   void print_figure(const char* name, double value, const char* unit, const char* target);
   std::vector<uint64_t> lines_of(const AxiTxn& t) const;
+  bool hbm_hold_reads = false;  // ARREADY low to the design, whatever the HBM model offers
   std::function<void(LinkIn&)> link_tap;  // sees, and may hold back, what the host link model samples each cycle
 
  private:

@@ -79,8 +79,9 @@ TOP_TESTS += $(TOP_TESTS_ERRPATH)
 TOP_TESTS_SELF_SNOOP_ORDER := self_snoop_order_parked_reads:1 self_snoop_order_back_to_back:1 \
   self_snoop_order_written_before_read:1
 TOP_TESTS += $(TOP_TESTS_SELF_SNOOP_ORDER)
-# Host memory accesses of device-bias lines with device writes of the line in flight, both builds
-TOP_TESTS_SELF_SNOOP_OPEN := random_stall_mixed_open_writes:43
+# Host memory accesses of device-bias lines with device writes of the line in flight, and a host read whose HBM read
+# follows the eviction of a write it passed, both builds
+TOP_TESTS_SELF_SNOOP_OPEN := random_stall_mixed_open_writes:43 self_snoop_read_passed_write_evicted:1
 TOP_TESTS += $(TOP_TESTS_SELF_SNOOP_OPEN)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 
