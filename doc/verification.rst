@@ -1401,6 +1401,38 @@ response, for snoops of lines that no tracker holds.
      - BI-E-08
      - Known failure in the small build, the read returns the write, and
        the large build not run
+   * - ``top_snoop_with_go_same_cycle_{large,small}``
+     - Each snoop kind queued by the host behind the held GO of a read or
+       write miss of its line, so both are presented in one cycle
+     - Every snoop presented with its line's GO, its answer from the
+       granted state, and the data of every line
+     - HP-E-14, HP-E-26, ``cp_snoop_go_same_cycle``
+     - Passes in the small build, the large build not run
+   * - ``top_dirty_evictions_pulled_at_once_{large,small}``
+     - The host answers every DirtyEvict in the next cycle. Each port
+       streams full-line writes into one set of its bank (in the small
+       build 32 each, host memory lines with a device-bias line every third),
+       then a set of M lines (eight in the small build), each with a
+       double-bit error in one granule, are evicted one at a time
+     - At least 2 x ways DirtyEvicts in the first part, the EVICT data
+       of every victim (poisoned in the second part), and the final images
+     - HP-E-07, HP-X-05, meant for ``cp_pull_before_data``, which it does
+       not reach
+     - Passes in the small build, the large build not run
+   * - ``top_containment_under_held_read_beat_{large,small}``
+     - A read hit held on RREADY, then a double-bit error in every tag row
+       met by a read hit of the other port
+     - Containment rises while the first beat waits, and the held line is
+       returned as it was first presented
+     - HP-X-08, HP-X-11, ``cp_containment_waiting_beat``
+     - Passes in the small build, the large build not run
+   * - ``top_wait_buffer_full_behind_fills_{large,small}``
+     - Every port tracker of a bank on a 3,000-cycle device memory fill,
+       24 reads of new lines of the bank, two host reads and a range flush
+       of lines whose fills are in flight
+     - Every read and host read done, the flush done, and the final images
+     - Shared resources, ``cp_wait_buffer_full``
+     - Passes in the small build, the large build not run
 
 The reference model keeps, for a device-bias line with host writes and port
 writes open at once, one list of versions for every order of those writes

@@ -83,6 +83,10 @@ TOP_TESTS += $(TOP_TESTS_SELF_SNOOP_ORDER)
 # follows the eviction of a write it passed, both builds
 TOP_TESTS_SELF_SNOOP_OPEN := random_stall_mixed_open_writes:43 self_snoop_read_passed_write_evicted:1
 TOP_TESTS += $(TOP_TESTS_SELF_SNOOP_OPEN)
+# Cover points that random traffic seldom reaches, both builds
+TOP_TESTS_COVER_REACH := snoop_with_go_same_cycle:1 dirty_evictions_pulled_at_once:1 containment_under_held_read_beat:1 \
+  wait_buffer_full_behind_fills:1
+TOP_TESTS += $(TOP_TESTS_COVER_REACH)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 
 # Tests that end with the eviction drain instead of the whole-cache flush, in both builds, so that the write-back
