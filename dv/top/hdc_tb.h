@@ -118,6 +118,7 @@ class Env {
   bool hold_writes_behind_host_writes = true;  // hold a write while a host write of one of its lines is open
   bool host_write_allowed(uint64_t line) const;  // no accelerator write of the line in flight, and the host's duties
   bool host_read_allowed(uint64_t line) const;
+  unsigned device_writes_in_flight(uint64_t line) const;
 
   // OBSERVATION
   bool containment_seen = false;
@@ -128,6 +129,7 @@ class Env {
   std::array<uint64_t, 4> hbm_writes_by_client{};  // bank fill, victim, bias, host memory engine
   void print_figure(const char* name, double value, const char* unit, const char* target);
   std::vector<uint64_t> lines_of(const AxiTxn& t) const;
+  bool hbm_hold_reads = false;  // ARREADY low to the design, whatever the HBM model offers
   std::function<void(LinkIn&)> link_tap;  // sees, and may hold back, what the host link model samples each cycle
 
  private:
