@@ -92,7 +92,9 @@ bool Env::passes_idle() const {
 bool Env::line_locked(uint64_t line) const {
   for (const auto& entry : ss_) {
     const SelfSnoop& ss = entry.second;
-    if (ss.addr == line && ss.write && ss.state != SelfSnoop::kDone && ss.state != SelfSnoop::kQueued) return true;
+    if (ss.addr == line && (ss.write || ss.state == SelfSnoop::kLocked) && ss.state != SelfSnoop::kDone &&
+        ss.state != SelfSnoop::kQueued)
+      return true;
   }
   return false;
 }
@@ -571,9 +573,10 @@ void Env::ss_answer(SelfSnoop& ss) {
   ss.m_data = t.ss_rsp_m_data_o;
   bool locked = t.ss_rsp_locked_o;
   ss.lock = t.ss_rsp_lock_o;
-  if (locked != ss.write)
-    chk.error("self-snoop %s line %llx answered locked %d", ss.write ? "write" : "read", (unsigned long long)ss.addr,
-              locked);
+  // A write always locks the line, and a read locks it while it reads HBM
+  if (locked != (ss.write || !ss.m_data))
+    chk.error("self-snoop %s line %llx answered locked %d with m_data %d", ss.write ? "write" : "read",
+              (unsigned long long)ss.addr, locked, ss.m_data);
   if (locked && ss.lock >= geo_.trackers) chk.error("self-snoop lock names tracker %u of %u", ss.lock, geo_.trackers);
   if (ss.vb_at_accept && line_in_vb(ss.addr))
     chk.error("self-snoop line %llx answered while its victim entry has not retired", (unsigned long long)ss.addr);
@@ -597,8 +600,14 @@ void Env::ss_finish(SelfSnoop& ss) {
       chk.error("self-snoop read of line %llx (m_data %d) returned a line that no order of the requests ahead of it "
                 "gives\n  seen     %s",
                 (unsigned long long)ss.addr, ss.m_data, hdc::hex(ss.result.data).c_str());
-    ss.state = SelfSnoop::kDone;
-    ss.done_cycle = cycle_;
+    if (ss.m_data) {
+      ss.state = SelfSnoop::kDone;
+      ss.done_cycle = cycle_;
+    } else {
+      // The HBM read is taken at the answer, and the unlock follows its data
+      ss.state = SelfSnoop::kLocked;
+      ss.unlock_at = cycle_ + rng.range(ss_unlock_min, ss_unlock_max);
+    }
     return;
   }
   // Write: merge over the line from the bank or from HBM, write HBM, then unlock.

@@ -934,7 +934,12 @@ void Env::on_vb_data(unsigned idx, bool poison, const Line& data) {
   entry.value.poison = poison;
   entry.retire_at = cycle_ + rng.range(knobs.retire_min, knobs.retire_max);
   if (!model->pending_any(entry.addr) && !model->contained() && !model->lost(entry.addr)) {
-    const LineValue& expect = model->arch(entry.addr);
+    // A self-snoop write is ordered at its acceptance, but the line can still
+    // leave the bank with its old value until the self-snoop reaches stage 5.
+    LineValue expect = model->arch(entry.addr);
+    for (const auto& open : ss_)
+      if (open.second.addr == entry.addr && open.second.write && open.second.state == SelfSnoop::kBank)
+        expect = open.second.before;
     if (poison != expect.poison)
       chk.error("victim line %llx poison %d, expected %d", (unsigned long long)entry.addr, poison, expect.poison);
     else if (!poison && data != expect.data)

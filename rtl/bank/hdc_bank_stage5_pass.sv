@@ -75,11 +75,19 @@ module hdc_bank_stage5_pass
   way_t evict_way;
   line_addr_t evict_line;
   logic evict_host_owned;
+  logic ss_m_line;
+  logic ss_lock;
 
   assign op = st5_i.op;
   assign pass = st5_i.op.pass;
   assign hit_word = st5_i.hit_word;
   assign hit_host_owned = !st5_i.devmem || hit_word.bias == BIAS_HOST;
+
+  // A self-snoop write locks the line until its HBM write is answered, and a
+  // read that must read HBM locks it until that data has arrived, so that no
+  // device write it passed reaches HBM ahead of it.
+  assign ss_m_line = st5_i.hit && hit_word.state == MESI_M;
+  assign ss_lock = pass.ss_write || !ss_m_line;
 
   // The tracker seen at stage 3 may have freed since, or been taken for another line
   assign line_locked = st5_i.trk_hit && view_i.busy && view_i.req.addr == op.req.addr;
@@ -194,7 +202,7 @@ module hdc_bank_stage5_pass
             park_o = 1'b1;
             park_rec_o.reason = WAIT_TRACKER;
             park_rec_o.wake_trk = st5_i.trk_idx;
-          end else if (pass.ss_write && !trk_any_free_i) begin
+          end else if (ss_lock && !trk_any_free_i) begin
             park_o = 1'b1;
             park_rec_o.reason = WAIT_FREE_TRACKER;
           end else if (!pass.ss_write && st5_i.hit && hit_word.state == MESI_M && !hit_word.poison &&
@@ -202,19 +210,19 @@ module hdc_bank_stage5_pass
             park_o = 1'b1;
           end else begin
             ss_rsp_valid_o  = 1'b1;
-            ss_rsp_o.m_data = st5_i.hit && hit_word.state == MESI_M;
+            ss_rsp_o.m_data = ss_m_line;
             if (ss_rsp_o.m_data) begin
               data_req_o = 1'b1;
               data_op_o.valid = 1'b1;
               data_op_o.kind = DT_SS;
             end
-            if (pass.ss_write) begin
+            if (ss_lock) begin
               ss_rsp_o.locked = 1'b1;
               alloc_o = 1'b1;
               alloc_rec_o.kind = TRK_SELF_SNOOP;
-              alloc_rec_o.req.op = LOP_WRITE;
+              alloc_rec_o.req.op = pass.ss_write ? LOP_WRITE : LOP_READ;
               replay_o = 1'b1;
-              tag_we_o = st5_i.hit;
+              tag_we_o = st5_i.hit && pass.ss_write;
             end
           end
         end

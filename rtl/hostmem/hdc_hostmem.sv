@@ -525,7 +525,8 @@ module hdc_hostmem
       wr_waiting[trk] = (step_q[trk] == STEP_WR_WAIT);
       cpl_step[trk] = (step_q[trk] == STEP_CPL);
       cpl_out_step[trk] = (step_q[trk] == STEP_CPL_OUT);
-      lock_step[trk] = (step_q[trk] inside {STEP_FILL, STEP_WR_SEND, STEP_WR_WAIT, STEP_UNLOCK});
+      lock_step[trk] = (step_q[trk] inside {STEP_RD_SEND, STEP_FILL, STEP_WR_SEND, STEP_WR_WAIT,
+                                            STEP_UNLOCK});
     end
   end
 
@@ -552,11 +553,11 @@ module hdc_hostmem
   `HDC_ASSERT_NEVER(retire_early_a, |(retired & ~cpl_out_step))
   `HDC_ASSERT_NEVER(log_unasked_a, |(logged & ~log_q))
 
-  // A line lock is held by a write alone, from its self-snoop answer until the unlock
-  // that follows its HBM answer, and is given back before the write completes.
-  `HDC_ASSERT_NEVER(lock_read_a, |(locked_q & ~write_q))
+  // A line lock is held from the self-snoop answer until the unlock that follows
+  // the write's HBM answer or the read's HBM data, and is given back before the
+  // access completes.
   `HDC_ASSERT_NEVER(lock_step_a, |(locked_q & ~lock_step))
-  `HDC_ASSERT_NEVER(cpl_locked_a, |(wr_cpl_sent & locked_q))
+  `HDC_ASSERT_NEVER(cpl_locked_a, |((rd_cpl_sent | wr_cpl_sent) & locked_q))
   `HDC_ASSERT_NEVER(retire_locked_a, |(retired & locked_q))
   `HDC_ASSERT_NEVER(unlock_unlocked_a, |(unlock_sent & ~locked_q))
 

@@ -157,7 +157,7 @@ module hdc_hostmem_trk
         end
         STEP_SS_WAIT: begin
           if (ss_answer_i) begin
-            locked_q <= write_q && answer_locked_i;
+            locked_q <= answer_locked_i;
             lock_q   <= answer_lock_i;
             if (answer_m_data_i) step_q <= STEP_FILL;
             else if (write_q) step_q <= STEP_WR_SEND;
@@ -170,7 +170,7 @@ module hdc_hostmem_trk
         STEP_FILL: begin
           if (filled_i) begin
             log_q  <= fill_hbm_poison_i;
-            step_q <= write_q ? STEP_WR_SEND : STEP_CPL;
+            step_q <= write_q ? STEP_WR_SEND : locked_q ? STEP_UNLOCK : STEP_CPL;
           end
         end
         STEP_WR_SEND: begin
