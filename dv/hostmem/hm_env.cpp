@@ -559,7 +559,11 @@ void Env::sample() {
     if ((unlock_valid >> b) & 1) {
       unsigned lock = unsigned(sig_get(top_->ss_unlock_o, b * kLockW, kLockW));
       chk.check(bank.locks.count(lock) != 0, "unlock of bank %u tracker %u, which holds no lock", b, lock);
+      if (bank.read_locks.count(lock))
+        chk.check(bank.read_locks.at(lock), "unlock of bank %u tracker %u before the read's HBM data of line %llx", b,
+                  lock, (unsigned long long)bank.locks[lock]);
       bank.locks.erase(lock);
+      bank.read_locks.erase(lock);
     }
     // Perform the self-snoops that are due and whose line is not locked
     for (auto it = bank.waiting.begin(); it != bank.waiting.end();) {
@@ -577,14 +581,16 @@ void Env::sample() {
         uint64_t lag = rng.range(0, knobs.ss_data_lag);
         bank.data_q.push_back({it->trk, cached->second, cycle_ + 1 + bank.rsp_q.size() + lag});
       }
-      if (it->write) {
-        if (rsp.m_data) {
+      // A write locks the line, and so does a read that reads HBM (BI-E-08)
+      if (it->write || !rsp.m_data) {
+        if (it->write && rsp.m_data) {
           merges_seen++;
           bank.cache.erase(cached);
         }
         unsigned lock = unsigned(rng.below(kLocks));
         while (bank.locks.count(lock)) lock = (lock + 1) % kLocks;
         bank.locks[lock] = it->line;
+        if (!it->write) bank.read_locks[lock] = false;
         rsp.locked = true;
         rsp.lock = lock;
       }
@@ -604,6 +610,9 @@ void Env::sample() {
     // unless the device memory interface logged the error that poisoned it
     if (rsp.value.poison && !rsp.logged) expected_events_.insert({kClassPoisonIn, kSourceHostmem, rsp.line});
     hbm_rd_open_.erase(rsp.id);
+    for (auto& bank : bank_)
+      for (auto& held : bank.read_locks)
+        if (bank.locks.at(held.first) == rsp.line) held.second = true;
     hbm_rd_q_.erase(hbm_rd_q_.begin() + hbm_rd_presenting_);
     hbm_rd_presenting_ = -1;
   }

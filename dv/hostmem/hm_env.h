@@ -96,6 +96,7 @@ struct Bank {
   std::deque<BankRsp> rsp_q;
   std::deque<BankData> data_q;
   std::map<unsigned, uint64_t> locks;  // lock index to line
+  std::map<unsigned, bool> read_locks;  // lock index of a read, to whether its HBM data has arrived
   std::set<uint64_t> open_lines;       // self-snoops accepted and not answered
 };
 
