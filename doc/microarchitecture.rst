@@ -636,7 +636,9 @@ The passed requests keep their order among themselves and come after the
 self-snoop. A read passed by a self-snoop write finds the write's lock,
 misses after the unlock and fills from HBM after the write, so it returns
 the host's data. A passed port write is performed over the host write's
-line in the same way.
+line in the same way. A port write passed by a self-snoop read that reads
+HBM finds the read's lock, and is performed after the read's HBM data has
+arrived.
 
 Each entry keeps the class of its reason in a flag (``bank_wait_q``), written
 with the park record, so the pass test for a parked self-snoop reads one
@@ -1127,10 +1129,12 @@ Device-bias accesses
 A device-bias access is a self-snoop pass through the line's bank, which
 holds a tracker as a lock until the HBM write is acknowledged, so a device
 miss cannot read HBM early. A read's self-snoop takes the cached line when it
-is M. Otherwise the engine issues the HBM read after the pass and holds
-nothing, so a device write performed after the pass may or may not be seen
-by the read. A self-snoop that meets a device-bias fill in flight parks on
-its tracker and runs after the install.
+is M. Otherwise the bank locks the line in the same way, the engine issues
+the HBM read after the pass, and it sends the unlock once the read data is
+in its line buffer. A device write that the self-snoop passed (BI-E-08)
+therefore cannot reach HBM before the read has taken the line, even with the
+HBM read held back for a long time. A self-snoop that meets a device-bias
+fill in flight parks on its tracker and runs after the install.
 
 A write's self-snoop invalidates the line. When the bank returns M data, the
 engine merges the host bytes over it and writes HBM with every strobe, and
@@ -1458,9 +1462,10 @@ device-bias lines. They use the two trackers and two wait-buffer entries per
 bank kept for them, and may park inside the bank (behind a fill in flight,
 a lock or a victim entry of the line). Each gets one ``ss_rsp_o`` when it is
 performed. A read leaves the line as it is, and sets ``m_data`` when the line
-is M, followed by one ``ss_data_o``. A write invalidates the line, sets
-``m_data`` with data when it was M, and always holds a tracker as a lock on
-the line (``locked``, ``lock``) until ``ss_unlock_i`` names that tracker.
+is M, followed by one ``ss_data_o``. A read of a line that is not M holds a
+tracker as a lock on the line (``locked``, ``lock``) until ``ss_unlock_i``
+names that tracker. A write invalidates the line, sets ``m_data`` with data
+when it was M, and always holds such a lock.
 
 Maintenance passes (maintenance engine, ``maint_*``) come one at a time per
 bank, by line address or by set and way. ``MOP_FLUSH`` and ``MOP_INVAL``
