@@ -88,8 +88,23 @@ HDC_TEST(self_snoop_read_passed_write_evicted) {
   uint64_t read_address_at = env.cycle();
 
   // THE WRITE IS PERFORMED AND EVICTED WHILE THE READ ADDRESS WAITS
+  // The write is ordered after the read, so the block may also hold it until the
+  // read's HBM data has come back. HBM then has to answer first (HP-T-08).
   env.host.knobs.hold_go = false;
-  if (!env.wait_for([&] { return write->done; }, 5000, "the parked write's B")) return false;
+  for (unsigned n = 0; n < 3000 && !write->done && !env.chk.stop(); n++) env.cycles(1);
+  if (!write->done) {
+    env.chk.info("the parked write waits behind the host read, whose HBM read address is held");
+    env.hbm_hold_reads = false;
+    if (!env.wait_for([&] { return read->done; }, 5000, "the host read's completion")) return false;
+    env.chk.check(read->cpl_poison == before.poison && (before.poison || read->cpl_data == before.data),
+                  "host read of line 0x%llx passed the write at its self-snoop but returned another line (BI-E-08)",
+                  (unsigned long long)line);
+    if (!env.wait_for([&] { return write->done; }, 5000, "the parked write's B after the host read")) return false;
+    if (!env.wait_for([&] { return std::all_of(misses.begin(), misses.end(), [](const AxiTxnPtr& t) { return t->done; }); },
+                      20000, "the held misses"))
+      return false;
+    return env.drain();
+  }
   MemLine written = env.model.current(line);
   bool evicted = false, evict_acked = false;
   auto on_write = env.hbm.on_write;
