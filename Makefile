@@ -49,22 +49,36 @@ synth-%: SYNTH_DIR = $(BUILD_DIR)/synth/$*
 include $(sort $(wildcard dv/*/rules.mk))
 include dv/tiers.mk
 
-# make test runs CI's tier, or the list given as TESTS on the command line.
-# make regress runs every test. The runner gets the whole list as well, so a
+# make test runs CI's tier, or the list given as TESTS on the command line, with
+# its unit tests on the coverage builds (dv/coverage/rules.mk), so that make
+# coverage takes their counts instead of running them again. make regress runs
+# every test in the simulator. The runner gets the whole list as well, so a
 # known failure outside the tier being run is not taken for a stale entry.
 # SAVE_TIMES names a file for the seconds of each test of the run, such as
 # dv/test_times.txt, with TIMES_NOTE saying which run it was.
 TESTS_LIST_FILE := $(BUILD_DIR)/tests-all.txt
-RUN_TESTS = $(TIER_CHECK)$(file >$(TESTS_LIST_FILE),$(TESTS)) \
+COV_TESTS_LIST_FILE := $(BUILD_DIR)/tests-coverage.txt
+TEST_LIST = $(if $(filter command line,$(origin TESTS)),$(TESTS),$(TESTS_CI))
+
+# The first test of each shared build leads the list, so that parallel jobs
+# build different benches instead of waiting on one build's lock.
+SHARED_BUILDS := top_%_large top_%_small bank-%-large bank-%-small ingress_%_large ingress_%_small \
+  hostmem-%-large hostmem-%-small
+build_leads = $(foreach pattern,$(SHARED_BUILDS),$(firstword $(filter $(pattern),$(1))))
+ordered_tests = $(call build_leads,$(filter $(1),$(TESTS_FIRST)) $(1)) $(filter $(1),$(TESTS_FIRST)) $(1)
+
+# RUN_TESTS list, tests of the list to run on the coverage builds
+RUN_TESTS = $(TIER_CHECK)$(file >$(TESTS_LIST_FILE),$(TESTS))$(file >$(COV_TESTS_LIST_FILE),$(2)) \
 	python3 dv/run_tests.py --jobs $(JOBS) --logs $(BUILD_DIR)/logs --known $(KNOWN_FAILURES) --all $(TESTS_LIST_FILE) \
-	$(if $(filter command line,$(origin TESTS)),--subset) \
-	$(if $(SAVE_TIMES),--save-times $(SAVE_TIMES) --times-note "$(TIMES_NOTE)") $(filter $(1),$(TESTS_FIRST)) $(1)
+	--coverage-tests $(COV_TESTS_LIST_FILE) $(if $(filter command line,$(origin TESTS)),--subset) \
+	$(if $(SAVE_TIMES),--save-times $(SAVE_TIMES) --times-note "$(TIMES_NOTE)") $(call ordered_tests,$(1))
 
 test: | $(BUILD_DIR)/.dir
-	$(call RUN_TESTS,$(if $(filter command line,$(origin TESTS)),$(TESTS),$(TESTS_CI)))
+	$(if $(call cov_test_list,$(TEST_LIST)),@$(MAKE) --no-print-directory cov-prepare)
+	$(call RUN_TESTS,$(TEST_LIST),$(call cov_test_list,$(TEST_LIST)))
 
 regress: | $(BUILD_DIR)/.dir
-	$(call RUN_TESTS,$(TESTS))
+	$(call RUN_TESTS,$(TESTS),)
 
 $(BUILD_DIR)/.dir:
 	mkdir -p $(BUILD_DIR)

@@ -45,6 +45,14 @@ small build about 350, so the CI tier keeps fewer large-build cycles rather than
 Back-pressure, poisoned lines and reset under traffic therefore run in both
 builds in CI.
 
+``make test`` runs the unit tests of its list on the coverage builds
+(Coverage), so that one run gives both the verdict of each test and its
+counts, and ``make coverage`` then takes those counts instead of running the
+tests again. The snoop engine's two tests are the exception and run in the
+simulator, because the engine's coverage build leaves out its protocol
+assertions. ``make regress`` and ``make test-NAME`` run every test in the
+simulator, so the simulator still runs every unit test outside CI.
+
 ``dv/tiers.mk`` holds the large-build tests kept in CI, each with its reason,
 and the small-build seeds left to ``make regress``. A new unit test, a new
 top-level test of the small build and a new large-only test join the CI tier
@@ -2826,13 +2834,22 @@ shorter run ended first, and the longer one then ran on a lighter machine.
 Coverage
 --------
 
-``make coverage`` runs the unit tests of both builds and a set of small
-top-level tests again on Verilator builds with line and user coverage
+Coverage is counted over the unit tests of both builds and a set of small
+top-level tests, run on Verilator builds with line and user coverage
 (``--coverage-line --coverage-user``), because the simulator counts no line
-or branch coverage. The counts of every run are merged with
+or branch coverage. ``make test`` runs its unit tests on these builds (Running
+the tests), and ``make coverage`` runs the tests of its list that have no
+result yet from the same sources, which in CI are the snoop engine's two
+tests and the small top-level tests. The counts of every run are merged with
 ``verilator_coverage --write`` and read by ``dv/coverage/cov_report.py``,
 which prints the figures of each ``rtl/`` folder, the cover points and the
 state of each goal. CI runs it after the mutants.
+
+The results of each test are kept in ``build/coverage`` with a digest of the
+files under ``rtl``, ``dv``, ``sw`` and ``tools`` and of the Makefile. A
+change to any of them clears the folder at the next ``make test`` or
+``make coverage``, so counts of older sources are never merged. Removing
+``build/coverage`` starts a run afresh.
 
 What runs
 ~~~~~~~~~
@@ -2844,7 +2861,8 @@ What runs
    * - Part
      - Tests
    * - Unit tests
-     - every unit test of CI's tier, in both builds (200 tests)
+     - every unit test of CI's tier, in both builds (210 tests), all but the
+       snoop engine's two run by ``make test``
    * - Small top level
      - the 17 tests of ``COV_TOP_SMALL`` in ``dv/coverage/rules.mk``
    * - Large top level
@@ -3219,14 +3237,13 @@ simulated cycles per second of CPU time.
      - 268
 
 The coverage build takes two to three times as long to build and then runs
-1.4 to 2.5 times as fast, so serving ``make test`` from it would cover the
-whole small top level and pay for the longer builds in run time. We kept the
-simulator for ``make test`` and run a stated subset instead, for two
-reasons. ``make test`` is the simulator's run of the suite, with the
-SystemVerilog benches started in two states from a random seed. And the two
-tools do not yet agree: under Verilator the snoop engine's assertions stop
-tests that pass in the simulator, and ``w_stable_a`` stops
-``link_dmi_ecc`` (Results).
+1.4 to 2.5 times as fast. Since every unit test runs on it for coverage
+anyway, ``make test`` now takes the unit tests' verdicts from those runs and
+no longer runs them in the simulator, which takes about 1,970 s of CPU time
+out of CI. ``link_dmi_ecc`` passed on the coverage build in the last CI run.
+The small top level stays in the simulator in ``make test``, because its
+coverage build leaves out the snoop engine's protocol assertions, which
+would take checks out of CI, and so does the snoop engine's own bench.
 
 Verilator and the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -69,12 +69,13 @@ def longest_first(tests, times):
     return untimed + timed
 
 
-def run_one(name, log_dir):
+def run_one(name, log_dir, on_coverage_build):
     os.makedirs(log_dir, exist_ok=True)
     log_path = os.path.join(log_dir, name + ".txt")
+    target = ("cov-test-" if on_coverage_build else "test-") + name
     start = time.time()
     with open(log_path, "w") as log:
-        process = subprocess.Popen(["make", "--no-print-directory", "test-" + name],
+        process = subprocess.Popen(["make", "--no-print-directory", target],
                                    stdout=log, stderr=subprocess.STDOUT)
         # The usage of the test's make holds that of every process it waited for
         _, status, usage = os.wait4(process.pid, 0)
@@ -107,6 +108,8 @@ def main():
     parser.add_argument("--subset", action="store_true", help="a chosen list, so known failures outside it are not stale")
     parser.add_argument("--logs", default=LOG_DIR, help="folder of the test logs and of this checkout's times")
     parser.add_argument("--all", default="", help="file naming every test, of which the tests run may be a tier")
+    parser.add_argument("--coverage-tests", default="",
+                        help="file naming the tests that run on the coverage builds, through make cov-test-NAME")
     parser.add_argument("--save-times", default="", help="write the seconds of this run's tests to this file")
     parser.add_argument("--times-note", default="", help="the run that --save-times names in its first line")
     parser.add_argument("--times", default=os.path.join("dv", "test_times.txt"),
@@ -127,6 +130,11 @@ def main():
     args.tests = list(dict.fromkeys(args.tests))
     known = read_known(args.known)
     every_test = read_names(args.all) if args.all else args.tests
+    coverage_tests = read_names(args.coverage_tests) if args.coverage_tests else set()
+    stray = sorted(coverage_tests - set(args.tests))
+    if stray:
+        print(f"tests named to run on the coverage builds but not in the run: {' '.join(stray)}")
+        return 1
     unknown_names = [] if args.subset else [name for name in known if name not in every_test]
     known_outside = [name for name in known if name in every_test and name not in args.tests]
 
@@ -141,7 +149,7 @@ def main():
     cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # The pool starts the tests in order, and each is reported as it ends
-        runs = [pool.submit(run_one, name, args.logs) for name in order]
+        runs = [pool.submit(run_one, name, args.logs, name in coverage_tests) for name in order]
         for run in concurrent.futures.as_completed(runs):
             name, code, seconds, cpu_seconds, log_path = run.result()
             if code == 0:
@@ -174,6 +182,8 @@ def main():
     if known_outside:
         print(f"{len(known_outside)} known failures not in this run: {' '.join(known_outside)}")
     print(f"{len(known_failed)} known failures, listed in the known-issues list")
+    if coverage_tests:
+        print(f"{len(coverage_tests)} of the tests ran on the coverage builds")
     print(f"{len(passed)} passed, {len(failed)} failed")
     wall = time.time() - run_start
     print(f"wall time {wall:.0f} s ({wall / 60:.1f} min) for {len(order)} tests on {args.jobs} jobs, "

@@ -20,6 +20,10 @@ COV_SPLIT ?=
 COV_BUILD_JOBS ?= $(COV_JOBS)
 COV_FLAGS := --coverage-line --coverage-user $(COV_SPLIT) \
   -j $(COV_BUILD_JOBS) -MAKEFLAGS "CFG_CXXFLAGS_STD=$(COV_OPT)"
+# The C++ compiler cache, where installed, serves a build made again from
+# unchanged files, such as a bench rebuilt after an edit of one unit.
+COV_CCACHE := $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD_DIR))/ccache \
+  CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1)
 COV_WRITER := $(abspath dv/coverage/hdc_cov_writer.sv dv/coverage/hdc_cov_dump.cpp)
 
 # Verilator's runtime is compiled once for the builds with the timing
@@ -61,19 +65,20 @@ COV_OVERRIDES = BANK_TB_TIMEOUT=$(COV_UNIT_TIMEOUT) HM_TB_TIMEOUT=$(COV_UNIT_TIM
 
 
 define cov_harness_command
-HDC_COV_FILE=$(abspath $(COV_DATA))/$(1) $(MAKE) --no-print-directory test-$(1) $(COV_OVERRIDES) \
+$(COV_CCACHE) HDC_COV_FILE=$(abspath $(COV_DATA))/$(1) $(MAKE) --no-print-directory test-$(1) $(COV_OVERRIDES) \
   'SIM_VERILATE=$(COV_VERILATE) $(COV_FLAGS) $(call cov_harness_binds,$(1)) $(COV_WRITER)'
 endef
 
 # SystemVerilog benches: one build per test, run with random start values from the test's seed
 define cov_sv_command
 rm -rf $(COV_BUILD)/sv/$(1) && mkdir -p $(COV_BUILD)/sv/$(1) && \
-$(COV_VERILATE) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
+$(COV_CCACHE) $(COV_VERILATE) --binary --timing --assert $(COV_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique $(COV_SOURCES_$(call cov_sv_area,$(1))) \
   $(call COV_TB_$(call cov_sv_area,$(1)),$(call cov_sv_field,$(1),2)) $(COV_BINDS_$(call cov_sv_area,$(1))) $(COV_WRITER) \
   --top-module $(call cov_sv_field,$(1),2) $(call cov_sv_field,$(1),3) -Mdir $(COV_BUILD)/sv/$(1) -o simv \
   > $(COV_BUILD)/sv/$(1)/build.log 2>&1 || { tail -n 40 $(COV_BUILD)/sv/$(1)/build.log; exit 1; }; \
-HDC_COV_FILE=$(abspath $(COV_DATA))/$(1) timeout $(COV_UNIT_TIMEOUT) $(COV_BUILD)/sv/$(1)/simv \
+HDC_RAM_SEED=$(call cov_sv_field,$(1),4) HDC_COV_FILE=$(abspath $(COV_DATA))/$(1) \
+  timeout $(COV_UNIT_TIMEOUT) $(COV_BUILD)/sv/$(1)/simv \
   +verilator+seed+$(call cov_sv_field,$(1),4) +verilator+rand+reset+2 \
   +verilator+coverage+file+$(COV_BUILD)/sv/$(1)/main.dat > $(COV_BUILD)/sv/$(1)/run.log 2>&1; \
 status=$$?; tail -n 5 $(COV_BUILD)/sv/$(1)/run.log; \
@@ -121,19 +126,50 @@ COV_SHARED = top_%_small bank-%-large bank-%-small hostmem-%-large hostmem-%-sma
 COV_FIRST = $(foreach pattern,$(COV_SHARED),$(firstword $(filter $(pattern),$(COV_SELECTED))))
 COV_LIST = $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_SELECTED))
 
+# TESTS OF MAKE TEST ON THE COVERAGE BUILDS
+# make test runs the unit tests of its list on the coverage builds, so that one
+# run gives both the verdict and the counts, and make coverage then runs only
+# the tests that have no result yet. The snoop engine's bench stays in the
+# simulator, because its coverage build leaves out the engine's protocol
+# assertions. make regress and make test-NAME run every test in the simulator.
+COV_TEST_SIMULATOR := snoop_engine_large snoop_engine_small
+cov_test_list = $(filter-out top_% $(COV_TEST_SIMULATOR),$(1))
+
+# Results are kept only for the sources they were made from. A change to any
+# file of rtl, dv, sw or tools, or to the Makefile, clears the coverage folder.
+COV_SOURCES_DIGEST = find rtl dv sw tools Makefile -type f ! -name '*.pyc' | LC_ALL=C sort | xargs sha1sum | sha1sum
+
+.PHONY: cov-prepare
+cov-prepare:
+	@mkdir -p $(COV_BUILD)
+	@digest=$$($(COV_SOURCES_DIGEST)); \
+	  if [ "$$(cat $(COV_BUILD)/sources 2>/dev/null)" != "$$digest" ]; then \
+	    rm -rf $(COV_BUILD); mkdir -p $(COV_BUILD); echo "$$digest" > $(COV_BUILD)/sources; \
+	  fi
+
+# One test on the coverage build, for the test runner: the test's output, then its exit status
+cov-test-%:
+	@$(MAKE) --no-print-directory cov-run-$*
+	@cat $(COV_LOGS)/$*.txt
+	@exit $$(cut -d ' ' -f 1 $(COV_STATUS)/$*)
+
+COV_DONE = $(foreach name,$(COV_LIST),$(if $(wildcard $(COV_STATUS)/$(name)),$(name)))
+COV_TODO = $(filter-out $(COV_DONE),$(COV_LIST))
+
 .PHONY: coverage coverage-run coverage-report
 coverage:
-	rm -rf $(COV_BUILD)
-	@mkdir -p $(COV_BUILD)
+	@$(MAKE) --no-print-directory cov-prepare
 	@date +%s > $(COV_BUILD)/start
 	$(MAKE) --no-print-directory coverage-run
-	@echo "coverage: $(words $(COV_LIST)) tests on $(COV_JOBS) jobs in $$(( $$(date +%s) - $$(cat $(COV_BUILD)/start) )) s"
+	@echo "coverage: $$(cat $(COV_BUILD)/todo-count) tests on $(COV_JOBS) jobs in $$(( $$(date +%s) - $$(cat $(COV_BUILD)/start) )) s"
 	$(MAKE) --no-print-directory coverage-report
 
 coverage-run:
 	@mkdir -p $(COV_BUILD)
 	@printf '%s\n' $(COV_LIST) > $(COV_BUILD)/tests.txt
-	$(MAKE) --no-print-directory -j $(COV_JOBS) $(addprefix cov-run-,$(COV_LIST))
+	@echo $(words $(COV_TODO)) > $(COV_BUILD)/todo-count
+	@echo "coverage: $(words $(COV_LIST)) tests, $(words $(COV_DONE)) with results on these sources, $(words $(COV_TODO)) to run"
+	$(if $(COV_TODO),$(MAKE) --no-print-directory -j $(COV_JOBS) $(addprefix cov-run-,$(COV_TODO)))
 
 coverage-report:
 	@mkdir -p $(COV_DATA)
@@ -149,6 +185,7 @@ coverage-report:
 # children's user and system time, from the shell's times), so the whole list
 # runs and the report can give the run's cost.
 cov-run-%:
+	@rm -rf $(COV_DATA)/$* $(COV_STATUS)/$*
 	@mkdir -p $(COV_LOGS) $(COV_STATUS) $(COV_DATA)/$* $(addprefix $(COV_BUILD)/,bank hostmem ingress lib top sv)
 	@start=$$(date +%s); ( $(call cov_command,$*) ) > $(COV_LOGS)/$*.txt 2>&1; status=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); times > $(COV_STATUS)/$*.times; \
