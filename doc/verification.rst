@@ -35,15 +35,16 @@ small build about 350, so the CI tier keeps fewer large-build cycles rather than
 - every unit test in both builds;
 - every directed top-level test in the small build;
 - in the large build, the tests that run in the large build only, the tests
-  of targets that the large build names or that are stated for both builds,
-  and reset under traffic;
-- in the small build, a seed of every random mix;
-- in the large build, a seed of the light, stalled, harsh and hot-bank mixes,
-  of the stalled mix with snoops and host memory traffic, and of the stalled
-  flip mix.
+  of targets that name the large build (four ports, eight banks or the large
+  build itself), and reset under traffic;
+- in each build, a seed of each of the six random mixes: light, stalled,
+  harsh, hot bank, the stalled mix with snoops and host memory traffic
+  (standing for the three such mixes), and the stalled flip mix (standing for
+  both flip mixes).
 
 Back-pressure, poisoned lines and reset under traffic therefore run in both
-builds in CI.
+builds in CI. The idle read hit and idle snoop targets name no build, so CI
+measures them in the small build, and ``make regress`` in both.
 
 ``make test`` runs the unit tests of its list on the coverage builds
 (Coverage), so that one run gives both the verdict of each test and its

@@ -9,11 +9,10 @@
 # the reason it needs the large build. Tests of TOP_TESTS_LARGE run in the
 # large build only and all stay in CI.
 TOP_CI_LARGE :=
-# Targets measured in both builds
-TOP_CI_LARGE += idle_read_hit_latency:1
-TOP_CI_LARGE += snoop_latency_idle:1
+# Targets of the large build, with four ports of 512-bit beats on eight banks.
+# The idle read hit and idle snoop targets name no build, so they run in the
+# small build in CI and in both in make regress.
 TOP_CI_LARGE += devmem_read_bandwidth:1
-# Targets of the large build, with four ports of 512-bit beats on eight banks
 TOP_CI_LARGE += flip_time:1
 TOP_CI_LARGE += admission_device_misses_other_port:1
 TOP_CI_LARGE += admission_device_misses_same_port:1
@@ -33,9 +32,12 @@ TOP_CI_LARGE += reset_mid_traffic:5
 # Entries of TOP_TESTS whose small-build copy runs in make regress only. Each is
 # a further seed of a random mix that keeps another seed in CI. The light and
 # stalled mixes keep seed 20, whose WRAP burst visits one line twice in the small
-# build, and the other mixes keep their seed with the eviction drain.
+# build, and the harsh mix keeps its seed with the eviction drain. As in the large
+# build, the stalled mix with snoops and host memory traffic stands for the three
+# such mixes, and the stalled flip mix, with the eviction drain, for the flip mixes.
 TOP_REGRESS_SMALL := random_light:11 random_light:12 random_stall:21 random_stall:22 random_harsh:3 \
   random_light_mixed:32 random_stall_mixed:42 random_harsh_mixed:7
+TOP_REGRESS_SMALL += random_light_mixed:31 random_harsh_mixed:5 random_harsh_flips:33
 
 # TIERS
 top_entry_name = $(call top_test_name,$(word 1,$(subst :, ,$(1))),$(word 2,$(subst :, ,$(1))),$(2))
