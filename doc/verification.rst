@@ -2526,14 +2526,16 @@ Rows         Decided by                                  Builds      Outcome, ti
 The run
 ~~~~~~~
 
-``make mutants`` runs the rows with a proof first, so that each proof can
-start early, then the rows whose first test is a bank or top-level test,
-then the rest, with ``JOBS`` jobs. A proof script runs once per call, as
-soon as a row it decides survives, ahead of the rows still queued. A test
-has a wall-clock limit of 600 s and a proof of 1,800 s, and a proof counts
-only when its script exits 0, so a proof that fails, runs out of time or
-cannot start fails its rows. A survivor without a proof counts only when
-its note says it is waived, and a waiver past the limit of two fails.
+``make mutants`` runs the proof scripts first, each once, then the rows
+whose first test is a bank or top-level test, then the rest, with ``JOBS``
+jobs. A row with a proof is decided by its proof alone when the proof
+passes: a mutant proved equivalent behaves as the design does, so no test
+can kill it, and its tests are not run. When the proof fails, runs out of
+time or cannot start, the row's tests run, and the row passes only if one of
+them kills it. A test has a wall-clock limit of 600 s and a proof of
+1,800 s, and a proof counts only when its script exits 0. A survivor without
+a proof counts only when its note says it is waived, and a waiver past the
+limit of two fails.
 
 Each row names its cheapest killing test first (``mutate.py first``, which
 reorders a row's tests and leaves its fault alone). ``bank-tag-ecc-small``

@@ -514,15 +514,11 @@ def run_row(row, timeout):
     return row, "survived"
 
 
-def run_order(rows, proofs):
-    """Rows with a proof first, so the proof starts early, then the rows of the slow benches."""
+def run_order(rows):
+    """Rows of the slow benches first, so the run does not end on one of them."""
     def cost(row):
         first = row["test"].split()[0] if row["test"].split() else ""
-        if row["id"] in proofs:
-            return 0
-        if first.startswith(("top_", "bank-")):
-            return 1
-        return 2
+        return 0 if first.startswith(("top_", "bank-")) else 1
     return sorted(rows, key=cost)
 
 
@@ -540,10 +536,16 @@ def run(args):
               f"rows {' '.join(waived[WAIVER_LIMIT:])} fail")
     counts = {"killed": 0, "proved": 0, "waived": 0, "failed": 0}
     started = time.time()
-    queue = run_order(rows, proofs)
-    proof_queue = []  # scripts to run, ahead of any row still queued
-    proof_runs = {}   # script to its outcome, once it has run
-    waiting = {}      # script to the rows and test outcomes that wait on it
+    # A row with an equivalence proof runs its proof first. A proved mutant
+    # behaves as the design does, so no test can kill it and its tests are not
+    # run. A row whose proof fails runs its tests, and only a kill saves it.
+    waiting = {}      # script to the rows that wait on it
+    for row in rows:
+        if row["id"] in proofs:
+            waiting.setdefault(proofs[row["id"]], []).append(row)
+    proof_queue = list(waiting)
+    queue = run_order([row for row in rows if row["id"] not in proofs])
+    proof_failed = {}  # row id to the outcome of its failed proof
     running = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         while queue or proof_queue or running:
@@ -558,25 +560,21 @@ def run(args):
             for future in done:
                 kind, item = running.pop(future)
                 if kind == "proof":
-                    proof_runs[item] = future.result()
-                    for row, test_outcome in waiting.pop(item):
-                        verdict = "proved" if proof_runs[item].startswith("proved") else "failed"
-                        report(row, f"{test_outcome}, {proof_runs[item]}", verdict, counts)
+                    outcome = future.result()
+                    for row in waiting.pop(item):
+                        if outcome.startswith("proved"):
+                            report(row, f"{outcome}, tests not run", "proved", counts)
+                        else:
+                            proof_failed[row["id"]] = outcome
+                            queue.insert(0, row)
                     continue
                 row, outcome = future.result()
                 if outcome.startswith("killed"):
+                    if row["id"] in proof_failed:
+                        outcome = f"{proof_failed[row['id']]}, {outcome}"
                     report(row, outcome, "killed", counts)
-                elif outcome.startswith("survived [") and row["id"] in proofs:
-                    # A survivor counts as equivalent only when its proof script passes in this run.
-                    script = proofs[row["id"]]
-                    if script in proof_runs:
-                        verdict = "proved" if proof_runs[script].startswith("proved") else "failed"
-                        report(row, f"{outcome}, {proof_runs[script]}", verdict, counts)
-                    else:
-                        if script not in waiting:
-                            waiting[script] = []
-                            proof_queue.append(script)
-                        waiting[script].append((row, outcome))
+                elif row["id"] in proof_failed:
+                    report(row, f"{outcome}, {proof_failed[row['id']]}", "failed", counts)
                 elif outcome.startswith("survived [") and row["id"] in waivers_kept:
                     report(row, outcome, "waived", counts)
                 else:
