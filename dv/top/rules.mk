@@ -141,6 +141,10 @@ TOP_EVICTION_DRAIN_NAMES := $(foreach entry,$(TOP_EVICTION_DRAIN),\
 TESTS_FIRST += $(TOP_EVICTION_DRAIN_NAMES) $(foreach entry,$(TOP_TESTS_LARGE),\
   $(call top_test_name,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),large)) \
   $(filter top_random_%_large,$(TESTS)) $(filter top_%_large,$(TESTS)) $(filter top_random_%_small,$(TESTS))
+# Directed tests of the small build that run several minutes, so that a run without recorded times does not end on
+# one of them alone. The error-log saturation test writes about 65,000 poisoned events.
+TESTS_FIRST += top_errlog_saturation_small top_write_snoop_m_line_small top_flip_device_traffic_seed2_small \
+  top_flip_device_traffic_small
 
 # Every top-level test of both builds, for a run of the top level alone
 .PHONY: print-top-tests
