@@ -68,6 +68,20 @@ def read_exclusions(path):
     return rules
 
 
+def read_point_exclusions(path):
+    """Cover point name to the reason it is never hit."""
+    exclusions = {}
+    for number, text in enumerate(open(path), start=1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        name, _, reason = text.partition(" ")
+        if not reason.strip():
+            raise ValueError(f"{path}:{number}: not NAME REASON")
+        exclusions[name] = reason.strip()
+    return exclusions
+
+
 def read_goals(path):
     goals = set(read_list(path))
     unknown = goals - set(GOALS)
@@ -89,6 +103,8 @@ def main():
     parser.add_argument("--known", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True)
+    parser.add_argument("--point-exclusions", required=True,
+                        help="cover points shown unreachable, each with its reason")
     parser.add_argument("--goals", required=True, help="goals met so far, which a run must keep")
     parser.add_argument("--partial", action="store_true", help="a chosen list of tests, whose figures judge no goal")
     args = parser.parse_args()
@@ -209,8 +225,15 @@ def main():
             problems.append(f"exclusion {rule['file']}:{rule['first']} matches no point")
 
     # COVER POINTS
+    # An excluded point is one shown unreachable. It is left out of the goal,
+    # and a count above zero fails the run, because it contradicts the reason.
     print()
     missed = []
+    point_exclusions = read_point_exclusions(args.point_exclusions)
+    point_names = [entry.split()[0] for entry in read_list(args.points)]
+    for name in point_exclusions:
+        if name not in point_names:
+            problems.append(f"point exclusion {name} names no cover point")
     for entry in read_list(args.points):
         name, module, label = entry.split()
         matches = [count for (point_module, point_label), count in user.items()
@@ -220,6 +243,11 @@ def main():
             if not args.partial:
                 problems.append(f"{name} not in the data")
             missed.append(name)
+            continue
+        if name in point_exclusions:
+            print(f"{name:32} {sum(matches):10}  excluded: {point_exclusions[name]}")
+            if sum(matches) > 0:
+                problems.append(f"{name} is excluded as unreachable and was hit")
             continue
         print(f"{name:32} {sum(matches):10}")
         if sum(matches) == 0:

@@ -178,7 +178,8 @@ coverage-report:
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$(cat $(COV_BUILD)/data-files.txt)
 	python3 dv/coverage/cov_report.py --merged $(COV_BUILD)/merged.dat --tests $(COV_BUILD)/tests.txt \
 	  --status $(COV_STATUS) --data $(COV_DATA) --known $(KNOWN_FAILURES) \
-	  --exclusions dv/coverage/exclusions.txt --points dv/coverage/cover_points.txt --goals $(COV_GOALS) \
+	  --exclusions dv/coverage/exclusions.txt --points dv/coverage/cover_points.txt \
+	  --point-exclusions dv/coverage/point_exclusions.txt --goals $(COV_GOALS) \
 	  $(if $(COV_TESTS),--partial)
 
 # A test always leaves its exit status, wall seconds and CPU seconds (its
