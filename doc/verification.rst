@@ -97,6 +97,67 @@ Target                 What it runs
 ``make mutants``       The mutant table, each row against its own test
 =====================  =================================================
 
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+CI runs ``.ci/run`` on a clean clone with an empty HOME. It installs the
+Debian packages that the scripts use, stops if a tool of the flow is missing,
+and then runs ``make lint test elab formal mutants coverage`` with one job a
+core. Every target runs even after one fails. The script prints the wall and
+CPU seconds of each target and of the whole run. A CI machine may have two
+cores and stops a run after 120 minutes, so the run must end within 100
+minutes on two cores, and we aim at 30 minutes on eight.
+
+The simulator spends nearly all of a top-level test's time evaluating the
+design (Simulation speed), so CI's time is cut by running fewer cycles, never
+by taking checks out of a test. Three things do that:
+
+- The tiers above keep large-build cycles in CI only where a rule needs them.
+- Each unit test of CI runs once, on its coverage build, and gives both its
+  verdict and its counts.
+- A mutant row with an equivalence proof is decided by the proof, and its
+  tests run only when the proof fails (Mutants).
+
+The last ``.ci/run`` on eight cores was made on the tree before these
+changes. The CPU seconds of its targets, and our estimate for this tree from
+the CPU seconds of each of its tests, are below. The mutants' figure is from
+the run on two cores described under Mutants.
+
+========  =============  ==============  =========================
+Target    Wall, 8 cores  CPU             CPU, this tree (estimate)
+========  =============  ==============  =========================
+lint      138 s          about 180 s     about 180 s
+test      1,455 s        9,033 s         about 9,430 s
+elab      6 s            about 10 s      about 10 s
+formal    65 s           about 180 s     about 180 s
+mutants   376 s          about 2,340 s   about 1,900 s
+coverage  546 s          3,635 s         about 700 s
+all       2,586 s        about 15,380 s  about 12,400 s
+========  =============  ==============  =========================
+
+The changes account for the difference as follows:
+
+- The 208 unit tests that ``make test`` now runs on the coverage builds took
+  1,956 s in the simulator, and 2,935 s in the coverage run, which moves to
+  ``make test``. ``make coverage`` keeps the snoop engine's two tests
+  (122 s) and the 17 small top-level tests with their build (578 s).
+- The small build's seeds 31 of the light mix with snoops, 5 of the harsh
+  mix with snoops and 33 of the harsh flip mix, now in ``make regress``
+  only, took 508 s. The large build's idle read hit and idle snoop tests took
+  70 s.
+- The tests of the seven rows with a proof took about 450 s.
+
+At two jobs the estimate comes to about 104 minutes, which is still over the
+100-minute bound. In it the small top level in the simulator takes about
+4,200 s, the large top level about 2,270 s, the unit tests on their coverage
+builds about 2,900 s (about two thirds of it compiling their 32 coverage builds)
+and the mutants about 1,900 s. The small top level stays in the simulator
+because its coverage build leaves out the snoop engine's protocol assertions
+(Coverage). Once those assertions run under Verilator as they do in the
+simulator, the small top level can run on its coverage build as well, at
+about twice the rate, which would take about 2,500 s more off the run and
+give coverage over every small top-level test of CI.
+
 Unit testbenches
 ----------------
 
@@ -2947,6 +3008,12 @@ the goals that a full run has met (``lines``, ``branches``, ``points``):
   is then added to the file by hand, in a commit of its own, and is never
   taken off.
 
+A cover point that a proof shows unreachable is listed in
+``dv/coverage/point_exclusions.txt`` with that reason. It is printed with its
+count and left out of the cover-point goal, and the run fails if it is ever
+hit, because a hit would contradict the reason. ``cp_snoop_dropped_lock`` is
+the one listed, on the strength of ``lockdrop-prove`` (Formal proofs).
+
 The run also fails when a test fails that ``dv/known_failures.txt`` does not
 list, a test was not run or left no data, the merged file is missing or a
 line of it cannot be read, a cover point is missing from the data, or an
@@ -3152,8 +3219,8 @@ needs at least 34 minutes, against its share of about 20 minutes of CI's
 SystemVerilog benches about 50 s each, the top level about 480 s, the
 ingress and bank benches 100 s to 210 s each and the host memory engine
 about 60 s, in each build.
-Serving ``make test`` from the coverage builds of the C++ benches (see
-below) would take their builds and runs out of the coverage run.
+``make test`` now runs the unit tests on these builds, so this cost is paid
+once, in ``make test``, and no longer twice (Continuous integration).
 
 Build options
 ~~~~~~~~~~~~~
