@@ -102,8 +102,10 @@ Continuous integration
 
 CI runs ``.ci/run`` on a clean clone with an empty HOME. It installs the
 Debian packages that the scripts use, stops if a tool of the flow is missing,
-and then runs ``make lint test elab formal mutants coverage`` with one job a
-core. Every target runs even after one fails. The script prints the wall and
+and then runs ``make lint elab formal``, ``make test``, ``make mutants`` and
+``make coverage`` in that order, with one job a core. Lint, elaboration and
+the proofs share one call of make, because the lint of the large build holds
+one core for over two minutes. Every target runs even after one fails. The script prints the wall and
 CPU seconds of each target and of the whole run. A CI machine may have two
 cores and stops a run after 120 minutes, so the run must end within 100
 minutes on two cores, and we aim at 30 minutes on eight.
