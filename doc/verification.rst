@@ -2930,13 +2930,13 @@ What runs
      - every unit test of CI's tier, in both builds (210 tests), all but the
        snoop engine's two run by ``make test``
    * - Small top level
-     - the 17 tests of ``COV_TOP_SMALL`` in ``dv/coverage/rules.mk``
+     - the 18 tests of ``COV_TOP_SMALL`` in ``dv/coverage/rules.mk``
    * - Large top level
      - none
 
 The small top-level tests were picked for the cover points that need the
 whole block (host link credits, snoops of victims, flips, line RAM upsets,
-containment), and for the plain read path, a range flush, a data patrol,
+containment, a GO and a snoop of one line in the same cycle), and for the plain read path, a range flush, a data patrol,
 the resets of the units and the error log. The rest of the small top level
 is left out because it does not fit CI's time (see Run time), and the large
 top level because its coverage build is the longest of all (at ``-O1`` it did
@@ -3171,12 +3171,35 @@ hit.
    * - ``cp_maintenance_dirty``
      - 763
 
-``cp_snoop_dropped_lock`` is expected to stay at zero, because its case is
-the known failure ``bank-snoop-parked-lock-drop`` and is held unreachable
-(see Planned tests). ``cp_wait_buffer_full``, ``cp_pull_before_data``,
+``cp_snoop_dropped_lock`` stays at zero, because ``lockdrop-prove`` shows
+its case unreachable, and it is listed as excluded (Goals and failures).
+``cp_wait_buffer_full``, ``cp_pull_before_data``,
 ``cp_containment_waiting_beat`` and ``cp_snoop_go_same_cycle`` were not hit
-by any test of the run, and whether the rest of the small top level or the
-large top level hits them is not known.
+by any test of the run. We then ran 15 more small top-level tests on the
+coverage build, chosen for these points (the containment, tag-error and
+fatal-error tests, the snoop-after-GO tests, ``snoop_overtakes_go_flagged``,
+the stalled mix with snoops, the harsh mix, the dirty-victim and eviction
+tests, and the tests that pile misses on one bank).
+``snoop_overtakes_go_flagged`` hit ``cp_snoop_go_same_cycle`` once and joined
+``COV_TOP_SMALL``. The other three points stayed at zero:
+
+- A port request may take a wait-buffer entry only while the kept entries
+  stay free, and a self-snoop only while the maintenance entries stay free
+  (``port_room_o``, ``ss_room_o``). The last entry is therefore reached only
+  by a maintenance pass parked while ports and self-snoops hold their
+  shares, which needs a bank test that holds the trackers and then sends
+  port misses, self-snoops and maintenance passes to one set.
+- A WritePull before the victim's data needs the host to answer an eviction
+  within a few cycles while the bank's data is still on its way, which
+  neither the victim bench nor the host model does.
+- Containment rising while an R beat waits for RREADY needs an R stall at
+  the port in the cycle the tag error is found, which no containment test
+  arranges.
+
+``random_hot_bank`` seed 51 of the small build, which passes in the
+simulator, stopped on the coverage build in its first cycle at
+``reset_quiet_a`` (``rtl/top/hdc_top.sv``). It is not in the coverage list,
+and the cause is not analysed.
 
 Run time
 ~~~~~~~~
