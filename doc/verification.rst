@@ -142,7 +142,8 @@ The changes account for the difference as follows:
 - The 208 unit tests that ``make test`` now runs on the coverage builds took
   1,956 s in the simulator, and 2,935 s in the coverage run, which moves to
   ``make test``. ``make coverage`` keeps the snoop engine's two tests
-  (122 s) and the 17 small top-level tests with their build (578 s).
+  (122 s) and the small top-level tests with their build (578 s for the 17
+  of that run).
 - The small build's seeds 31 of the light mix with snoops, 5 of the harsh
   mix with snoops and 33 of the harsh flip mix, now in ``make regress``
   only, took 508 s. The large build's idle read hit and idle snoop tests took
