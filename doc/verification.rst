@@ -35,15 +35,24 @@ small build about 350, so the CI tier keeps fewer large-build cycles rather than
 - every unit test in both builds;
 - every directed top-level test in the small build;
 - in the large build, the tests that run in the large build only, the tests
-  of targets that the large build names or that are stated for both builds,
-  and reset under traffic;
-- in the small build, a seed of every random mix;
-- in the large build, a seed of the light, stalled, harsh and hot-bank mixes,
-  of the stalled mix with snoops and host memory traffic, and of the stalled
-  flip mix.
+  of targets that name the large build (four ports, eight banks or the large
+  build itself), and reset under traffic;
+- in each build, a seed of each of the six random mixes: light, stalled,
+  harsh, hot bank, the stalled mix with snoops and host memory traffic
+  (standing for the three such mixes), and the stalled flip mix (standing for
+  both flip mixes).
 
 Back-pressure, poisoned lines and reset under traffic therefore run in both
-builds in CI.
+builds in CI. The idle read hit and idle snoop targets name no build, so CI
+measures them in the small build, and ``make regress`` in both.
+
+``make test`` runs the unit tests of its list on the coverage builds
+(Coverage), so that one run gives both the verdict of each test and its
+counts, and ``make coverage`` then takes those counts instead of running the
+tests again. The snoop engine's two tests are the exception and run in the
+simulator, because the engine's coverage build leaves out its protocol
+assertions. ``make regress`` and ``make test-NAME`` run every test in the
+simulator, so the simulator still runs every unit test outside CI.
 
 ``dv/tiers.mk`` holds the large-build tests kept in CI, each with its reason,
 and the small-build seeds left to ``make regress``. A new unit test, a new
@@ -87,6 +96,70 @@ Target                 What it runs
 ``make model``         The protocol models, outside CI
 ``make mutants``       The mutant table, each row against its own test
 =====================  =================================================
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+CI runs ``.ci/run`` on a clean clone with an empty HOME. It installs the
+Debian packages that the scripts use, stops if a tool of the flow is missing,
+and then runs ``make lint elab formal``, ``make test``, ``make mutants`` and
+``make coverage`` in that order, with one job a core. Lint, elaboration and
+the proofs share one call of make, because the lint of the large build holds
+one core for over two minutes. Every target runs even after one fails. The script prints the wall and
+CPU seconds of each target and of the whole run. A CI machine may have two
+cores and stops a run after 120 minutes, so the run must end within 100
+minutes on two cores, and we aim at 30 minutes on eight.
+
+The simulator spends nearly all of a top-level test's time evaluating the
+design (Simulation speed), so CI's time is cut by running fewer cycles, never
+by taking checks out of a test. Three things do that:
+
+- The tiers above keep large-build cycles in CI only where a rule needs them.
+- Each unit test of CI runs once, on its coverage build, and gives both its
+  verdict and its counts.
+- A mutant row with an equivalence proof is decided by the proof, and its
+  tests run only when the proof fails (Mutants).
+
+The last ``.ci/run`` on eight cores was made on the tree before these
+changes. The CPU seconds of its targets, and our estimate for this tree from
+the CPU seconds of each of its tests, are below. The mutants' figure is from
+the run on two cores described under Mutants.
+
+========  =============  ==============  =========================
+Target    Wall, 8 cores  CPU             CPU, this tree (estimate)
+========  =============  ==============  =========================
+lint      138 s          about 180 s     about 180 s
+test      1,455 s        9,033 s         about 9,430 s
+elab      6 s            about 10 s      about 10 s
+formal    65 s           about 180 s     about 180 s
+mutants   376 s          about 2,340 s   about 1,900 s
+coverage  546 s          3,635 s         about 700 s
+all       2,586 s        about 15,380 s  about 12,400 s
+========  =============  ==============  =========================
+
+The changes account for the difference as follows:
+
+- The 208 unit tests that ``make test`` now runs on the coverage builds took
+  1,956 s in the simulator, and 2,935 s in the coverage run, which moves to
+  ``make test``. ``make coverage`` keeps the snoop engine's two tests
+  (122 s) and the small top-level tests with their build (578 s for the 17
+  of that run).
+- The small build's seeds 31 of the light mix with snoops, 5 of the harsh
+  mix with snoops and 33 of the harsh flip mix, now in ``make regress``
+  only, took 508 s. The large build's idle read hit and idle snoop tests took
+  70 s.
+- The tests of the seven rows with a proof took about 450 s.
+
+At two jobs the estimate comes to about 104 minutes, which is still over the
+100-minute bound. In it the small top level in the simulator takes about
+4,200 s, the large top level about 2,270 s, the unit tests on their coverage
+builds about 2,900 s (about two thirds of it compiling their 32 coverage builds)
+and the mutants about 1,900 s. The small top level stays in the simulator
+because its coverage build leaves out the snoop engine's protocol assertions
+(Coverage). Once those assertions run under Verilator as they do in the
+simulator, the small top level can run on its coverage build as well, at
+about twice the rate, which would take about 2,500 s more off the run and
+give coverage over every small top-level test of CI.
 
 Unit testbenches
 ----------------
@@ -2651,14 +2724,16 @@ Rows         Decided by                                  Builds      Outcome, ti
 The run
 ~~~~~~~
 
-``make mutants`` runs the rows with a proof first, so that each proof can
-start early, then the rows whose first test is a bank or top-level test,
-then the rest, with ``JOBS`` jobs. A proof script runs once per call, as
-soon as a row it decides survives, ahead of the rows still queued. A test
-has a wall-clock limit of 600 s and a proof of 1,800 s, and a proof counts
-only when its script exits 0, so a proof that fails, runs out of time or
-cannot start fails its rows. A survivor without a proof counts only when
-its note says it is waived, and a waiver past the limit of two fails.
+``make mutants`` runs the proof scripts first, each once, then the rows
+whose first test is a bank or top-level test, then the rest, with ``JOBS``
+jobs. A row with a proof is decided by its proof alone when the proof
+passes: a mutant proved equivalent behaves as the design does, so no test
+can kill it, and its tests are not run. When the proof fails, runs out of
+time or cannot start, the row's tests run, and the row passes only if one of
+them kills it. A test has a wall-clock limit of 600 s and a proof of
+1,800 s, and a proof counts only when its script exits 0. A survivor without
+a proof counts only when its note says it is waived, and a waiver past the
+limit of two fails.
 
 Each row names its cheapest killing test first (``mutate.py first``, which
 reorders a row's tests and leaves its fault alone). ``bank-tag-ecc-small``
@@ -2960,13 +3035,22 @@ shorter run ended first, and the longer one then ran on a lighter machine.
 Coverage
 --------
 
-``make coverage`` runs the unit tests of both builds and a set of small
-top-level tests again on Verilator builds with line and user coverage
+Coverage is counted over the unit tests of both builds and a set of small
+top-level tests, run on Verilator builds with line and user coverage
 (``--coverage-line --coverage-user``), because the simulator counts no line
-or branch coverage. The counts of every run are merged with
+or branch coverage. ``make test`` runs its unit tests on these builds (Running
+the tests), and ``make coverage`` runs the tests of its list that have no
+result yet from the same sources, which in CI are the snoop engine's two
+tests and the small top-level tests. The counts of every run are merged with
 ``verilator_coverage --write`` and read by ``dv/coverage/cov_report.py``,
 which prints the figures of each ``rtl/`` folder, the cover points and the
 state of each goal. CI runs it after the mutants.
+
+The results of each test are kept in ``build/coverage`` with a digest of the
+files under ``rtl``, ``dv``, ``sw`` and ``tools`` and of the Makefile. A
+change to any of them clears the folder at the next ``make test`` or
+``make coverage``, so counts of older sources are never merged. Removing
+``build/coverage`` starts a run afresh.
 
 What runs
 ~~~~~~~~~
@@ -2978,15 +3062,16 @@ What runs
    * - Part
      - Tests
    * - Unit tests
-     - every unit test of CI's tier, in both builds (200 tests)
+     - every unit test of CI's tier, in both builds (210 tests), all but the
+       snoop engine's two run by ``make test``
    * - Small top level
-     - the 17 tests of ``COV_TOP_SMALL`` in ``dv/coverage/rules.mk``
+     - the 18 tests of ``COV_TOP_SMALL`` in ``dv/coverage/rules.mk``
    * - Large top level
      - none
 
 The small top-level tests were picked for the cover points that need the
 whole block (host link credits, snoops of victims, flips, line RAM upsets,
-containment), and for the plain read path, a range flush, a data patrol,
+containment, a GO and a snoop of one line in the same cycle), and for the plain read path, a range flush, a data patrol,
 the resets of the units and the error log. The rest of the small top level
 is left out because it does not fit CI's time (see Run time), and the large
 top level because its coverage build is the longest of all (at ``-O1`` it did
@@ -3059,6 +3144,12 @@ the goals that a full run has met (``lines``, ``branches``, ``points``):
 - When a run meets a goal that is not listed, the report says so. The goal
   is then added to the file by hand, in a commit of its own, and is never
   taken off.
+
+A cover point that a proof shows unreachable is listed in
+``dv/coverage/point_exclusions.txt`` with that reason. It is printed with its
+count and left out of the cover-point goal, and the run fails if it is ever
+hit, because a hit would contradict the reason. ``cp_snoop_dropped_lock`` is
+the one listed, on the strength of ``lockdrop-prove`` (Formal proofs).
 
 The run also fails when a test fails that ``dv/known_failures.txt`` does not
 list, a test was not run or left no data, the merged file is missing or a
@@ -3215,12 +3306,35 @@ hit.
    * - ``cp_maintenance_dirty``
      - 763
 
-``cp_snoop_dropped_lock`` is expected to stay at zero, because its case is
-the known failure ``bank-snoop-parked-lock-drop`` and is held unreachable
-(see Planned tests). ``cp_wait_buffer_full``, ``cp_pull_before_data``,
+``cp_snoop_dropped_lock`` stays at zero, because ``lockdrop-prove`` shows
+its case unreachable, and it is listed as excluded (Goals and failures).
+``cp_wait_buffer_full``, ``cp_pull_before_data``,
 ``cp_containment_waiting_beat`` and ``cp_snoop_go_same_cycle`` were not hit
-by any test of the run, and whether the rest of the small top level or the
-large top level hits them is not known.
+by any test of the run. We then ran 15 more small top-level tests on the
+coverage build, chosen for these points (the containment, tag-error and
+fatal-error tests, the snoop-after-GO tests, ``snoop_overtakes_go_flagged``,
+the stalled mix with snoops, the harsh mix, the dirty-victim and eviction
+tests, and the tests that pile misses on one bank).
+``snoop_overtakes_go_flagged`` hit ``cp_snoop_go_same_cycle`` once and joined
+``COV_TOP_SMALL``. The other three points stayed at zero:
+
+- A port request may take a wait-buffer entry only while the kept entries
+  stay free, and a self-snoop only while the maintenance entries stay free
+  (``port_room_o``, ``ss_room_o``). The last entry is therefore reached only
+  by a maintenance pass parked while ports and self-snoops hold their
+  shares, which needs a bank test that holds the trackers and then sends
+  port misses, self-snoops and maintenance passes to one set.
+- A WritePull before the victim's data needs the host to answer an eviction
+  within a few cycles while the bank's data is still on its way, which
+  neither the victim bench nor the host model does.
+- Containment rising while an R beat waits for RREADY needs an R stall at
+  the port in the cycle the tag error is found, which no containment test
+  arranges.
+
+``random_hot_bank`` seed 51 of the small build, which passes in the
+simulator, stopped on the coverage build in its first cycle at
+``reset_quiet_a`` (``rtl/top/hdc_top.sv``). It is not in the coverage list,
+and the cause is not analysed.
 
 Run time
 ~~~~~~~~
@@ -3265,8 +3379,8 @@ needs at least 34 minutes, against its share of about 20 minutes of CI's
 SystemVerilog benches about 50 s each, the top level about 480 s, the
 ingress and bank benches 100 s to 210 s each and the host memory engine
 about 60 s, in each build.
-Serving ``make test`` from the coverage builds of the C++ benches (see
-below) would take their builds and runs out of the coverage run.
+``make test`` now runs the unit tests on these builds, so this cost is paid
+once, in ``make test``, and no longer twice (Continuous integration).
 
 Build options
 ~~~~~~~~~~~~~
@@ -3353,14 +3467,13 @@ simulated cycles per second of CPU time.
      - 268
 
 The coverage build takes two to three times as long to build and then runs
-1.4 to 2.5 times as fast, so serving ``make test`` from it would cover the
-whole small top level and pay for the longer builds in run time. We kept the
-simulator for ``make test`` and run a stated subset instead, for two
-reasons. ``make test`` is the simulator's run of the suite, with the
-SystemVerilog benches started in two states from a random seed. And the two
-tools do not yet agree: under Verilator the snoop engine's assertions stop
-tests that pass in the simulator, and ``w_stable_a`` stops
-``link_dmi_ecc`` (Results).
+1.4 to 2.5 times as fast. Since every unit test runs on it for coverage
+anyway, ``make test`` now takes the unit tests' verdicts from those runs and
+no longer runs them in the simulator, which takes about 1,970 s of CPU time
+out of CI. ``link_dmi_ecc`` passed on the coverage build in the last CI run.
+The small top level stays in the simulator in ``make test``, because its
+coverage build leaves out the snoop engine's protocol assertions, which
+would take checks out of CI, and so does the snoop engine's own bench.
 
 Verilator and the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
