@@ -117,7 +117,7 @@ COV_TOP_SMALL := read_miss_hit h2d_pool_full_before_go one_d2h_credit snoop_dirt
   snoop_clean_evict_notice snoop_flip_tracker_go flip_to_host_prior_victim flip_bias_entry_pinned \
   flip_host_write_in_flight flip_drain_split_burst flip_to_device_host_reads line_ram_poison_upsets \
   flip_during_containment maint_flush_range scrub_data_patrol reset_units_alone errlog_two_sources \
-  snoop_overtakes_go_flagged
+  snoop_overtakes_go_flagged snoop_with_go_same_cycle containment_under_held_read_beat wait_buffer_full_behind_fills
 COV_CI_LIST = $(filter-out top_%,$(COV_TIER)) $(filter $(addprefix top_,$(addsuffix _small,$(COV_TOP_SMALL))),$(COV_TIER))
 COV_SELECTED = $(if $(COV_TESTS),$(COV_TESTS),$(if $(filter regress,$(COV_SET)),$(TESTS),$(COV_CI_LIST)))
 
