@@ -1021,14 +1021,19 @@ state. The device memory limit and the maintenance limit are registered
 sums of their base and size registers, which software writes at least one
 transfer ahead of their use.
 
-A range command sets each bank's cursor from the registered base in the
-two cycles after the start, and no command pass is chosen in those cycles.
-The compare of a cursor with the limit is registered, so the step of the
-cursor does not wait for it, and the step itself is an increment with a
-parallel-prefix carry. The registered result lags the cursor by a
-cycle, which is harmless because a step loads the bank's pass register and
-the bank picks no pass in the next cycle. A range command therefore issues
-its first pass one cycle later than a whole-cache command. The range
+A range command is set up in the three cycles after the start, and no
+command pass is chosen in those cycles. The first cycle registers the base
+row plus one, so that increment has a cycle of its own, the next two set
+each bank's cursor to the base row or the row above it, and the compare of
+the cursor with the limit sees the first row in the last cycle. The compare
+is registered, so the step of the cursor does not wait for it, and the step
+itself is an increment with a parallel-prefix carry. The registered result
+lags the cursor by a cycle, which is harmless because a step loads the
+bank's pass register and the bank picks no pass in the next cycle. A range
+command therefore chooses its first pass three cycles later than a
+whole-cache command. The maintenance unit test runs ranges that each start
+below the cursors the last one left, so a pass chosen during the setup
+would repeat a line. The range
 compares of the cursors and of the victim view are made in two halves of
 the line address.
 

@@ -501,6 +501,14 @@ module tb_maint;
       end
     end
 
+    // Ranges that each start one row of every bank below the last, so the base step and the
+    // cursors the last command left all point inside the new range. A pass chosen before
+    // the setup cycles end would pass a line twice or out of the range.
+    for (int n = 0; n < 6; n++) begin
+      run_command(1'b0, 1'b0, line_addr_t'(42'h3000 - n * BANKS - n % 3),
+                  line_addr_t'(4 * BANKS + n));
+    end
+
     // Flip passes alone, then during a command
     ready_rate  = 70;
     max_latency = 10;

@@ -121,19 +121,35 @@ module hdc_maint
   assign flip_accept = flip_pass_valid_i && flip_pass_ready_o;
 
   // RANGE SETUP
-  // The range cursors are set from the registered base in the two cycles after the start, so the
-  // sum of the first row stays off the start's path and the registered limit compare below sees
-  // the first row. No command pass is chosen in those cycles.
+  // The base row and the row above it are registered in the first cycle after the start, the
+  // cursors take their first rows from them in the next two, and the registered limit compare
+  // below sees the first row in the last of those cycles. No command pass is chosen while
+  // setup_q is high, so the increment of the base has a cycle of its own.
   logic setup_q;
   logic setup_first_q;
+  logic setup_second_q;
+  row_t base_row;
+  row_t base_step_q;  // base row plus one
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       setup_first_q <= 1'b0;
+      setup_second_q <= 1'b0;
       setup_q <= 1'b0;
     end else begin
       setup_first_q <= start;
-      setup_q <= start || setup_first_q;
+      setup_second_q <= setup_first_q;
+      setup_q <= start || setup_first_q || setup_second_q;
+    end
+  end
+
+  assign base_row = {1'b0, base_q[LINE_ADDR_W-1:BANK_BITS]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_step_q <= '0;
+    end else if (setup_first_q) begin
+      base_step_q <= row_step(base_row);
     end
   end
 
@@ -180,8 +196,7 @@ module hdc_maint
     assign flip_left[bank] = flip_active_q && !flip_line_q[PAGE_LINE_W];
 
     // The first line of the bank at or above the base
-    assign first_row = {1'b0, base_q[LINE_ADDR_W-1:BANK_BITS]} +
-        row_t'(int'(base_q[BANK_BITS-1:0]) > bank);
+    assign first_row = (int'(base_q[BANK_BITS-1:0]) > bank) ? base_step_q : base_row;
 
     // The next pass is chosen while the current one is in flight and shown
     // from the cycle of its done pulse, so the bank loses no cycle between
