@@ -1078,13 +1078,15 @@ reach the trackers.
 The fields of a picked tracker reach the channel's register through an
 AND-OR under the one-hot grant, with no encoded index and multiplexer in
 between. The bank of every tracker is decoded once from its line, so a
-self-snoop or an unlock selects its bank's register in the same way, and a
-bank's count of outstanding self-snoops only chooses between two sums that
-are formed before the grant. The self-snoop pick uses a registered copy of
+self-snoop or an unlock selects its bank's register in the same way. An
+empty self-snoop register takes the picked fields in every cycle, and only
+its valid follows the grant. The self-snoop pick uses a registered copy of
 the decoded banks. A tracker asks for a self-snoop at the earliest two cycles
 after its line is written, so the copy is always current. HBM addresses are made relative to the window
 from a registered copy of DEVMEM_BASE, and only the page number is
-subtracted, through a parallel-prefix carry tree. The window registers do not
+subtracted, through a parallel-prefix carry tree. The HBM read and write
+registers hold the line, and the subtraction is made between the register
+and the port, so it is not behind the tracker pick. The window registers do not
 change while an access is in flight, so the copy adds no cycle to any access.
 
 =============  ===============================================================
@@ -1147,7 +1149,12 @@ completes after the unlock.
 Bank data for a self-snoop comes without a ready. Each bank has a staging
 queue of two lines, and the engine keeps at most two self-snoops of a bank
 outstanding, counted from the request until an answer without data or until
-the data leaves the queue. The staged data and HBM read responses take
+the data leaves the queue. A request is added to the count a cycle after it
+is sent, from a register, so the grant does not reach the counter. In that
+cycle the bank's request register is full, and a full register gives the
+bank no credit, so the late count is never read. The unit test
+``ss-credit`` holds the self-snoops of one bank at a bank that is always
+ready and checks that the bank never holds more than two. The staged data and HBM read responses take
 turns into the line buffer, so ``hbm_rd_rsp_ready_o`` can be low in a cycle
 that bank data takes.
 
@@ -1173,7 +1180,10 @@ because no step waits for a row to land. A merge enters the fill stage like any 
 bytes from there in the next cycle. The read port serves that read first, and
 completions and HBM writes take turns for the rest, so the port is settled
 from flops. Every
-read is decoded in the next cycle by one shared decoder. A single-bit error
+read is decoded in the next cycle by one shared decoder. The row, the
+completion and the HBM write of a read are registered in every cycle and
+used only for the kind of read that was issued, so the port's choice drives
+the read address and not the enables of those registers. A single-bit error
 is corrected and logged as correctable. An uncorrectable error poisons the
 line and is logged as uncorrectable. A mask that cannot be trusted is
 widened to the whole line, which is poisoned.

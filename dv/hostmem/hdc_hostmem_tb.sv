@@ -14,6 +14,7 @@ module hdc_hostmem_tb
     output logic [7:0] cfg_trackers_o,
     output logic [7:0] cfg_banks_o,
     output logic [7:0] cfg_bank_bits_o,
+    output logic [7:0] cfg_ss_trackers_o,
 
     // CONFIGURATION
     input logic [PAGE_ADDR_W-1:0] devmem_base_i,
@@ -113,6 +114,7 @@ module hdc_hostmem_tb
   assign cfg_trackers_o  = 8'(CFG.hm_trackers);
   assign cfg_banks_o     = 8'(CFG.banks);
   assign cfg_bank_bits_o = 8'(CFG.bank_bits);
+  assign cfg_ss_trackers_o = 8'(CFG.self_snoop_trackers);
 
   // STRUCT PACKING
   csr_cfg_t                 csr;

@@ -55,6 +55,7 @@ Env::Env(int argc, char** argv, uint64_t seed) : rng(seed) {
   trackers_ = top_->cfg_trackers_o;
   banks_ = top_->cfg_banks_o;
   bank_bits_ = top_->cfg_bank_bits_o;
+  ss_trackers_ = top_->cfg_ss_trackers_o;
   lb_ram = unsigned(hdc_ram_find("u_hostmem.u_buf.u_ram"));
   chk.info("host memory engine: %u trackers, %u banks, seed %llu", trackers_, banks_, (unsigned long long)seed);
 }
@@ -555,6 +556,7 @@ void Env::sample() {
       chk.check(snoop.trk < trackers_, "self-snoop from tracker %u", snoop.trk);
       bank.open_lines.insert(snoop.line);
       bank.waiting.push_back(snoop);
+      max_ss_open = std::max(max_ss_open, unsigned(bank.waiting.size()));
     }
     if ((unlock_valid >> b) & 1) {
       unsigned lock = unsigned(sig_get(top_->ss_unlock_o, b * kLockW, kLockW));

@@ -129,6 +129,7 @@ class Env {
   // GEOMETRY
   unsigned trackers() const { return trackers_; }
   unsigned banks() const { return banks_; }
+  unsigned ss_trackers() const { return ss_trackers_; }  // self-snoops a bank may hold
   unsigned read_limit() const { return trackers_ - trackers_ / 4; }
   uint64_t window_base_line() const { return devmem_base_page_ << 6; }
   uint64_t window_lines() const { return (devmem_limit_page_ - devmem_base_page_) << 6; }
@@ -191,6 +192,7 @@ class Env {
   uint64_t merges_seen = 0;
   uint64_t reads_done = 0, writes_done = 0;
   unsigned max_reads_out = 0;
+  unsigned max_ss_open = 0;  // self-snoops accepted by one bank and not yet answered
   unsigned lb_ram = 0;
   Vhdc_hostmem_tb* dut() { return top_; }
   const std::deque<uint64_t>& rd_queue() const { return rd_q_; }
@@ -218,7 +220,7 @@ class Env {
   bool flip_active_ = false;
   uint64_t flip_page_ = 0;
 
-  unsigned trackers_ = 0, banks_ = 0, bank_bits_ = 0;
+  unsigned trackers_ = 0, banks_ = 0, bank_bits_ = 0, ss_trackers_ = 0;
   uint64_t devmem_base_page_ = 0x40000;  // 1 GiB
   uint64_t devmem_limit_page_ = 0x40000 + 256;
 

@@ -441,6 +441,31 @@ void test_window(Env& env) {
                 (unsigned long long)env.reads_done, (unsigned long long)env.writes_done);
 }
 
+// Self-snoops of one bank held long at a bank that is always ready. A send is counted a
+// cycle late, and in that cycle only the full request register keeps the engine from a
+// second send, so the bank must still hold no more than its limit.
+void test_ss_credit(Env& env) {
+  World world(env);
+  world.start();
+  env.knobs.ss_ready = 1.0;
+  env.knobs.ss_min = 120;
+  env.knobs.ss_max = 120;
+  unsigned accesses = 4 * env.ss_trackers();
+  for (unsigned access = 0; access < accesses; access++) {
+    uint64_t line = world.device_line(access % 2, (access / 2) * env.banks());
+    if (access % 3 == 0)
+      env.write_random(line, access % 2 == 0);
+    else
+      env.read(line);
+  }
+  env.steps(100);
+  env.chk.check(env.max_ss_open == env.ss_trackers(), "bank 0 held %u self-snoops, expected %u", env.max_ss_open,
+                env.ss_trackers());
+  env.final_check();
+  env.chk.check(env.max_ss_open == env.ss_trackers(), "bank 0 held %u self-snoops after the drain, expected %u",
+                env.max_ss_open, env.ss_trackers());
+}
+
 void test_random(Env& env) {
   World world(env);
   world.start();
@@ -505,6 +530,7 @@ int main(int argc, char** argv) {
       {"flip-contain", hm_tb::test_flip_contain},
       {"reset", hm_tb::test_reset},
       {"window", hm_tb::test_window},
+      {"ss-credit", hm_tb::test_ss_credit},
       {"random", hm_tb::test_random},
   };
   auto it = tests.find(test);

@@ -38,7 +38,7 @@ test-hostmem-$(1)-$(2)$(if $(4),-$(4)):
 	timeout $(HM_TB_TIMEOUT) $(HM_TB_DIR)/$(2)/simv +test=$(1) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3)
 endef
 
-HM_DIRECTED := bias merge order pair land hbm-errors hbm-logged lb-flips backpressure limits flip-contain reset window
+HM_DIRECTED := bias merge order pair land hbm-errors hbm-logged lb-flips backpressure limits flip-contain reset window ss-credit
 
 $(foreach size,large small,$(foreach name,$(HM_DIRECTED),$(eval $(call hostmem_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call hostmem_test,random,$(size),$(seed),s$(seed)))))

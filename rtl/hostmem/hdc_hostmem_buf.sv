@@ -336,16 +336,12 @@ module hdc_hostmem_buf
     end
   end
 
+  // The read's fields are loaded every cycle and used only when read_kind_q names them, so
+  // the late grant reaches the read address alone and not the enables of these registers.
   always_ff @(posedge clk_i) begin
-    if (buffer_re || cpl_take) begin
-      read_trk_q <= buffer_rtrk;
-    end
-    if (cpl_take) begin
-      read_cpl_q <= cpl_req_i;
-    end
-    if (write_take) begin
-      read_write_q <= wr_pick_i;
-    end
+    read_trk_q   <= buffer_rtrk;
+    read_cpl_q   <= cpl_req_i;
+    read_write_q <= wr_pick_i;
   end
 
   // CORRECTION

@@ -231,10 +231,13 @@ module hdc_hostmem_issue
   // SELF-SNOOPS
   // At most STAGE_DEPTH self-snoops per bank are outstanding, the room of the bank's data
   // staging queue, counted from the send until the answer without data or the data leaves
-  // the queue.
+  // the queue. A send is counted a cycle late, from a register, to keep the grant off the
+  // count. The stale count is never used, because the send also fills the bank's request
+  // register and a full register gives the bank no credit.
   logic         [BANKS-1:0] ss_valid_q;
   bank_ss_req_t [BANKS-1:0] ss_q;
   stage_count_t [BANKS-1:0] ss_out_q;
+  logic         [BANKS-1:0] ss_sent_q;  // sent last cycle, not yet in the count
   logic         [BANKS-1:0] ss_credit;
   trk_vec_t                 ss_want;
   trk_vec_t                 ss_grant;
@@ -242,15 +245,11 @@ module hdc_hostmem_issue
   logic                     ss_load;
   logic         [BANKS-1:0] ss_load_bank;
   logic         [BANKS-1:0] ss_bare;  // answered without data
-  stage_count_t [BANKS-1:0] ss_out_kept;
   line_addr_t               ss_addr;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_ss_credit
     assign ss_credit[bank] = !ss_valid_q[bank] && (ss_out_q[bank] < stage_count_t'(STAGE_DEPTH));
-    assign ss_bare[bank] = ss_rsp_valid_i[bank] && !ss_rsp_i[bank].m_data;
-    // Count without this cycle's send, so the grant only picks between two sums
-    assign ss_out_kept[bank] = ss_out_q[bank] - stage_count_t'(ss_bare[bank])
-        - stage_count_t'(stage_pop_i[bank]);
+    assign ss_bare[bank]   = ss_rsp_valid_i[bank] && !ss_rsp_i[bank].m_data;
   end
 
   always_comb begin
@@ -276,23 +275,27 @@ module hdc_hostmem_issue
   assign ss_load_bank = banks_of(trk_bank_q, ss_grant);
   assign ss_addr = addr_of(trk_addr_i, ss_grant);
 
+  // An empty request register takes the picked fields every cycle, so the grant does not
+  // fan out to its enables, and only the valid follows the bank's grant.
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_ss
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ss_valid_q[bank] <= 1'b0;
         ss_q[bank] <= '0;
         ss_out_q[bank] <= '0;
+        ss_sent_q[bank] <= 1'b0;
       end else begin
-        if (ss_load_bank[bank]) begin
-          ss_valid_q[bank] <= 1'b1;
+        if (!ss_valid_q[bank]) begin
+          ss_valid_q[bank] <= ss_load_bank[bank];
           ss_q[bank].trk   <= hm_trk_t'(ss_trk);
           ss_q[bank].write <= |(trk_write_i & ss_grant);
           ss_q[bank].addr  <= ss_addr;
         end else if (ss_ready_i[bank]) begin
           ss_valid_q[bank] <= 1'b0;
         end
-        ss_out_q[bank] <= ss_load_bank[bank] ? ss_out_kept[bank] + stage_count_t'(1) :
-            ss_out_kept[bank];
+        ss_sent_q[bank] <= ss_load_bank[bank];
+        ss_out_q[bank] <= ss_out_q[bank] + stage_count_t'(ss_sent_q[bank])
+            - stage_count_t'(ss_bare[bank]) - stage_count_t'(stage_pop_i[bank]);
       end
     end
   end
@@ -314,7 +317,7 @@ module hdc_hostmem_issue
 
   // HBM READS
   logic        hbm_rd_valid_q;
-  hbm_rd_req_t hbm_rd_q;
+  hbm_rd_req_t hbm_rd_q;  // line address, made relative to the window on its way out
   trk_vec_t    rd_want;
   trk_vec_t    rd_grant;
   slot_t       rd_trk;
@@ -343,14 +346,15 @@ module hdc_hostmem_issue
     end else if (rd_load) begin
       hbm_rd_valid_q <= 1'b1;
       hbm_rd_q.id <= hbm_local_id_t'(rd_trk);
-      hbm_rd_q.addr <= window_offset(addr_of(trk_addr_i, rd_grant), window_base_i);
+      hbm_rd_q.addr <= addr_of(trk_addr_i, rd_grant);
     end else if (hbm_rd_ready_i) begin
       hbm_rd_valid_q <= 1'b0;
     end
   end
 
   assign hbm_rd_valid_o = hbm_rd_valid_q;
-  assign hbm_rd_o = hbm_rd_q;
+  assign hbm_rd_o.id = hbm_rd_q.id;
+  assign hbm_rd_o.addr = window_offset(hbm_rd_q.addr, window_base_i);
 
   // HBM WRITES
   // The picked write waits in a register for the line buffer's read port, and HBM write
@@ -647,6 +651,7 @@ module hdc_hostmem_issue
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_checks
     `HDC_ASSERT_STABLE(ss_stable_a, ss_valid_o[bank], ss_ready_i[bank], ss_o[bank])
     `HDC_ASSERT(ss_out_limit_a, 32'(ss_out_q[bank]) <= STAGE_DEPTH)
+    `HDC_ASSERT(ss_sent_held_a, ss_sent_q[bank] |-> (ss_valid_q[bank] && !ss_credit[bank]))
     `HDC_ASSERT_NEVER(stage_pop_unasked_a, stage_pop_i[bank] && (ss_out_q[bank] == '0))
   end
   for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_trk_checks
