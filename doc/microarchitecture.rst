@@ -984,6 +984,10 @@ long paths:
   for the write choice.
 - A written entry's valid bit is set one cycle late, and a lookup of the
   entry in that cycle takes the pending bit.
+- The fill pick skips the miss registers of the pinned index by the
+  registered pin alone. The bit change's own write also pins the entry in
+  its cycle, but that write owns the RAM port then, so the fill pick is not
+  used and the fill index does not wait for the write choice.
 - A waiter gives way to any stage-2 lookup for its answer port, hit or
   miss, so the choice of answer does not wait for the compare.
 - The answering waiter is chosen one-hot, the lowest one whose word is in.

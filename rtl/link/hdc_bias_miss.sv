@@ -267,10 +267,13 @@ module hdc_bias_miss
   logic               flip_write;
   entry_t             write_entry;
 
+  // The fill pick looks at the registered pin alone. In the cycle of the bit change the pin
+  // is also active through the update write, but that write owns the port then, so the pick
+  // is not used, and the late write choice stays off the fill index.
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : gen_fill_pending
     assign fill_pending[mshr] = mshr_q[mshr].valid && mshr_q[mshr].data_valid &&
                                 !mshr_q[mshr].written &&
-                                !(pin_active && pin_index_match_q[mshr]);
+                                !(flip_cache_i.pin && pin_index_match_q[mshr]);
   end
 
   always_comb begin
