@@ -1025,19 +1025,25 @@ state. The device memory limit and the maintenance limit are registered
 sums of their base and size registers, which software writes at least one
 transfer ahead of their use.
 
-A range command is set up in the three cycles after the start, and no
-command pass is chosen in those cycles. The first cycle registers the base
-row plus one, so that increment has a cycle of its own, the next two set
-each bank's cursor to the base row or the row above it, and the compare of
-the cursor with the limit sees the first row in the last cycle. The compare
-is registered, so the step of the cursor does not wait for it, and the step
-itself is an increment with a parallel-prefix carry. The registered result
-lags the cursor by a cycle, which is harmless because a step loads the
-bank's pass register and the bank picks no pass in the next cycle. A range
-command therefore chooses its first pass three cycles later than a
-whole-cache command. The maintenance unit test runs ranges that each start
-below the cursors the last one left, so a pass chosen during the setup
-would repeat a line. The range
+Each bank's range cursor keeps its next row in a register, made from the
+row in every cycle, so a step only selects it. The next row is current
+whenever the row held still in the last cycle, which is true at every step
+because a step loads the bank's pass register and the bank picks no pass in
+the next cycle. The increment is made in two halves, with the carry into the
+upper half kept in a register beside the row, because synthesis turns one
+increment of the whole row into a single ripple chain. The compare of the
+cursor with the limit is registered too and lags the cursor by a cycle,
+which is harmless for the same reason.
+
+A range command is set up in the four cycles after the start, and no
+command pass is chosen in those cycles. Every cursor takes the base row in
+the first cycle, the cursors of the banks whose first line lies above the
+base step once in the third, and the limit compare sees the first row in
+the fourth. A range command therefore chooses its first pass four cycles
+later than a whole-cache command. The maintenance unit test runs ranges
+that each start below the cursors the last one left, so a pass chosen during
+the setup would repeat a line, and ranges across the wrap of the rows' low
+half at every alignment, so a wrong carry would skip or repeat lines. The range
 compares of the cursors and of the victim view are made in two halves of
 the line address.
 

@@ -13,6 +13,9 @@ module tb_maint;
   localparam int unsigned VB_ENTRIES = CFG.dirty_victims + CFG.clean_notices;
   localparam int unsigned PAGE_LINES = 64;
   localparam int unsigned DONE_BOUND = 16;  // conditions met to done_o
+  // First line whose row has an all-zero low half, where the cursor's registered carry is used
+  localparam line_addr_t ROW_WRAP_LINE =
+      line_addr_t'(1) << ((LINE_ADDR_W - CFG.bank_bits + 1) / 2 + CFG.bank_bits);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -507,6 +510,13 @@ module tb_maint;
     for (int n = 0; n < 6; n++) begin
       run_command(1'b0, 1'b0, line_addr_t'(42'h3000 - n * BANKS - n % 3),
                   line_addr_t'(4 * BANKS + n));
+    end
+
+    // Ranges across the wrap of the rows' low half, at every alignment below it, so the carry
+    // into the upper half is taken both by the setup's first row and by a step
+    for (int offset = 1; offset <= BANKS + 1; offset++) begin
+      run_command(1'b1, 1'b0, ROW_WRAP_LINE - line_addr_t'(offset),
+                  line_addr_t'(2 * BANKS + offset));
     end
 
     // Flip passes alone, then during a command

@@ -39,6 +39,7 @@ module hdc_maint
   localparam int unsigned SETS = CFG.sets_per_bank;
   localparam int unsigned PAGE_LINE_W = PAGE_OFFSET_W - LINE_OFFSET_W;
   localparam int unsigned ROW_W = LINE_ADDR_W - BANK_BITS + 1;  // one bit above the line space
+  localparam int unsigned ROW_LOW_W = ROW_W / 2;
   localparam int unsigned CURSOR_W = LINE_ADDR_W + 1;
 
   localparam int unsigned SCRUB_OWED_W = 2;
@@ -61,16 +62,6 @@ module hdc_maint
     high_equal = a[CURSOR_W-1:CURSOR_LOW_W] == b[CURSOR_W-1:CURSOR_LOW_W];
     low_below  = a[CURSOR_LOW_W-1:0] < b[CURSOR_LOW_W-1:0];
     return high_below || (high_equal && low_below);
-  endfunction
-
-  // Increment by a prefix AND of the low bits, so the carry takes log steps
-  function automatic row_t row_step(row_t row);
-    row_t ones_below;
-    ones_below = {row[ROW_W-2:0], 1'b1};
-    for (int span = 1; span < int'(ROW_W); span = span * 2) begin
-      ones_below = ones_below & ((ones_below << span) | ~(row_t'('1) << span));
-    end
-    return row ^ ones_below;
   endfunction
 
   typedef enum logic [1:0] {
@@ -121,37 +112,31 @@ module hdc_maint
   assign flip_accept = flip_pass_valid_i && flip_pass_ready_o;
 
   // RANGE SETUP
-  // The base row and the row above it are registered in the first cycle after the start, the
-  // cursors take their first rows from them in the next two, and the registered limit compare
-  // below sees the first row in the last of those cycles. No command pass is chosen while
-  // setup_q is high, so the increment of the base has a cycle of its own.
+  // Every cursor takes the base row in the first cycle after the start, and the cursors of the
+  // banks whose first line lies above the base step once in the third, when the registered
+  // increment has caught up. The registered limit compare below sees the first row in the
+  // fourth. No command pass is chosen in those cycles.
   logic setup_q;
   logic setup_first_q;
   logic setup_second_q;
+  logic setup_third_q;
   row_t base_row;
-  row_t base_step_q;  // base row plus one
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       setup_first_q <= 1'b0;
       setup_second_q <= 1'b0;
+      setup_third_q <= 1'b0;
       setup_q <= 1'b0;
     end else begin
       setup_first_q <= start;
       setup_second_q <= setup_first_q;
-      setup_q <= start || setup_first_q || setup_second_q;
+      setup_third_q <= setup_second_q;
+      setup_q <= start || setup_first_q || setup_second_q || setup_third_q;
     end
   end
 
   assign base_row = {1'b0, base_q[LINE_ADDR_W-1:BANK_BITS]};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      base_step_q <= '0;
-    end else if (setup_first_q) begin
-      base_step_q <= row_step(base_row);
-    end
-  end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     localparam bank_sel_t BANK_SEL = bank_sel_t'(bank);
@@ -170,9 +155,12 @@ module hdc_maint
 
     // Range cursor, the bank's lines of [base, limit) in ascending order
     row_t row_q;
+    logic row_carry_q;  // low half of the row all ones
+    row_t row_next_q;  // row plus one, a cycle behind the row
+    logic row_next_carry_q;
+    logic row_step;
     cursor_t cursor;
     logic range_left_q;  // cursor below the limit, a cycle late
-    row_t first_row;
 
     // Whole-cache cursor
     set_idx_t whole_set_q;
@@ -194,9 +182,6 @@ module hdc_maint
     assign cursor = {row_q, BANK_SEL};
     assign command_left[bank] = busy_q && (whole_q ? whole_left_q : (!setup_q && range_left_q));
     assign flip_left[bank] = flip_active_q && !flip_line_q[PAGE_LINE_W];
-
-    // The first line of the bank at or above the base
-    assign first_row = (int'(base_q[BANK_BITS-1:0]) > bank) ? base_step_q : base_row;
 
     // The next pass is chosen while the current one is in flight and shown
     // from the cycle of its done pulse, so the bank loses no cycle between
@@ -264,13 +249,34 @@ module hdc_maint
         (inflight_q && flight_kind_q == PASS_FLIP);
 
     // Command cursors
+    // The next row is registered from the row in every cycle, so a step only selects it. It
+    // is current whenever the row held still in the last cycle, which holds at every step,
+    // because a step loads the pass register and the bank picks no pass in the next cycle.
+    // The increment is made in two halves with the carry into the upper half kept in a
+    // register, because synthesis builds a single increment of the whole row as one ripple
+    // chain.
+    assign row_step = (setup_third_q && int'(base_q[BANK_BITS-1:0]) > bank) ||
+        (load && pick_command);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         row_q <= '0;
-      end else if (setup_q) begin
-        row_q <= first_row;
-      end else if (load && pick_command) begin
-        row_q <= row_step(row_q);
+        row_carry_q <= 1'b0;
+        row_next_q <= '0;
+        row_next_carry_q <= 1'b0;
+      end else begin
+        if (setup_first_q) begin
+          row_q <= base_row;
+          row_carry_q <= &base_row[ROW_LOW_W-1:0];
+        end else if (row_step) begin
+          row_q <= row_next_q;
+          row_carry_q <= row_next_carry_q;
+        end
+        row_next_q <= {
+          row_q[ROW_W-1:ROW_LOW_W] + (ROW_W - ROW_LOW_W)'(row_carry_q),
+          row_q[ROW_LOW_W-1:0] + ROW_LOW_W'(1)
+        };
+        row_next_carry_q <= &row_q[ROW_LOW_W-1:1] && !row_q[0];
       end
     end
 
@@ -384,6 +390,9 @@ module hdc_maint
                 (pass_q.addr[BANK_BITS-1:0] == BANK_SEL && pass_q.addr >= base_q
                  && pass_q.addr < limit_q))
     `HDC_ASSERT(range_ascends_a, range_step_q |-> (row_q > row_before_q))
+    `HDC_ASSERT(row_carry_current_a, row_carry_q == &row_q[ROW_LOW_W-1:0])
+    `HDC_ASSERT(row_next_current_a, row_step |-> (row_next_q == row_q + row_t'(1)))
+    `HDC_ASSERT_NEVER(range_step_in_setup_a, load && pick_command && !whole_q && setup_q)
     `HDC_ASSERT(flip_line_of_bank_a,
                 (valid_q && kind_q == PASS_FLIP) |->
                 (pass_q.addr[BANK_BITS-1:0] == BANK_SEL && pass_q.flip))
