@@ -854,6 +854,13 @@ keep, poison and error, each HBM write and the error events.
      - The common checks
      - All the above
      - Passes
+   * - ``hostmem-ss-credit-{large,small}``
+     - Reads and writes of device-bias lines of one bank, whose self-snoops
+       the bank takes at once and answers only after 120 cycles
+     - The bank holds exactly as many self-snoops as its staging queue
+       has lines, never more, though each send is counted a cycle late
+     - Self-snoop credits
+     - Passes
 
 Maintenance engine
 ~~~~~~~~~~~~~~~~~~
