@@ -986,6 +986,10 @@ long paths:
   for the write choice.
 - A written entry's valid bit is set one cycle late, and a lookup of the
   entry in that cycle takes the pending bit.
+- The fill pick skips the miss registers of the pinned index by the
+  registered pin alone. The bit change's own write also pins the entry in
+  its cycle, but that write owns the RAM port then, so the fill pick is not
+  used and the fill index does not wait for the write choice.
 - A waiter gives way to any stage-2 lookup for its answer port, hit or
   miss, so the choice of answer does not wait for the compare.
 - The answering waiter is chosen one-hot, the lowest one whose word is in.
@@ -1023,14 +1027,25 @@ state. The device memory limit and the maintenance limit are registered
 sums of their base and size registers, which software writes at least one
 transfer ahead of their use.
 
-A range command sets each bank's cursor from the registered base in the
-two cycles after the start, and no command pass is chosen in those cycles.
-The compare of a cursor with the limit is registered, so the step of the
-cursor does not wait for it, and the step itself is an increment with a
-parallel-prefix carry. The registered result lags the cursor by a
-cycle, which is harmless because a step loads the bank's pass register and
-the bank picks no pass in the next cycle. A range command therefore issues
-its first pass one cycle later than a whole-cache command. The range
+Each bank's range cursor keeps its next row in a register, made from the
+row in every cycle, so a step only selects it. The next row is current
+whenever the row held still in the last cycle, which is true at every step
+because a step loads the bank's pass register and the bank picks no pass in
+the next cycle. The increment is made in two halves, with the carry into the
+upper half kept in a register beside the row, because synthesis turns one
+increment of the whole row into a single ripple chain. The compare of the
+cursor with the limit is registered too and lags the cursor by a cycle,
+which is harmless for the same reason.
+
+A range command is set up in the four cycles after the start, and no
+command pass is chosen in those cycles. Every cursor takes the base row in
+the first cycle, the cursors of the banks whose first line lies above the
+base step once in the third, and the limit compare sees the first row in
+the fourth. A range command therefore chooses its first pass four cycles
+later than a whole-cache command. The maintenance unit test runs ranges
+that each start below the cursors the last one left, so a pass chosen during
+the setup would repeat a line, and ranges across the wrap of the rows' low
+half at every alignment, so a wrong carry would skip or repeat lines. The range
 compares of the cursors and of the victim view are made in two halves of
 the line address.
 
@@ -1075,13 +1090,15 @@ reach the trackers.
 The fields of a picked tracker reach the channel's register through an
 AND-OR under the one-hot grant, with no encoded index and multiplexer in
 between. The bank of every tracker is decoded once from its line, so a
-self-snoop or an unlock selects its bank's register in the same way, and a
-bank's count of outstanding self-snoops only chooses between two sums that
-are formed before the grant. The self-snoop pick uses a registered copy of
+self-snoop or an unlock selects its bank's register in the same way. An
+empty self-snoop register takes the picked fields in every cycle, and only
+its valid follows the grant. The self-snoop pick uses a registered copy of
 the decoded banks. A tracker asks for a self-snoop at the earliest two cycles
 after its line is written, so the copy is always current. HBM addresses are made relative to the window
 from a registered copy of DEVMEM_BASE, and only the page number is
-subtracted, through a parallel-prefix carry tree. The window registers do not
+subtracted, through a parallel-prefix carry tree. The HBM read and write
+registers hold the line, and the subtraction is made between the register
+and the port, so it is not behind the tracker pick. The window registers do not
 change while an access is in flight, so the copy adds no cycle to any access.
 
 =============  ===============================================================
@@ -1146,7 +1163,12 @@ completes after the unlock.
 Bank data for a self-snoop comes without a ready. Each bank has a staging
 queue of two lines, and the engine keeps at most two self-snoops of a bank
 outstanding, counted from the request until an answer without data or until
-the data leaves the queue. The staged data and HBM read responses take
+the data leaves the queue. A request is added to the count a cycle after it
+is sent, from a register, so the grant does not reach the counter. In that
+cycle the bank's request register is full, and a full register gives the
+bank no credit, so the late count is never read. The unit test
+``ss-credit`` holds the self-snoops of one bank at a bank that is always
+ready and checks that the bank never holds more than two. The staged data and HBM read responses take
 turns into the line buffer, so ``hbm_rd_rsp_ready_o`` can be low in a cycle
 that bank data takes.
 
@@ -1172,7 +1194,10 @@ because no step waits for a row to land. A merge enters the fill stage like any 
 bytes from there in the next cycle. The read port serves that read first, and
 completions and HBM writes take turns for the rest, so the port is settled
 from flops. Every
-read is decoded in the next cycle by one shared decoder. A single-bit error
+read is decoded in the next cycle by one shared decoder. The row, the
+completion and the HBM write of a read are registered in every cycle and
+used only for the kind of read that was issued, so the port's choice drives
+the read address and not the enables of those registers. A single-bit error
 is corrected and logged as correctable. An uncorrectable error poisons the
 line and is logged as uncorrectable. A mask that cannot be trusted is
 widened to the whole line, which is poisoned.
