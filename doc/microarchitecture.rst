@@ -112,8 +112,9 @@ carried in a flop, which is safe because the device-memory window must not
 change while any access is in flight. None of this adds a cycle, and the
 idle read hit stays at 12 cycles.
 
-The data array follows with two stages, the SRAM read with the syndrome,
-then correction. The line buffer that a data write takes its line from is
+The data array follows with two stages, the SRAM read with the syndrome
+and its error flags, then correction.
+The line buffer that a data write takes its line from is
 read at stage 4, from the state the buffer will have in stage 5 (writes of
 that cycle included), so stage 5 only encodes the line on its way to the
 RAM. Correction always takes its stage, so corrected and clean
@@ -1536,7 +1537,10 @@ request channel carries only reads.
 Each stage is budgeted at about 1.6 ns of logic at the slow corner. For that
 reason the tracker and victim lookups have a stage of their own, the victim
 way is chosen in stage 4, and the data SRAM read shares its stage only with
-the syndrome (0.22 ns clock-to-output plus about 0.6 ns of XOR tree).
+the syndrome (0.22 ns clock-to-output plus about 0.6 ns of XOR tree) and
+the decode of its error flags. The flags are registered there, because the
+uncorrectable flag decides in the correct stage whether a reader replays
+into the wait buffer.
 
 These are planning figures. The measured ones come from ``make test``
 (idle read hit 12 cycles, idle snoop response 12 cycles) and ``make synth``,

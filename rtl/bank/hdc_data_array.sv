@@ -40,6 +40,10 @@ module hdc_data_array
   line_data_t data_q;
   logic [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] syndrome_d;
   logic [GRANULES-1:0][GRANULE_CHECK_BITS-1:0] syndrome_q;
+  granule_mask_t corrected_d;
+  granule_mask_t corrected_q;
+  granule_mask_t uncorrectable_d;
+  granule_mask_t uncorrectable_q;
 
   // WRITE ENCODE
   hdc_line_ecc_enc u_write_encode (
@@ -91,34 +95,45 @@ module hdc_data_array
       .check_o(expected_check)
   );
 
+  // The error flags are decoded here and registered, because the
+  // uncorrectable flag decides a replay into the wait buffer in the next stage.
   always_comb begin
     for (int granule = 0; granule < GRANULES; granule++) begin
+      logic column;
       syndrome_d[granule] = expected_check[granule*GRANULE_CHECK_BITS+:GRANULE_CHECK_BITS] ^
           read_check[granule*GRANULE_CHECK_BITS+:GRANULE_CHECK_BITS];
+      column = 1'b0;
+      for (int bit_index = 0; bit_index < GRANULE_BITS; bit_index++) begin
+        if (syndrome_d[granule] == COLUMNS[bit_index][GRANULE_CHECK_BITS-1:0]) begin
+          column = 1'b1;
+        end
+      end
+      corrected_d[granule] = column || $onehot(syndrome_d[granule]);
+      uncorrectable_d[granule] = (|syndrome_d[granule]) && !corrected_d[granule];
     end
   end
 
   always_ff @(posedge clk_i) begin
     data_q <= read_data;
     syndrome_q <= syndrome_d;
+    corrected_q <= corrected_d;
+    uncorrectable_q <= uncorrectable_d;
   end
 
   // CORRECTION STAGE
   always_comb begin
     data_o = data_q;
     for (int granule = 0; granule < GRANULES; granule++) begin
-      logic flipped;
-      flipped = 1'b0;
       for (int bit_index = 0; bit_index < GRANULE_BITS; bit_index++) begin
         if (syndrome_q[granule] == COLUMNS[bit_index][GRANULE_CHECK_BITS-1:0]) begin
           data_o[granule*GRANULE_BITS+bit_index] = !data_q[granule*GRANULE_BITS+bit_index];
-          flipped = 1'b1;
         end
       end
-      corrected_o[granule] = flipped || $onehot(syndrome_q[granule]);
-      uncorrectable_o[granule] = (|syndrome_q[granule]) && !corrected_o[granule];
     end
   end
+
+  assign corrected_o = corrected_q;
+  assign uncorrectable_o = uncorrectable_q;
 
   assign syndrome_o = syndrome_q;
 
