@@ -504,13 +504,26 @@ The stage-3 outputs that name entries (replayed flags and predecessor
 flags) mask the entry held by the park register, whose flops still hold the
 previous occupant until the insert.
 
-A stage-5 free is itself a late signal, so the insert and the line-order
-logic of a replaying reader look only at frees known a cycle early (a
-leaving self-snoop and a free from the data stages). An entry linked to a
-predecessor that frees at stage 5 in the same cycle keeps that link for one
-cycle, and the link update drops every link to an entry that is no longer
-valid before the entry can be chosen again. The linked entry is not offered
-in that cycle, which costs at most one cycle.
+A stage-5 free waits for the park decision, so it drives only two
+registers: the freed entry and the entries whose link names it, both as
+one-hot masks decoded from the registered wait index. In the next cycle
+every reader sees the valid, in-flight and tail flags and the line-order
+sets with the freed entry masked out, and sees no link to it, and the flag
+registers take the masks in that cycle. The wait buffer's outputs are therefore the same, cycle for cycle, as if the
+flags were cleared at the free. A link that an insert or a replaying reader
+writes in the free cycle is left out of the mask, because the insert writes
+it after the free.
+
+A data-stage free waits for the data's error flags and gates the link and
+flag registers last. The insert looks only at a leaving self-snoop and a
+data-stage free, never at a stage-5 free of its own cycle. The line-order
+logic of a replaying reader looks only at a leave, because a reader that
+replays into a new entry frees none in the same cycle (asserted by
+``data_free_on_replay_a``). An entry linked to a predecessor that frees at
+stage 5 in the same cycle keeps that link for one cycle, and the link
+update drops every link to an entry that is no longer valid before the
+entry can be chosen again. The linked entry is not offered in that cycle,
+which costs at most one cycle.
 
 The change creates three cases that the bank tests drive directly:
 
@@ -555,6 +568,12 @@ We keep the order of a line with these rules:
   reservation flag.
 - The entry held by the park register is decoded when the register is
   loaded, so the free mask is read from flops.
+
+The line-order sets, the replaying reader's placement and the self-snoop
+pass test of a parked entry sit in their own module (``hdc_wait_order``),
+as do the wake conditions and their sampled flags (``hdc_wait_wake``). The
+entries, links, park register, reservations, lookup and offer stay in
+``hdc_wait_buf``.
 
 The bank test of a self-snoop that leaves ahead of parked requests sends
 requests of the line 1 to 16 cycles after the self-snoop, so that their

@@ -2,6 +2,8 @@ rtl/bank/hdc_bank_pkg.sv
 rtl/bank/hdc_line_buf.sv
 rtl/bank/hdc_data_array.sv
 rtl/bank/hdc_plru.sv
+rtl/bank/hdc_wait_order.sv
+rtl/bank/hdc_wait_wake.sv
 rtl/bank/hdc_wait_buf.sv
 rtl/bank/hdc_tracker.sv
 rtl/bank/hdc_tracker_slice.sv

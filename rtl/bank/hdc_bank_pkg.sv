@@ -22,6 +22,7 @@ package hdc_bank_pkg;
   typedef logic [WAY_W-1:0] way_t;
   typedef logic [SET_W-1:0] set_t;
   typedef logic [WAIT_IDX_W-1:0] wait_idx_t;
+  typedef logic [WAIT_ENTRIES-1:0] wait_mask_t;
   typedef logic [FIX_IDX_W-1:0] fix_idx_t;
   typedef logic [GRANULES-1:0] granule_mask_t;
 

@@ -82,10 +82,11 @@ module hdc_wait_buf
 
   typedef logic [WAIT_ENTRIES-1:0] entry_mask_t;
 
-  // Lowest set bit, searched as a tree of two-way choices
+  // Lowest and highest set bits, searched as trees of two-way choices
   typedef entry_mask_t index_mask_t;
   typedef wait_idx_t index_t;
   `include "hdc_first_index.svh"
+  `include "hdc_last_index.svh"
 
   // Waits for a bank resource that no operation of the parked line holds
   function automatic logic wait_for_bank(wait_reason_e reason);
@@ -97,10 +98,16 @@ module hdc_wait_buf
   logic        [WAIT_ENTRIES-1:0] flight_q;
   logic        [WAIT_ENTRIES-1:0] pred_valid_q;
   logic        [WAIT_ENTRIES-1:0] tail_q;
+  entry_mask_t                    stage5_free_q;  // freed at stage 5 in the cycle before
+  entry_mask_t                    link_drop_q;  // linked to that entry
+  entry_mask_t                    valid;
+  entry_mask_t                    flight;
+  entry_mask_t                    tail;
+  entry_mask_t                    pred_valid;
+  entry_mask_t                    overwrite;  // entries whose link an insert or replay writes
   logic        [WAIT_ENTRIES-1:0] replayed_q;
   wait_idx_t   [WAIT_ENTRIES-1:0] pred_q;
   wait_park_t  [WAIT_ENTRIES-1:0] park_q;
-  logic        [WAIT_ENTRIES-1:0] awake;
   logic        [WAIT_ENTRIES-1:0] awake_q;
   logic        [WAIT_ENTRIES-1:0] eligible;
   logic        [     COUNT_W-1:0] reserved_q;
@@ -117,9 +124,10 @@ module hdc_wait_buf
   wait_idx_t                      offer_next;
   logic                           offer_next_valid;
   wait_idx_t                      park_data_target;
-  logic        [WAIT_ENTRIES-1:0] freeing;
-  logic        [WAIT_ENTRIES-1:0] freeing_early;  // leaves and data-stage frees
-  logic        [WAIT_ENTRIES-1:0] data_older;
+  logic        [WAIT_ENTRIES-1:0] freeing;  // leaves and data-stage frees
+  entry_mask_t                    stage5_hit;  // entry a stage-5 free would free
+  entry_mask_t                    data_hit;  // entry a data-stage free would free
+  entry_mask_t                    data_line;  // live entries of the replaying reader's line
   logic        [WAIT_ENTRIES-1:0] data_younger;
   logic        [WAIT_ENTRIES-1:0] data_relink;
   logic                           data_new;
@@ -136,7 +144,6 @@ module hdc_wait_buf
   wait_idx_t                      first_pred;
   logic                           data_link;
   entry_mask_t                    free_mask;
-  entry_mask_t                    insert_mask;  // entry held by the park register
   entry_mask_t                    data_free;  // entries freed by the data stages
   entry_mask_t [WAIT_ENTRIES-1:0] pred_hit;  // predecessor of each entry, decoded
   logic        [WAIT_ENTRIES-1:0] follows_leave;
@@ -146,8 +153,12 @@ module hdc_wait_buf
   logic                           leave_tail;
   entry_mask_t                    insert_pred_hit;
   logic                           leave_live;
+  logic                           leave_on_data;
+  logic                           leave_on_stage5;
+  logic        [WAIT_ENTRIES-1:0] link_held;  // link kept unless a late free names its target
+  logic        [WAIT_ENTRIES-1:0] link_on_data;
+  logic        [WAIT_ENTRIES-1:0] link_on_stage5;
   entry_mask_t                    park_hit;
-  entry_mask_t                    ahead_of_pred;
 
   // PARK REGISTER
   logic                           insert_valid_q;
@@ -171,58 +182,56 @@ module hdc_wait_buf
   logic        [WAIT_ENTRIES-1:0] pass_block;  // in flight, or oldest and waiting on the line
   logic        [WAIT_ENTRIES-1:0] pass_ready;  // the oldest entry ahead is a bank wait
   logic        [WAIT_ENTRIES-1:0] may_pass;
-  entry_mask_t [WAIT_ENTRIES-1:0] ahead_q;  // entries of the line ahead of each entry
-  entry_mask_t [WAIT_ENTRIES-1:0] ahead_d;
+  entry_mask_t [WAIT_ENTRIES-1:0] ahead;  // entries of the line ahead of each entry
+  logic        [WAIT_ENTRIES-1:0] self_snoop;
 
   // FREE ENTRIES
   // Both choices read registers only. Stage 5 takes the lowest free entry and
   // a replaying reader the highest, so the reader never waits for the park
   // decision. With a reservation at stage 5 the reader needs a second free
   // entry.
-  assign insert_mask = insert_mask_q;
-  assign free_mask = ~valid_q & ~insert_mask;
+  assign free_mask = ~valid & ~insert_mask_q;
   assign new_valid = |free_mask;
   assign new_idx = first_index(free_mask);
   assign data_idx_valid = |free_mask && !(park_claim_i && $onehot(free_mask));
-
-  always_comb begin
-    data_idx = '0;
-    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      if (free_mask[entry]) begin
-        data_idx = wait_idx_t'(entry);
-      end
-    end
-  end
+  assign data_idx = last_index(free_mask);
 
   assign park_idx_o = park_i_rec.op.wait_held ? park_i_rec.op.wait_idx : new_idx;
   assign insert_valid_o = insert_valid_q && !insert_held_q;
   assign insert_line_o = insert_rec_q.op.req.addr;
   assign insert_idx_o = insert_idx_q;
   assign park_data_idx_o = data_idx;
-  assign pred_valid_o = pred_valid_q & ~passed_q;
-  assign replayed_o = replayed_q & ~insert_mask;
+  assign pred_valid_o = pred_valid & ~passed_q;
+  assign replayed_o = replayed_q & ~insert_mask_q;
   assign free_now_o = free_i && !passed_q[free_idx_i];
   assign leave_o = leave_q;
   assign leave_idx_o = leave_idx_q;
   assign leave_pred_valid_o = leave_pred_valid;
   assign leave_pred_o = leave_pred;
 
-  // REPLAY ORDER
-  // A reader that replays from the data stages was looked up before every entry
-  // of its line except those of older replaying readers. It is linked behind
-  // the last of those and ahead of the first younger entry, which may already
-  // be in flight and then parks again at stage 5.
+  // FREES AND LINKS
+  // A stage-5 free waits for the park decision, so it is only registered, as
+  // the freed entry and the entries linked to it. The flags read here and
+  // everywhere else are the registers with those masks applied, and the
+  // registers take the masks in the next cycle. A data-stage free waits for
+  // the error flags, and gates the link registers last.
+  assign valid = valid_q & ~stage5_free_q;
+  assign flight = flight_q & ~stage5_free_q;
+  assign tail = tail_q & ~stage5_free_q;
+  assign pred_valid = pred_valid_q & ~link_drop_q;
+
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      data_free[entry] = free_data_i && free_data_idx_i == wait_idx_t'(entry);
-      freeing_early[entry] = data_free[entry] || leave_mask_q[entry];
-      freeing[entry] = freeing_early[entry] || (free_now_o && free_idx_i == wait_idx_t'(entry));
-      pred_hit[entry] = entry_mask_t'(1) << pred_q[entry];
+      stage5_hit[entry] = free_idx_i == wait_idx_t'(entry) && !passed_q[entry];
+      data_hit[entry]   = free_data_idx_i == wait_idx_t'(entry);
+      pred_hit[entry]   = entry_mask_t'(1) << pred_q[entry];
     end
+    data_free = free_data_i ? data_hit : '0;
+    freeing = data_free | leave_mask_q;
 
     // Leaving entry and its predecessor
-    leave_pred_valid = |(leave_mask_q & pred_valid_q);
-    leave_tail = |(leave_mask_q & tail_q & pred_valid_q);
+    leave_pred_valid = |(leave_mask_q & pred_valid);
+    leave_tail = |(leave_mask_q & tail & pred_valid);
     leave_pred = '0;
     leave_pred_hit = '0;
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
@@ -233,53 +242,34 @@ module hdc_wait_buf
     end
 
     // A self-snoop that leaves ahead of its predecessor hands it on to the
-    // entries behind it. Whether the leaving entry's predecessor is still
-    // live is found once, beside each entry's own, so the hand-on is the last
-    // gate before the link registers.
-    leave_live = leave_pred_valid && |(leave_pred_hit & valid_q & ~freeing);
+    // entries behind it
+    leave_live = leave_pred_valid && |(leave_pred_hit & valid & ~leave_mask_q);
+    leave_on_data = |(leave_pred_hit & data_hit);
+    leave_on_stage5 = |(leave_pred_hit & stage5_hit);
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      follows_leave[entry] = leave_q && pred_valid_q[entry] && pred_q[entry] == leave_idx_q;
+      follows_leave[entry] = leave_q && pred_valid[entry] && pred_q[entry] == leave_idx_q;
       if (follows_leave[entry]) begin
-        link_valid[entry] = leave_live;
+        link_held[entry] = leave_live;
+        link_on_data[entry] = leave_on_data;
+        link_on_stage5[entry] = leave_on_stage5;
         link[entry] = leave_pred;
       end else begin
-        link_valid[entry] = pred_valid_q[entry] && |(pred_hit[entry] & valid_q & ~freeing);
+        link_held[entry] = pred_valid[entry] && |(pred_hit[entry] & valid & ~leave_mask_q);
+        link_on_data[entry] = |(pred_hit[entry] & data_hit);
+        link_on_stage5[entry] = |(pred_hit[entry] & stage5_hit);
         link[entry] = pred_q[entry];
       end
+      link_valid[entry] = link_held[entry] && !(free_data_i && link_on_data[entry]);
     end
 
-    // The replaying reader's place is read from the line-order sets, not from
-    // the links, so it does not wait for the hand-on above. The replayed
-    // readers of a line come first in it, so the reader goes behind the older
-    // reader that no other is behind, and ahead of the younger entry that has
-    // no younger entry ahead of it. Only frees known a cycle early are seen
-    // here. An entry linked to one that frees at stage 5 in the same cycle
-    // keeps that link for a cycle, and the link is dropped before the freed
-    // entry can be used again.
+    // A replaying reader is placed from the line-order sets, not from the
+    // links, so it does not wait for the hand-on above. A reader that replays
+    // into a new entry never frees one in the same cycle, so only a leave is
+    // taken out of its line. An entry that frees at stage 5 in the same cycle
+    // is taken out in the next.
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      logic same_line;
-      same_line = valid_q[entry] && !freeing_early[entry] &&
+      data_line[entry] = valid[entry] && !leave_mask_q[entry] &&
           park_q[entry].op.req.addr == park_data_rec_i.op.req.addr;
-      data_older[entry] = same_line && replayed_q[entry];
-      data_younger[entry] = same_line && !replayed_q[entry];
-    end
-    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      data_relink[entry] = data_younger[entry] && !(|(ahead_q[entry] & data_younger));
-    end
-    data_pred_valid = 1'b0;
-    data_pred = '0;
-    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      logic followed;
-      followed = 1'b0;
-      for (int other = 0; other < WAIT_ENTRIES; other++) begin
-        if (data_older[other] && ahead_q[other][entry]) begin
-          followed = 1'b1;
-        end
-      end
-      if (data_older[entry] && !followed) begin
-        data_pred_valid = 1'b1;
-        data_pred = wait_idx_t'(entry);
-      end
     end
     data_new = park_data_i && !park_data_rec_i.op.wait_held;
 
@@ -297,7 +287,8 @@ module hdc_wait_buf
     park_new = insert_valid_q && !insert_held_q;
     insert_pred_hit = entry_mask_t'(1) << insert_pred_q;
     first_pred = insert_pred_q;
-    first_pred_live = insert_pred_valid_q && |(insert_pred_hit & valid_q & ~freeing_early);
+    first_pred_live = insert_pred_valid_q && |(insert_pred_hit & valid & ~leave_mask_q) &&
+        !(free_data_i && |(insert_pred_hit & data_hit));
     data_link = insert_data_q && (!first_pred_live || |(insert_pred_hit & replayed_q));
     park_pred = data_link ? insert_data_idx_q : first_pred;
     park_hit = data_link ? entry_mask_t'(1) << insert_data_idx_q : insert_pred_hit;
@@ -318,7 +309,7 @@ module hdc_wait_buf
       insert_data_idx_q <= '0;
     end else begin
       insert_valid_q <= park_i;
-      insert_mask_q <= (park_i && !park_i_rec.op.wait_held) ? entry_mask_t'(1) << new_idx : '0;
+      insert_mask_q  <= (park_i && !park_i_rec.op.wait_held) ? entry_mask_t'(1) << new_idx : '0;
       if (park_i) begin
         insert_held_q <= park_i_rec.op.wait_held;
         insert_rec_q <= park_i_rec;
@@ -331,8 +322,28 @@ module hdc_wait_buf
     end
   end
 
+  // A link written by an insert or a replay this cycle is not dropped by the
+  // stage-5 free of the same cycle, as the link update would not have dropped
+  // it either.
+  always_comb begin
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      overwrite[entry] = (park_new && insert_idx_q == wait_idx_t'(entry)) ||
+          (data_new && (data_idx == wait_idx_t'(entry) || data_relink[entry]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage5_free_q <= '0;
+      link_drop_q   <= '0;
+    end else begin
+      stage5_free_q <= free_i ? stage5_hit : '0;
+      link_drop_q   <= free_i ? link_on_stage5 & ~overwrite : '0;
+    end
+  end
+
   // RESERVATIONS
-  assign valid_count = COUNT_W'($countones(valid_q));
+  assign valid_count = COUNT_W'($countones(valid));
   assign used_o = valid_count + reserved_q;
   assign port_room_o = (int'(used_o) + int'(KEPT)) < int'(WAIT_ENTRIES);
   assign ss_room_o = (int'(used_o) + int'(KEPT_MAINT)) < int'(WAIT_ENTRIES);
@@ -363,8 +374,8 @@ module hdc_wait_buf
     lookup_valid_o = 1'b0;
     lookup_tail_o  = '0;
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      lookup_match[entry] = valid_q[entry] && park_q[entry].op.req.addr == lookup_line_i;
-      lookup_tails[entry] = lookup_match[entry] && tail_q[entry];
+      lookup_match[entry] = valid[entry] && park_q[entry].op.req.addr == lookup_line_i;
+      lookup_tails[entry] = lookup_match[entry] && tail[entry];
       if (lookup_tails[entry]) begin
         lookup_valid_o = 1'b1;
         lookup_tail_o  = wait_idx_t'(entry);
@@ -386,43 +397,34 @@ module hdc_wait_buf
   end
 
   // WAKE
-  // The victim-buffer entry is selected before the compare, so that each
-  // parked line address feeds one comparator.
-  vb_view_t [(1<<VB_IDX_W)-1:0] vb_views;
-  logic     [ WAIT_ENTRIES-1:0] victim_held;
-
-  always_comb begin
-    vb_views = '0;
-    for (int vb = 0; vb < VB_ENTRIES; vb++) begin
-      vb_views[vb] = vb_view_i[vb];
-    end
-    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      victim_held[entry] = vb_views[park_q[entry].wake_vb].valid &&
-          vb_views[park_q[entry].wake_vb].addr == park_q[entry].op.req.addr;
-    end
-  end
-
-  // Wake conditions are sampled into awake_q, so an entry is offered a cycle
-  // after its condition holds. A stale wake costs only a pass, because stage 5
-  // checks the condition again and parks the operation anew. An entry parked
-  // this cycle wakes from its new record only, and only when it waits on order.
   assign park_data_target = park_data_rec_i.op.wait_held ? park_data_rec_i.op.wait_idx : data_idx;
 
+  hdc_wait_wake #(
+      .VB_ENTRIES(VB_ENTRIES)
+  ) u_wake (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .park_i         (park_q),
+      .insert_i       (insert_valid_q),
+      .insert_idx_i   (insert_idx_q),
+      .insert_reason_i(insert_rec_q.reason),
+      .data_i         (park_data_i),
+      .data_idx_i     (park_data_target),
+      .data_reason_i  (park_data_rec_i.reason),
+      .trk_busy_i     (trk_busy_i),
+      .trk_room_i     (trk_room_i),
+      .trk_any_free_i (trk_any_free_i),
+      .dirty_grant_i  (dirty_grant_i),
+      .notice_grant_i (notice_grant_i),
+      .lb_room_i      (lb_room_i),
+      .vb_view_i      (vb_view_i),
+      .awake_o        (awake_q)
+  );
+
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      unique case (park_q[entry].reason)
-        WAIT_READY: awake[entry] = 1'b1;
-        WAIT_TRACKER, WAIT_WAY: awake[entry] = !trk_busy_i[park_q[entry].wake_trk];
-        WAIT_ANY_TRACKER: awake[entry] = trk_room_i;
-        WAIT_VICTIM: awake[entry] = !victim_held[entry];
-        WAIT_DIRTY_GRANT: awake[entry] = dirty_grant_i;
-        WAIT_NOTICE_GRANT: awake[entry] = notice_grant_i;
-        WAIT_LINE_BUFFER: awake[entry] = lb_room_i;
-        WAIT_FREE_TRACKER: awake[entry] = trk_any_free_i;
-        default: awake[entry] = 1'b1;
-      endcase
-      eligible[entry] = valid_q[entry] && !flight_q[entry] && awake_q[entry] &&
-          (!pred_valid_q[entry] || may_pass[entry]);
+      eligible[entry] = valid[entry] && !flight[entry] && awake_q[entry] &&
+          (!pred_valid[entry] || may_pass[entry]);
     end
   end
 
@@ -439,31 +441,13 @@ module hdc_wait_buf
   // self-snoop's own offer, so the self-snoop waits a round.
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      bank_wait[entry] = valid_q[entry] && !flight_q[entry] && bank_wait_q[entry];
-      head_wait[entry] = bank_wait[entry] && !pred_valid_q[entry];
-      pass_block[entry] = valid_q[entry] &&
-          (flight_q[entry] || (!pred_valid_q[entry] && !bank_wait[entry]));
+      bank_wait[entry] = valid[entry] && !flight[entry] && bank_wait_q[entry];
+      head_wait[entry] = bank_wait[entry] && !pred_valid[entry];
+      pass_block[entry] = valid[entry] &&
+          (flight[entry] || (!pred_valid[entry] && !bank_wait[entry]));
     end
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      pass_ready[entry] = park_q[entry].op.kind == BOP_SELF_SNOOP &&
-          (|(ahead_q[entry] & head_wait)) && !(|(ahead_q[entry] & pass_block));
-      may_pass[entry] = pass_ready[entry] && !(offer_valid_q && ahead_q[entry][offer_idx_q]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      awake_q <= '0;
-    end else begin
-      for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-        if (insert_valid_q && insert_idx_q == wait_idx_t'(entry)) begin
-          awake_q[entry] <= insert_rec_q.reason == WAIT_READY;
-        end else if (park_data_i && park_data_target == wait_idx_t'(entry)) begin
-          awake_q[entry] <= park_data_rec_i.reason == WAIT_READY;
-        end else begin
-          awake_q[entry] <= awake[entry];
-        end
-      end
+      self_snoop[entry] = park_q[entry].op.kind == BOP_SELF_SNOOP;
     end
   end
 
@@ -511,50 +495,51 @@ module hdc_wait_buf
   // LINE ORDER SETS
   // Each entry keeps the set of entries ahead of it in its line, so that a
   // self-snoop can see what every one of them waits for.
-  always_comb begin
-    ahead_of_pred = data_link ?
-        ahead_q[insert_data_idx_q] | (entry_mask_t'(1) << insert_data_idx_q) :
-        ahead_q[insert_pred_q] | insert_pred_hit;
-
-    ahead_d = ahead_q;
-    if (park_new) begin
-      ahead_d[insert_idx_q] = '0;
-      if (park_pred_live) begin
-        ahead_d[insert_idx_q] = ahead_of_pred;
-      end
-      if (data_new && park_same_line) begin
-        ahead_d[insert_idx_q] = ahead_d[insert_idx_q] | data_older | (entry_mask_t'(1) << data_idx);
-      end
-    end
-    if (data_new) begin
-      ahead_d[data_idx] = data_older;
-      for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-        if (data_younger[entry]) begin
-          ahead_d[entry][data_idx] = 1'b1;
-        end
-      end
-    end
-    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      ahead_d[entry] = ahead_d[entry] & ~freeing;
-    end
-  end
+  hdc_wait_order u_order (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .valid_i           (valid),
+      .replayed_i        (replayed_q),
+      .freeing_i         (freeing),
+      .freed_i           (stage5_free_q),
+      .park_new_i        (park_new),
+      .insert_idx_i      (insert_idx_q),
+      .insert_pred_live_i(park_pred_live),
+      .insert_data_link_i(data_link),
+      .insert_pred_i     (insert_pred_q),
+      .insert_data_idx_i (insert_data_idx_q),
+      .insert_same_line_i(park_same_line),
+      .data_new_i        (data_new),
+      .data_idx_i        (data_idx),
+      .data_line_i       (data_line),
+      .data_younger_o    (data_younger),
+      .data_relink_o     (data_relink),
+      .data_pred_valid_o (data_pred_valid),
+      .data_pred_o       (data_pred),
+      .self_snoop_i      (self_snoop),
+      .head_wait_i       (head_wait),
+      .pass_block_i      (pass_block),
+      .offer_valid_i     (offer_valid_q),
+      .offer_idx_i       (offer_idx_q),
+      .pass_ready_o      (pass_ready),
+      .may_pass_o        (may_pass),
+      .ahead_o           (ahead)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ahead_q <= '0;
       passed_q <= '0;
       leave_q <= 1'b0;
       leave_idx_q <= '0;
       leave_mask_q <= '0;
     end else begin
-      ahead_q <= ahead_d;
       leave_q <= free_i && passed_q[free_idx_i];
       leave_idx_q <= free_idx_i;
       for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
         leave_mask_q[entry] <= free_i && free_idx_i == wait_idx_t'(entry) && passed_q[entry];
       end
       if (release_take_i) begin
-        passed_q[offer_idx_q] <= pred_valid_q[offer_idx_q];
+        passed_q[offer_idx_q] <= pred_valid[offer_idx_q];
       end
       for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
         if (freeing[entry] || (data_relink[entry] && data_new)) begin
@@ -582,20 +567,20 @@ module hdc_wait_buf
       park_q <= '0;
       bank_wait_q <= '0;
     end else begin
+      for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+        if (stage5_free_q[entry]) begin
+          valid_q[entry]  <= 1'b0;
+          flight_q[entry] <= 1'b0;
+          tail_q[entry]   <= 1'b0;
+        end
+      end
       if (release_take_i) begin
         flight_q[offer_idx_q] <= 1'b1;
       end
 
-      // The tail moves before the frees, so a predecessor that leaves too is
-      // not left as a tail
       for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
         if (leave_tail && leave_pred_hit[entry]) begin
           tail_q[entry] <= 1'b1;
-        end
-        if (freeing[entry]) begin
-          valid_q[entry]  <= 1'b0;
-          flight_q[entry] <= 1'b0;
-          tail_q[entry]   <= 1'b0;
         end
         pred_valid_q[entry] <= link_valid[entry];
         pred_q[entry] <= link[entry];
@@ -651,6 +636,18 @@ module hdc_wait_buf
           end
         end
       end
+
+      // Frees are applied last, so that the data-stage free is the last gate.
+      // The writes above never set a flag of a freed entry, because an insert
+      // or replay into a new entry takes a free one. The tail moves before the
+      // frees, so a predecessor that leaves too is not left as a tail.
+      for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+        if (freeing[entry]) begin
+          valid_q[entry]  <= 1'b0;
+          flight_q[entry] <= 1'b0;
+          tail_q[entry]   <= 1'b0;
+        end
+      end
     end
   end
 
@@ -665,24 +662,27 @@ module hdc_wait_buf
   `HDC_ASSERT_NEVER(release_take_idle_a, release_take_i && !release_valid_o)
   `HDC_ASSERT_NEVER(
       release_stale_a,
-      release_valid_o && !(valid_q[offer_idx_q] && !flight_q[offer_idx_q] && (!pred_valid_q[offer_idx_q] || pass_ready[offer_idx_q])))
+      release_valid_o && !(valid[offer_idx_q] && !flight[offer_idx_q] && (!pred_valid[offer_idx_q] || pass_ready[offer_idx_q])))
   `HDC_ASSERT(one_tail_per_line_a, $onehot0(lookup_tails))
-  `HDC_COVER(replay_behind_older_c, data_new && data_pred_valid)
-  `HDC_COVER(replay_ahead_of_younger_c, data_new && (|data_relink))
+  `HDC_ASSERT_NEVER(data_free_on_replay_a, data_new && free_data_i)
+  `HDC_ASSERT_NEVER(insert_on_stage5_free_a, insert_valid_q && stage5_free_q[insert_idx_q])
+  `HDC_ASSERT_NEVER(
+      write_on_free_a,
+      (insert_valid_q && freeing[insert_idx_q]) || (park_data_i && freeing[park_data_target]))
   // A new reader passed stage 5 with no live entry of its line, so an entry
   // younger than it cannot have been released yet when it replays.
   `HDC_ASSERT_NEVER(replay_beside_younger_free_a,
                     data_new && free_now_o && data_younger[free_idx_i])
   `HDC_ASSERT_NEVER(
       free_behind_a,
-      (free_i && pred_valid_q[free_idx_i] && !passed_q[free_idx_i]) || (free_data_i && pred_valid_q[free_data_idx_i]))
+      (free_i && pred_valid[free_idx_i] && !passed_q[free_idx_i]) || (free_data_i && pred_valid[free_data_idx_i]))
   `HDC_ASSERT_NEVER(
       pass_kind_a,
-      release_take_i && pred_valid_q[offer_idx_q] && park_q[offer_idx_q].op.kind != BOP_SELF_SNOOP)
+      release_take_i && pred_valid[offer_idx_q] && park_q[offer_idx_q].op.kind != BOP_SELF_SNOOP)
   `HDC_ASSERT_NEVER(
       pass_order_a,
-      release_take_i && pred_valid_q[offer_idx_q] && !(|(ahead_q[offer_idx_q] & head_wait)))
-  `HDC_COVER(pass_taken_c, release_take_i && pred_valid_q[offer_idx_q])
+      release_take_i && pred_valid[offer_idx_q] && !(|(ahead[offer_idx_q] & head_wait)))
+  `HDC_COVER(pass_taken_c, release_take_i && pred_valid[offer_idx_q])
 
   // A self-snoop never parks for a bank resource itself, and once the oldest
   // entry of its line waits for one with nothing of the line in flight it is
@@ -697,13 +697,12 @@ module hdc_wait_buf
 
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
-      bank_wait_bad[entry] = valid_q[entry] &&
+      bank_wait_bad[entry] = valid[entry] &&
           bank_wait_q[entry] != wait_for_bank(park_q[entry].reason);
-      pass_owed[entry] = valid_q[entry] && !flight_q[entry] && pred_valid_q[entry] &&
+      pass_owed[entry] = valid[entry] && !flight[entry] && pred_valid[entry] &&
           park_q[entry].op.kind == BOP_SELF_SNOOP && park_q[entry].reason == WAIT_READY &&
-          $onehot(ahead_q[entry] & valid_q & ~pred_valid_q) && |(ahead_q[entry] & head_wait) &&
-          !(|(ahead_q[entry] & valid_q & flight_q)) &&
-          !(offer_valid_q && ahead_q[entry][offer_idx_q]);
+          $onehot(ahead[entry] & valid & ~pred_valid) && |(ahead[entry] & head_wait) &&
+          !(|(ahead[entry] & valid & flight)) && !(offer_valid_q && ahead[entry][offer_idx_q]);
       way_head[entry] = head_wait[entry] && park_q[entry].reason == WAIT_WAY;
     end
   end
@@ -713,42 +712,44 @@ module hdc_wait_buf
   `HDC_ASSERT(bank_wait_reason_a, !(|bank_wait_bad))
   `HDC_ASSERT_NEVER(pass_withheld_a, |(pass_owed & ~(awake_q & may_pass)))
   `HDC_COVER(pass_over_way_c,
-             release_take_i && pred_valid_q[offer_idx_q] && |(ahead_q[offer_idx_q] & way_head))
+             release_take_i && pred_valid[offer_idx_q] && |(ahead[offer_idx_q] & way_head))
 `endif
-  `HDC_COVER(pass_spliced_c, leave_q && tail_q[leave_idx_q] && pred_valid_q[leave_idx_q])
+  `HDC_COVER(pass_spliced_c, leave_q && tail[leave_idx_q] && pred_valid[leave_idx_q])
   `HDC_ASSERT_NEVER(leave_twice_a, leave_q && free_i && free_idx_i == leave_idx_q)
   `HDC_COVER(pass_held_by_offer_c,
-             |(valid_q & ~flight_q & awake_q & pred_valid_q & pass_ready & ~may_pass))
-  `HDC_ASSERT_NEVER(free_idle_a, free_i && !(valid_q[free_idx_i] && flight_q[free_idx_i]))
+             |(valid & ~flight & awake_q & pred_valid & pass_ready & ~may_pass))
+  `HDC_ASSERT_NEVER(free_idle_a, free_i && !(valid[free_idx_i] && flight[free_idx_i]))
   `HDC_ASSERT_NEVER(
       park_held_idle_a,
-      park_i && park_i_rec.op.wait_held && !(valid_q[park_i_rec.op.wait_idx] && flight_q[park_i_rec.op.wait_idx]))
-  `HDC_ASSERT_NEVER(insert_taken_a, insert_valid_q && !insert_held_q && valid_q[insert_idx_q])
+      park_i && park_i_rec.op.wait_held && !(valid[park_i_rec.op.wait_idx] && flight[park_i_rec.op.wait_idx]))
+  `HDC_ASSERT_NEVER(insert_taken_a, insert_valid_q && !insert_held_q && valid[insert_idx_q])
   `HDC_ASSERT_NEVER(
       insert_held_idle_a,
-      insert_valid_q && insert_held_q && !(valid_q[insert_idx_q] && flight_q[insert_idx_q]))
+      insert_valid_q && insert_held_q && !(valid[insert_idx_q] && flight[insert_idx_q]))
   `HDC_ASSERT_NEVER(park_unclaimed_a, park_i && !park_i_rec.op.wait_held && !park_claim_i)
-  `HDC_ASSERT_NEVER(data_on_insert_a, data_new && insert_mask[data_idx])
+  `HDC_ASSERT_NEVER(data_on_insert_a, data_new && insert_mask_q[data_idx])
   `HDC_ASSERT_NEVER(data_on_park_a, data_new && park_claim_i && data_idx == new_idx)
   `HDC_COVER(
       free_meets_replay_c,
-      data_new && free_now_o && valid_q[free_idx_i] && park_q[free_idx_i].op.req.addr == park_data_rec_i.op.req.addr)
+      data_new && free_now_o && valid[free_idx_i] && park_q[free_idx_i].op.req.addr == park_data_rec_i.op.req.addr)
   `HDC_ASSERT_NEVER(
       free_meets_insert_link_a,
       park_new && insert_data_q && free_now_o && free_idx_i == first_pred && first_pred_live)
-  `HDC_ASSERT_NEVER(replay_lost_a, insert_data_q && park_new && !valid_q[insert_data_idx_q])
+  `HDC_ASSERT_NEVER(replay_lost_a, insert_data_q && park_new && !valid[insert_data_idx_q])
   `HDC_COVER(insert_behind_replay_c, park_new && data_link)
   `HDC_COVER(insert_with_replay_c, park_new && data_new && park_same_line)
   `HDC_ASSERT_NEVER(leave_meets_insert_a, leave_q && insert_valid_q)
   `HDC_COVER(park_pred_left_c, park_i && capture_pred_sub && park_pred_valid_i)
   `HDC_COVER(insert_pred_freed_c, park_new && insert_pred_valid_q && !first_pred_live)
-  `HDC_COVER(insert_pred_freeing_c, park_new && first_pred_live && freeing[first_pred])
+  `HDC_COVER(
+      insert_pred_freeing_c,
+      park_new && first_pred_live && (freeing[first_pred] || (free_i && stage5_hit[first_pred])))
   `HDC_COVER(insert_while_full_c, insert_valid_q && !insert_held_q && !new_valid)
 
-  // The predecessor of an entry is in its set, which names only live entries.
-  // The replay order reads the sets in place of the links, so
-  // each set must be exactly its predecessor's set and the predecessor, and
-  // the replayed readers of a line must come first in it.
+  // The predecessor of an entry is in its set. The replay order reads the
+  // sets in place of the links, so each set must be exactly its predecessor's
+  // set and the predecessor, and the replayed readers of a line must come
+  // first in it.
 `ifndef SYNTHESIS
   logic [WAIT_ENTRIES-1:0] ahead_bad;
   logic [WAIT_ENTRIES-1:0] chain_bad;
@@ -757,13 +758,10 @@ module hdc_wait_buf
   always_comb begin
     for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
       logic linked;
-      linked = valid_q[entry] && pred_valid_q[entry] && valid_q[pred_q[entry]];
-      ahead_bad[entry] = valid_q[entry] &&
-          ((linked && !ahead_q[entry][pred_q[entry]]) ||
-           ahead_q[entry][entry] ||
-           (|(ahead_q[entry] & ~valid_q)));
+      linked = valid[entry] && pred_valid[entry] && valid[pred_q[entry]];
+      ahead_bad[entry] = linked && !ahead[entry][pred_q[entry]];
       chain_bad[entry] = linked &&
-          ahead_q[entry] != (ahead_q[pred_q[entry]] | (entry_mask_t'(1) << pred_q[entry]));
+          ahead[entry] != (ahead[pred_q[entry]] | (entry_mask_t'(1) << pred_q[entry]));
       prefix_bad[entry] = linked && replayed_q[entry] && !replayed_q[pred_q[entry]];
     end
   end
@@ -775,10 +773,9 @@ module hdc_wait_buf
   // A passing self-snoop has exactly one oldest entry ahead of it
   logic offer_one_head;
 
-  assign offer_one_head = $onehot(ahead_q[offer_idx_q] & ~pred_valid_q);
+  assign offer_one_head = $onehot(ahead[offer_idx_q] & ~pred_valid);
 
-  `HDC_ASSERT_NEVER(pass_two_heads_a,
-                    release_take_i && pred_valid_q[offer_idx_q] && !offer_one_head)
+  `HDC_ASSERT_NEVER(pass_two_heads_a, release_take_i && pred_valid[offer_idx_q] && !offer_one_head)
 `endif
 
 endmodule

@@ -345,8 +345,10 @@ module hdc_park_data_equiv
   `HDC_SAME(fix_valid, u_gold.g_gold.u_data_path.fix_valid_q,
             u_mutant.g_mutant.u_data_path.fix_valid_q)
   `HDC_SAME(fix_way, u_gold.g_gold.u_data_path.fix_way_q, u_mutant.g_mutant.u_data_path.fix_way_q)
-  `HDC_SAME(wait_ahead, u_gold.u_wait_buf.ahead_q, u_mutant.u_wait_buf.ahead_q)
-  `HDC_SAME(wait_awake, u_gold.u_wait_buf.awake_q, u_mutant.u_wait_buf.awake_q)
+  `HDC_SAME(wait_ahead, u_gold.u_wait_buf.u_order.ahead_q,
+            u_mutant.u_wait_buf.u_order.ahead_q)
+  `HDC_SAME(wait_awake, u_gold.u_wait_buf.u_wake.awake_q,
+            u_mutant.u_wait_buf.u_wake.awake_q)
   `HDC_SAME(wait_bank_wait, u_gold.u_wait_buf.bank_wait_q, u_mutant.u_wait_buf.bank_wait_q)
   `HDC_SAME(wait_flight, u_gold.u_wait_buf.flight_q, u_mutant.u_wait_buf.flight_q)
   `HDC_SAME(wait_leave_idx, u_gold.u_wait_buf.leave_idx_q, u_mutant.u_wait_buf.leave_idx_q)
@@ -364,6 +366,8 @@ module hdc_park_data_equiv
   `HDC_SAME(wait_taken, u_gold.u_wait_buf.taken_q, u_mutant.u_wait_buf.taken_q)
   `HDC_SAME(wait_valid, u_gold.u_wait_buf.valid_q, u_mutant.u_wait_buf.valid_q)
   `HDC_SAME(wait_leave_mask, u_gold.u_wait_buf.leave_mask_q, u_mutant.u_wait_buf.leave_mask_q)
+  `HDC_SAME(wait_stage5_free, u_gold.u_wait_buf.stage5_free_q, u_mutant.u_wait_buf.stage5_free_q)
+  `HDC_SAME(wait_link_drop, u_gold.u_wait_buf.link_drop_q, u_mutant.u_wait_buf.link_drop_q)
   `HDC_SAME(insert_valid, u_gold.u_wait_buf.insert_valid_q, u_mutant.u_wait_buf.insert_valid_q)
   `HDC_SAME(insert_held, u_gold.u_wait_buf.insert_held_q, u_mutant.u_wait_buf.insert_held_q)
   `HDC_SAME(insert_mask, u_gold.u_wait_buf.insert_mask_q, u_mutant.u_wait_buf.insert_mask_q)
