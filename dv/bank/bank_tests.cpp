@@ -725,6 +725,11 @@ bool test_hold_set_full(Env& env);
 bool test_hold_notice_full(Env& env);
 bool test_hold_dirty_full(Env& env);
 
+// TAG WRITE TESTS
+bool test_tag_write_read_next(Env& env);
+bool test_tag_write_back_to_back(Env& env);
+bool test_tag_write_full_set(Env& env);
+
 int main(int argc, char** argv) {
   std::string name;
   uint64_t seed = 1;
@@ -781,6 +786,9 @@ int main(int argc, char** argv) {
       {"hold-set-full", test_hold_set_full},
       {"hold-notice-full", test_hold_notice_full},
       {"hold-dirty-full", test_hold_dirty_full},
+      {"tag-write-read-next", test_tag_write_read_next},
+      {"tag-write-back-to-back", test_tag_write_back_to_back},
+      {"tag-write-full-set", test_tag_write_full_set},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

@@ -192,7 +192,14 @@ module hdc_bank_tb
     output logic       probe_lb_take_low_o,
     output logic       probe_lb_take_high_o,
     output logic       probe_lb_release_o,
-    output logic [3:0] probe_lb_free_count_o
+    output logic [3:0] probe_lb_free_count_o,
+
+    // TAG RAM PROBES
+    output logic             probe_tag_write_o,      // stage 5 decides a tag row write
+    output logic [hdc_bank_pkg::SET_W-1:0] probe_tag_write_set_o,
+    output logic             probe_tag_read_o,       // stage 1 reads the tag RAM
+    output logic [hdc_bank_pkg::SET_W-1:0] probe_tag_read_set_o,
+    output logic             probe_tag_held_o        // stage 1 waits for the write
 );
 
   localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(hdc_cfg_pkg::hdc_build_e'(BUILD));
@@ -439,6 +446,11 @@ module hdc_bank_tb
   assign probe_lb_take_high_o = u_bank.u_back.lb_take_high_i;
   assign probe_lb_release_o = u_bank.u_back.lb_release || u_bank.u_back.lb_release_fix;
   assign probe_lb_free_count_o = u_bank.u_back.lb_free_count;
+  assign probe_tag_write_o = u_bank.u_front.u_tag_pipe.tag_we_i;
+  assign probe_tag_write_set_o = u_bank.u_front.u_tag_pipe.st5_o.set;
+  assign probe_tag_read_o = u_bank.u_front.u_tag_pipe.st1_go;
+  assign probe_tag_read_set_o = u_bank.u_front.u_tag_pipe.st1_q.set;
+  assign probe_tag_held_o = u_bank.u_front.u_tag_pipe.s1_held_o;
 
   `HDC_ASSERT(fatal_held_a, fatal_o |=> fatal_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp)
