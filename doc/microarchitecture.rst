@@ -1274,13 +1274,13 @@ Flow control
   two. Write misses that wait for HBM therefore never hold more than six of
   the eight buffers.
 - The buffer that the trackers may take, with its two-free and three-free
-  flags, is chosen a cycle ahead and held in flops in the back half of the
-  bank, so a tracker take does not start at the buffers' busy flags. The
-  back half keeps its own copy of those flags, updated by the same takes and
-  releases. The next offer is worked out with and without the stage-5 take,
-  which is late and only selects between the two. The offer therefore names
-  exactly the buffer that the line buffers give a tracker in that cycle, and
-  it costs no cycle on any path.
+  flags, is chosen a cycle ahead and held in flops of the line buffers
+  beside their busy flags, so a tracker take does not start at the busy
+  flags. The next offer is worked out from the busy flags as the takes and
+  releases of the cycle leave them, with and without the stage-5 take, which
+  is late and only selects between the two. The offer therefore names
+  exactly the highest free buffer while two or more are free, which the
+  line buffers check every cycle, and it costs no cycle on any path.
 - The device memory interface gives a bank its lines in arrival order, so
   a read's data can wait at the head of the bank's return rows with the
   fills of write misses queued behind it. We keep this from hanging with
