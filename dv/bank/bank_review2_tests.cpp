@@ -1,0 +1,222 @@
+#include <cstdio>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "bank_env.h"
+#include "hdc_ram_hook.h"
+
+using namespace bank_tb;
+
+namespace {
+
+constexpr unsigned kGranuleBits = 72;
+constexpr unsigned kDataRowBits = 576;
+
+void fixed_fills(Env& env) {
+  env.knobs.hbm_min = env.knobs.hbm_max = 30;
+  env.knobs.go_min = env.knobs.go_max = 12;
+  env.knobs.data_min = env.knobs.data_max = 12;
+  env.knobs.bias_min = env.knobs.bias_max = 2;
+  env.knobs.wdata_min = env.knobs.wdata_max = 2;
+}
+
+std::string data_ram(Env& env) {
+  std::string path;
+  for (int ram = 0; ram < hdc_ram_count(); ram++)
+    if (hdc_ram_depth(ram) == int(env.geo_.sets() * env.geo_.ways) && hdc_ram_width(ram) == int(kDataRowBits))
+      path = hdc_ram_path(ram);
+  env.chk.check(!path.empty(), "no data RAM of %u x %u registered", env.geo_.sets() * env.geo_.ways, kDataRowBits);
+  return path;
+}
+
+// The row of a line is found by flipping one bit of each way's row in turn
+// until a read of the line reports a correctable error
+int locate(Env& env, const std::string& ram, uint64_t line) {
+  unsigned set = env.set_of(line);
+  for (unsigned way = 0; way < env.geo_.ways; way++) {
+    int row = int(set * env.geo_.ways + way);
+    env.flip(ram.c_str(), row, 0);
+    env.steps(2);
+    size_t events = env.errs.data_addrs.size();
+    env.read(line, 0);
+    env.drain(kDrain);
+    bool found = false;
+    for (size_t i = events; i < env.errs.data_addrs.size(); i++) found = found || env.errs.data_addrs[i] == line;
+    env.flip(ram.c_str(), row, 0);
+    env.steps(2);
+    if (found) return row;
+  }
+  env.chk.error("no data row of line %llx answered a probe", (unsigned long long)line);
+  return -1;
+}
+
+}  // namespace
+
+// INSTALLS BESIDE SNOOP INVALIDATES AND WAY FLUSHES OF THE SET
+// A full set of dirty lines is kept while misses to the set evict and install,
+// and a snoop invalidate of a resident line and a flush by way of the set are
+// sent at every offset from 0 to 47 cycles after the miss, so that their tag
+// writes land beside the victim's and the install's. The model checks every
+// answer and the flushed memory.
+bool test_review2_tag_snoop_install(Env& env) {
+  start(env);
+  fixed_fills(env);
+  env.knobs.watchdog = 8000;
+  const unsigned sets = env.geo_.sets(), ports = env.geo_.ports, ways = env.geo_.ways;
+  unsigned set = 13 % sets;
+  std::vector<uint64_t> resident;
+  for (unsigned i = 0; i < ways; i++) {
+    resident.push_back(env.host_line(set, 700 + i));
+    env.write_random(resident.back(), i % ports, true);
+  }
+  if (!env.drain(kDrain)) return finish(env);
+
+  unsigned writes = 0, read_beside = 0, in_a_row = 0;
+  bool last_write = false;
+  env.on_cycle = [&] {
+    Vhdc_bank_tb* top = env.top();
+    bool write = top->probe_tag_write_o && top->probe_tag_write_set_o == set;
+    if (write) {
+      writes++;
+      if (top->probe_tag_read_o && top->probe_tag_read_set_o == set) read_beside++;
+      if (last_write) in_a_row++;
+    }
+    last_write = top->probe_tag_write_o;
+  };
+  uint64_t index = 0;
+  for (unsigned offset = 0; offset < 48; offset++, index++) {
+    uint64_t at = env.now() + 2;
+    uint64_t fresh = env.host_line(set, 800 + index);
+    if (offset % 2) env.read(fresh, offset % ports, true, at);
+    else env.write_random(fresh, offset % ports, offset % 4 == 0, at);
+    env.snoop(resident[offset % resident.size()], offset % 3 == 0 ? kSnpData : kSnpInv, at + offset);
+    env.maint_way(kMopFlush, set, (offset * 5) % ways, at + offset + (offset % 3));
+    if (offset % 3 == 2) env.read(resident[(offset + 1) % resident.size()], (offset + 1) % ports, true, at + offset + 1);
+    if (!env.drain(kDrain)) break;
+    resident[offset % resident.size()] = fresh;
+  }
+  env.on_cycle = nullptr;
+  // Writes of one set never come in consecutive cycles, because the first kills
+  // every read of the set behind it, so the count is only reported
+  env.chk.info("%u tag writes of the set, %u beside a read of it, %u right after another write", writes, read_beside,
+               in_a_row);
+  env.chk.check(read_beside > 0, "no read of the set came in the cycle of its write decision");
+  return finish(env);
+}
+
+// YOUNGER OPERATIONS OF A LINE WITH AN UNCORRECTABLE GRANULE
+// A read finds two flipped bits in one granule of a dirty or clean line, and a
+// read, a write and a snoop of the line follow it 1 to 6 cycles apart, while
+// the error flags of the read are a cycle late. The model marks a dirty line
+// poisoned and checks every answer.
+bool test_review2_error_younger(Env& env) {
+  start(env);
+  std::string ram = data_ram(env);
+  if (ram.empty()) return finish(env);
+  const unsigned ports = env.geo_.ports;
+  env.knobs.go_e_for_shared = 1.0;
+  env.knobs.go_m_for_own = 1.0;
+  unsigned round = 0;
+  for (bool dirty : {true, false}) {
+    for (unsigned gap = 1; gap <= 6; gap++, round++) {
+      uint64_t line = env.host_line(20 + round % 32, 900 + round);
+      if (dirty) env.write(line, 0, env.rng.line(), hdc::kFullMask);
+      else env.read(line, 0);
+      if (!env.drain(kDrain)) return finish(env);
+      int row = locate(env, ram, line);
+      if (row < 0) return finish(env);
+      unsigned granule = unsigned(env.rng.below(8));
+      env.flip(ram.c_str(), row, int(granule * kGranuleBits + 3));
+      env.flip(ram.c_str(), row, int(granule * kGranuleBits + 29));
+      env.steps(2);
+      if (dirty) env.model->mark_poisoned(line);
+
+      uint64_t at = env.now() + 2;
+      env.read(line, 0, true, at);
+      env.read(line, 1 % ports, true, at + 1);
+      env.write_random(line, 2 % ports, gap % 2 == 0, at + gap);
+      env.snoop(line, gap % 2 ? kSnpData : kSnpCur, at + gap + 1);
+      env.read(line, 3 % ports, true, at + gap + 2);
+      if (!env.drain(kDrain)) break;
+    }
+  }
+  return finish(env);
+}
+
+// A FULL WAIT BUFFER WITH FREES AND REUSE
+// Writes and reads of three device-bias lines of one set stream from every port with slow
+// fills, so the wait buffer fills, while self-snoops of the lines come at
+// every offset. Entries freed at stage 5 are taken again within a cycle or
+// two. The model checks the order of every line and the flushed memory.
+bool test_review2_wait_reuse(Env& env) {
+  start(env);
+  env.knobs.hbm_min = 40;
+  env.knobs.hbm_max = 80;
+  env.knobs.go_min = 20;
+  env.knobs.go_max = 60;
+  env.knobs.watchdog = 20000;
+  const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
+  unsigned set = 17 % sets;
+  for (unsigned round = 0; round < 6; round++) {
+    std::vector<uint64_t> lines;
+    for (unsigned i = 0; i < 3; i++) lines.push_back(env.dev_line(set, 1000 + 8 * round + i, true));
+    uint64_t at = env.now() + 2;
+    for (unsigned i = 0; i < 40; i++) {
+      uint64_t line = lines[env.rng.below(lines.size())];
+      unsigned port = unsigned(env.rng.below(ports));
+      if (env.rng.below(2)) env.read(line, port, true, at + i / 2);
+      else env.write_random(line, port, env.rng.below(2) == 0, at + i / 2);
+      if (i % 5 == round % 5)
+        env.self_snoop(lines[i % 3], env.rng.below(2) == 0, env.rng.line(), hdc::kFullMask, false, at + i / 2 + round);
+    }
+    if (!env.drain(kDrain)) break;
+  }
+  return finish(env);
+}
+
+// THE LAST FREE LINE BUFFER
+// Partial write misses to many sets hold line buffers while their fills are
+// slow, and snoops and reads of their lines take the rest, so trackers and
+// stage 5 take the last buffers in one cycle and release them beside takes.
+bool test_review2_line_buffer_last(Env& env) {
+  start(env);
+  env.knobs.hbm_min = 60;
+  env.knobs.hbm_max = 120;
+  env.knobs.go_min = 30;
+  env.knobs.go_max = 90;
+  env.knobs.data_min = 20;
+  env.knobs.data_max = 60;
+  env.knobs.watchdog = 20000;
+  const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
+  unsigned both = 0, take_release = 0, low = 0;
+  env.on_cycle = [&] {
+    Vhdc_bank_tb* top = env.top();
+    bool take_low = top->probe_lb_take_low_o, take_high = top->probe_lb_take_high_o;
+    if (take_low && take_high) both++;
+    if ((take_low || take_high) && top->probe_lb_release_o) take_release++;
+    if ((take_low || take_high) && top->probe_lb_free_count_o <= 2) low++;
+  };
+  for (unsigned round = 0; round < 4; round++) {
+    std::vector<uint64_t> lines;
+    uint64_t at = env.now() + 2;
+    for (unsigned i = 0; i < 24; i++) {
+      uint64_t line = (i % 3 == 0) ? env.dev_line((3 * i + round) % sets, 1200 + 32 * round + i, i % 2 == 0)
+                                   : env.host_line((3 * i + round) % sets, 1200 + 32 * round + i);
+      lines.push_back(line);
+      env.write_random(line, i % ports, false, at + i / 3);
+    }
+    for (unsigned i = 0; i < 24; i++) {
+      uint64_t line = lines[env.rng.below(lines.size())];
+      if (i % 4 == 0) env.snoop(line, kSnpData, at + 4 + i);
+      else env.read(line, i % ports, true, at + 4 + i);
+    }
+    if (!env.drain(kDrain)) break;
+  }
+  env.on_cycle = nullptr;
+  env.chk.info("line buffers: %u cycles with two takes, %u with a take and a release, %u takes with two or fewer free",
+               both, take_release, low);
+  env.chk.check(take_release > 0, "no take came beside a release");
+  env.chk.check(low > 0, "no take came with two or fewer buffers free");
+  return finish(env);
+}
