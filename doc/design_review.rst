@@ -995,3 +995,102 @@ within 20 cycles. That bench is not part of the project. The ingress tests
 ``rob_order``, ``b_order``, ``reset``, ``id_order`` and ``random`` pass in
 both builds, and ``rob_order`` and ``b_order`` count each hazard (a refill
 as the list empties, beside a bypassed line, and with the buffer full).
+
+Review of the third timing round of the bank
+--------------------------------------------
+
+The third round registers the data array's error flags in the syndrome
+stage, registers the stage-5 free of the wait buffer as masks that every
+reader applies in the next cycle, writes the tag row in the cycle after
+stage 5 decides it, and moves the trackers' line-buffer offer into the line
+buffers. A reviewer who had no part in it worked the cases below through
+the RTL and the microarchitecture notes (Pipeline rules, Wait-buffer
+insert, Flow control), and wrote four directed bank tests for them
+(``review2-tag-snoop-install``, ``review2-error-younger``,
+``review2-wait-reuse`` and ``review2-line-buffer-last``), whose expected
+values come from the bank reference model. The tests were run with
+assertions on in both builds. No fault of the round was found, so the table
+lists the cases and the test or argument for each.
+
+``review2-wait-reuse`` fails in both builds and is listed as a known
+failure. The bench reports an HBM read of a device-bias line while a
+self-snoop holds its lock, and self-snoop data that no order of the
+requests ahead of it gives. The same errors come in the same order on the
+tree before the round, so the round did not cause them. Whether the bench's
+lock rule or the bank is wrong has not been analysed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 10 50
+
+   * - No.
+     - Case
+     - Result
+     - Test or argument
+   * - 1
+     - A read of the set by stage 1 in the cycle stage 5 decides its tag
+       write, and a read in the write cycle.
+     - Sound
+     - The read in the decision cycle is killed on its way to stage 2 by
+       the replay that comes with every tag write
+       (``write_without_replay_a``, replay set taken from stage 5). In the
+       write cycle stage 1 holds and the arbiter picks nothing, and a held
+       operation takes the replay too. ``tag-write-read-next``.
+   * - 2
+     - A second tag write decision for the same set in the next cycle
+       (back-to-back installs, an install beside a snoop invalidate or a
+       flush by way, a victim eviction beside an install).
+     - Sound
+     - Every operation of the set in stages 1 to 4 is killed by the first
+       decision, so the next decision of the set comes from a read made at
+       least two cycles after it. Writes of two sets in consecutive cycles
+       hold stage 1 for both, and ``ram_write_set_a`` checks the address.
+       ``tag-write-back-to-back``, ``tag-write-full-set`` and
+       ``review2-tag-snoop-install`` (snoops and way flushes 0 to 47
+       cycles after a miss into a full set of dirty lines).
+   * - 3
+     - A tag slot at stage 5 without a write, and a write without a slot.
+     - Sound
+     - An unused slot costs one cycle of stage 1. A write needs a slot
+       without a replay (``write_without_slot_a``), and a predecessor kept
+       by the slot logic is never dropped (``kept_pred_lost_a``).
+   * - 4
+     - Reset between a decision and its write.
+     - Sound
+     - The write enable and the slot flag are reset, and the initial sweep
+       rewrites every row before the first read. ``reset`` resets the bank
+       with operations outstanding.
+   * - 5
+     - The registered error flags, a younger read, write and snoop of a
+       line 1 to 6 cycles behind a read that finds an uncorrectable
+       granule, dirty and clean.
+     - Sound
+     - The flags are decoded from the syndrome that is registered beside
+       them, with no enable on either register, so the correct stage sees
+       the same flags in the same cycle as before. The replay decision is
+       not moved. ``review2-error-younger`` and ``replay-younger-write``.
+   * - 6
+     - A stage-5 free read a cycle late by an insert, a replaying reader,
+       the self-snoop pass test, the tail lookup and the wake, and an entry
+       freed and taken again within two cycles.
+     - Sound
+     - Every reader takes ``valid``, ``flight``, ``tail`` and the line-order
+       sets through the mask in the cycle after the free, and the stage-4
+       predecessor takes the same cycle's free from stage 5 directly. An
+       insert that named the freed entry in the free cycle keeps the link
+       for one cycle only, and the freed entry is chosen again only after
+       the masks apply (``insert_on_stage5_free_a``, ``write_on_free_a``).
+       The park tests, and the assertions above in every bank test.
+       ``review2-wait-reuse`` was written for this case and fails for the
+       older reason given above.
+   * - 7
+     - The line-buffer offer with two takes in one cycle, a take beside a
+       release, and the last free buffer.
+     - Sound
+     - The offer is worked out for each pair of takes from the busy flags
+       with the cycle's releases, and ``offer_index_a``, ``offer_valid_a``
+       and ``offer_spare_a`` compare it with the highest free buffer and
+       the free count in every cycle of every bank test.
+       ``line-buffer-offer`` counts two takes in one cycle. In
+       ``review2-line-buffer-last`` 14 takes came beside a release and 53
+       with two or fewer buffers free, but no two takes came in one cycle.
