@@ -94,7 +94,8 @@ arbiter picks it a cycle ahead, and the tag pipeline runs five stages:
    from the raw state bits, the pseudo-LRU flops and the ways that trackers
    reserve.
 5. Way select. Hit way, state action, pseudo-LRU update, tracker allocation
-   and the tag row write.
+   and the tag row write. The row is registered and written to the RAM in the
+   next cycle.
 
 The wait buffer's tail lookup is the last of the stage-3 lookups to settle,
 because it compares the line with every entry. Its result (hit and tail
@@ -104,7 +105,9 @@ cycle do to each entry as a tail is worked out in stage 3 from inputs that do
 not depend on the lookup, and is registered beside it. The frees and the park
 of that cycle come from stage 5 and are late too, so they are registered as
 they come and applied to every entry at stage 4 before the tail selects.
-Stage 4 then applies the events of its own cycle as before. The wait-buffer and tracker
+Stage 4 then applies the events of its own cycle as before. This
+predecessor work and the order check of stage 4 (Pipeline rules, below) sit
+in a module of their own beside the tag pipeline. The wait-buffer and tracker
 lookups read their own copy of the stage-3 line address, so their wide
 compares do not load the flops that feed the compares inside the tag
 pipeline. The operation's own device-memory test is made at stage 2 and
@@ -112,8 +115,9 @@ carried in a flop, which is safe because the device-memory window must not
 change while any access is in flight. None of this adds a cycle, and the
 idle read hit stays at 12 cycles.
 
-The data array follows with two stages, the SRAM read with the syndrome,
-then correction. The line buffer that a data write takes its line from is
+The data array follows with two stages, the SRAM read with the syndrome
+and its error flags, then correction.
+The line buffer that a data write takes its line from is
 read at stage 4, from the state the buffer will have in stage 5 (writes of
 that cycle included), so stage 5 only encodes the line on its way to the
 RAM. Correction always takes its stage, so corrected and clean
@@ -394,11 +398,23 @@ Pipeline rules
 --------------
 
 - The tag and data RAMs are single-port macros without write masks. A tag
-  write rewrites the whole row from the corrected values of stage 4. Stage 4
-  reserves the RAM for the cycle of the write, and the registered address
-  then points at the row of stage 5. In that cycle stage 1 holds its
-  operation and the arbiter picks nothing. A data write uses a fixed slot
-  reserved at issue.
+  write rewrites the whole row from the corrected values of stage 4. Stage 5
+  registers the row and its write enable, and the row is written in the next
+  cycle, so no stage-5 decision reaches the RAM pins. Stage 4 marks an
+  operation that may write (the tag slot), and a slot in stage 5 without a
+  replay keeps the RAM for the next cycle. The registered address then
+  points at the row of stage 5, and in that cycle stage 1 holds its
+  operation and the arbiter picks nothing. A slot that stage 5 does not use
+  costs only that cycle. The slot leaves out the replay terms that come late
+  in stage 4 (the kill by a stage-5 action and the order check) and counts
+  only a wait-buffer predecessor that no free of that cycle can clear, so it
+  is kept for some operations that then replay or park. A data write uses a
+  fixed slot reserved at issue.
+- A read of a set made by stage 1 in the cycle that stage 5 decides to write
+  it sees the old row. Every tag write comes with a replay of its set, which
+  kills that read at stage 2 as it kills the younger operations in stages 2
+  to 4, so no bypass of the written row is needed. The next read of the set
+  comes at the earliest two cycles after the decision and sees the new row.
 - Every stage-5 action that changes what a later lookup sees (tag write,
   tracker or victim allocation, lock release, parking) replays every younger
   operation to the same set in stages 2 to 4. A bypass into stages 3 and 4
@@ -503,13 +519,26 @@ The stage-3 outputs that name entries (replayed flags and predecessor
 flags) mask the entry held by the park register, whose flops still hold the
 previous occupant until the insert.
 
-A stage-5 free is itself a late signal, so the insert and the line-order
-logic of a replaying reader look only at frees known a cycle early (a
-leaving self-snoop and a free from the data stages). An entry linked to a
-predecessor that frees at stage 5 in the same cycle keeps that link for one
-cycle, and the link update drops every link to an entry that is no longer
-valid before the entry can be chosen again. The linked entry is not offered
-in that cycle, which costs at most one cycle.
+A stage-5 free waits for the park decision, so it drives only two
+registers: the freed entry and the entries whose link names it, both as
+one-hot masks decoded from the registered wait index. In the next cycle
+every reader sees the valid, in-flight and tail flags and the line-order
+sets with the freed entry masked out, and sees no link to it, and the flag
+registers take the masks in that cycle. The wait buffer's outputs are therefore the same, cycle for cycle, as if the
+flags were cleared at the free. A link that an insert or a replaying reader
+writes in the free cycle is left out of the mask, because the insert writes
+it after the free.
+
+A data-stage free waits for the data's error flags and gates the link and
+flag registers last. The insert looks only at a leaving self-snoop and a
+data-stage free, never at a stage-5 free of its own cycle. The line-order
+logic of a replaying reader looks only at a leave, because a reader that
+replays into a new entry frees none in the same cycle (asserted by
+``data_free_on_replay_a``). An entry linked to a predecessor that frees at
+stage 5 in the same cycle keeps that link for one cycle, and the link
+update drops every link to an entry that is no longer valid before the
+entry can be chosen again. The linked entry is not offered in that cycle,
+which costs at most one cycle.
 
 The change creates three cases that the bank tests drive directly:
 
@@ -554,6 +583,12 @@ We keep the order of a line with these rules:
   reservation flag.
 - The entry held by the park register is decoded when the register is
   loaded, so the free mask is read from flops.
+
+The line-order sets, the replaying reader's placement and the self-snoop
+pass test of a parked entry sit in their own module (``hdc_wait_order``),
+as do the wake conditions and their sampled flags (``hdc_wait_wake``). The
+entries, links, park register, reservations, lookup and offer stay in
+``hdc_wait_buf``.
 
 The bank test of a self-snoop that leaves ahead of parked requests sends
 requests of the line 1 to 16 cycles after the self-snoop, so that their
@@ -1288,13 +1323,13 @@ Flow control
   two. Write misses that wait for HBM therefore never hold more than six of
   the eight buffers.
 - The buffer that the trackers may take, with its two-free and three-free
-  flags, is chosen a cycle ahead and held in flops in the back half of the
-  bank, so a tracker take does not start at the buffers' busy flags. The
-  back half keeps its own copy of those flags, updated by the same takes and
-  releases. The next offer is worked out with and without the stage-5 take,
-  which is late and only selects between the two. The offer therefore names
-  exactly the buffer that the line buffers give a tracker in that cycle, and
-  it costs no cycle on any path.
+  flags, is chosen a cycle ahead and held in flops of the line buffers
+  beside their busy flags, so a tracker take does not start at the busy
+  flags. The next offer is worked out from the busy flags as the takes and
+  releases of the cycle leave them, with and without the stage-5 take, which
+  is late and only selects between the two. The offer therefore names
+  exactly the highest free buffer while two or more are free, which the
+  line buffers check every cycle, and it costs no cycle on any path.
 - The device memory interface gives a bank its lines in arrival order, so
   a read's data can wait at the head of the bank's return rows with the
   fills of write misses queued behind it. We keep this from hanging with
@@ -1566,7 +1601,10 @@ request channel carries only reads.
 Each stage is budgeted at about 1.6 ns of logic at the slow corner. For that
 reason the tracker and victim lookups have a stage of their own, the victim
 way is chosen in stage 4, and the data SRAM read shares its stage only with
-the syndrome (0.22 ns clock-to-output plus about 0.6 ns of XOR tree).
+the syndrome (0.22 ns clock-to-output plus about 0.6 ns of XOR tree) and
+the decode of its error flags. The flags are registered there, because the
+uncorrectable flag decides in the correct stage whether a reader replays
+into the wait buffer.
 
 These are planning figures. The measured ones come from ``make test``
 (idle read hit 12 cycles, idle snoop response 12 cycles) and ``make synth``,
