@@ -92,9 +92,9 @@ bool Env::passes_idle() const {
 bool Env::line_locked(uint64_t line) const {
   for (const auto& entry : ss_) {
     const SelfSnoop& ss = entry.second;
-    if (ss.addr == line && (ss.write || ss.state == SelfSnoop::kLocked) && ss.state != SelfSnoop::kDone &&
-        ss.state != SelfSnoop::kQueued)
-      return true;
+    // The lock is given with the answer: a write's from its answer, with or
+    // without M data, a read's only when it reads HBM
+    if (ss.addr == line && (ss.state == SelfSnoop::kLocked || (ss.write && ss.state == SelfSnoop::kData))) return true;
   }
   return false;
 }
