@@ -512,7 +512,11 @@ sets with the freed entry masked out, and sees no link to it, and the flag
 registers take the masks in that cycle. The wait buffer's outputs are therefore the same, cycle for cycle, as if the
 flags were cleared at the free. A link that an insert or a replaying reader
 writes in the free cycle is left out of the mask, because the insert writes
-it after the free.
+it after the free. The bank test ``park-free-next`` drives the cycle after a
+stage-5 free and counts each case: a link dropped by the free, a stage-3
+lookup of the freed line, the freed entry taken again by a park or a
+replaying reader, and an insert linked to an entry that frees at stage 5 in
+the insert cycle.
 
 A data-stage free waits for the data's error flags and gates the link and
 flag registers last. The insert looks only at a leaving self-snoop and a

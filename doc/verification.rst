@@ -592,6 +592,20 @@ Every bank test checks, besides its own checks:
      - Each fault raises at least one error
      - The testbench
      - Passes
+   * - ``bank-park-free-next-{large,small}``
+     - Every port tracker waits for GO while requests of three lines, more
+       than the wait buffer holds, park behind each other. The GOs then come
+       and 60 more requests of the lines arrive one or two cycles apart, in
+       eight rounds
+     - Completion in line order and every datum, nothing done before the
+       GOs, and in the cycle after a stage-5 free at least one dropped
+       link, one lookup of the freed line, one reuse of the freed entry and
+       one insert linked to an entry freeing in the insert cycle
+     - Wait-buffer insert (the registered stage-5 free)
+     - Fails, listed: no insert linked to an entry freeing in the insert
+       cycle was reached (small build 318 frees, 313 dropped links, 5
+       lookups, 27 reuses; the large build ran the rounds without the
+       offset sweep), and every other check passes
 
 Host link area
 ~~~~~~~~~~~~~~

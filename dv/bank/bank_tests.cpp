@@ -725,6 +725,9 @@ bool test_hold_set_full(Env& env);
 bool test_hold_notice_full(Env& env);
 bool test_hold_dirty_full(Env& env);
 
+// WAIT BUFFER FREE TESTS
+bool test_park_free_next(Env& env);
+
 int main(int argc, char** argv) {
   std::string name;
   uint64_t seed = 1;
@@ -781,6 +784,7 @@ int main(int argc, char** argv) {
       {"hold-set-full", test_hold_set_full},
       {"hold-notice-full", test_hold_notice_full},
       {"hold-dirty-full", test_hold_dirty_full},
+      {"park-free-next", test_park_free_next},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

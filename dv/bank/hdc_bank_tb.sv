@@ -192,7 +192,14 @@ module hdc_bank_tb
     output logic       probe_lb_take_low_o,
     output logic       probe_lb_take_high_o,
     output logic       probe_lb_release_o,
-    output logic [3:0] probe_lb_free_count_o
+    output logic [3:0] probe_lb_free_count_o,
+
+    // WAIT BUFFER PROBES
+    output logic probe_wait_free_o,
+    output logic probe_wait_free_link_o,
+    output logic probe_wait_free_lookup_o,
+    output logic probe_wait_free_reuse_o,
+    output logic probe_wait_free_insert_o
 );
 
   localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(hdc_cfg_pkg::hdc_build_e'(BUILD));
@@ -439,6 +446,33 @@ module hdc_bank_tb
   assign probe_lb_take_high_o = u_bank.u_back.lb_take_high_i;
   assign probe_lb_release_o = u_bank.u_back.lb_release || u_bank.u_back.lb_release_fix;
   assign probe_lb_free_count_o = u_bank.u_back.lb_free_count;
+
+  // The cycle after a stage-5 free of a wait-buffer entry
+  hdc_bank_pkg::wait_mask_t probe_wait_line;
+  hdc_bank_pkg::wait_mask_t probe_wait_taken;
+
+  always_comb begin
+    for (int entry = 0; entry < hdc_bank_pkg::WAIT_ENTRIES; entry++) begin
+      probe_wait_line[entry] = u_bank.u_front.u_wait_buf.park_q[entry].op.req.addr ==
+          u_bank.u_front.u_wait_buf.lookup_line_i;
+    end
+    probe_wait_taken = '0;
+    if (u_bank.u_front.u_wait_buf.park_i && !u_bank.u_front.u_wait_buf.park_i_rec.op.wait_held) begin
+      probe_wait_taken[u_bank.u_front.u_wait_buf.park_idx_o] = 1'b1;
+    end
+    if (u_bank.u_front.u_wait_buf.data_new) begin
+      probe_wait_taken[u_bank.u_front.u_wait_buf.data_idx] = 1'b1;
+    end
+  end
+
+  assign probe_wait_free_o = |u_bank.u_front.u_wait_buf.stage5_free_q;
+  assign probe_wait_free_link_o = |u_bank.u_front.u_wait_buf.link_drop_q;
+  assign probe_wait_free_lookup_o = u_bank.u_front.u_tag_pipe.st3_q.valid &&
+      |(u_bank.u_front.u_wait_buf.stage5_free_q & probe_wait_line);
+  assign probe_wait_free_reuse_o = |(u_bank.u_front.u_wait_buf.stage5_free_q & probe_wait_taken);
+  assign probe_wait_free_insert_o = u_bank.u_front.u_wait_buf.park_new &&
+      u_bank.u_front.u_wait_buf.park_pred_live && u_bank.u_front.u_wait_buf.free_i &&
+      u_bank.u_front.u_wait_buf.stage5_hit[u_bank.u_front.u_wait_buf.park_pred];
 
   `HDC_ASSERT(fatal_held_a, fatal_o |=> fatal_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp)

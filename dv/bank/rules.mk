@@ -11,6 +11,7 @@ BANK_TB_CPP := dv/bank/bank_tests.cpp dv/bank/bank_ecc.cpp dv/bank/bank_pass_tes
 	dv/bank/bank_engines.cpp dv/bank/bank_model.cpp \
 	dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
 BANK_TB_CPP += dv/bank/bank_park_tests.cpp dv/bank/bank_timing_tests.cpp dv/bank/bank_model_tests.cpp dv/bank/bank_hold_tests.cpp
+BANK_TB_CPP += dv/bank/bank_free_tests.cpp
 # Protocol assertions bound into the bank, its tracker slice and trackers
 BANK_TB_SVA := -f dv/formal/sva_bank.f
 BANK_TB_DEPS := $(BANK_TB_RTL) $(wildcard rtl/lib/*.svh) rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
@@ -68,6 +69,8 @@ BANK_DIRECTED += line-buffer-offer
 # The reference model's order of a self-snoop write among parked requests, without the design
 BANK_DIRECTED += model-order
 BANK_DIRECTED += hold-set-full hold-notice-full hold-dirty-full
+# A stage-5 free registered by the wait buffer, with lookups, parks and inserts in the cycle after
+BANK_DIRECTED += park-free-next
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))
