@@ -733,6 +733,8 @@ bool test_review2_tag_snoop_install(Env& env);
 bool test_review2_error_younger(Env& env);
 bool test_review2_wait_reuse(Env& env);
 bool test_review2_line_buffer_last(Env& env);
+// WAIT BUFFER FREE TESTS
+bool test_park_free_next(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -797,6 +799,7 @@ int main(int argc, char** argv) {
       {"review2-error-younger", test_review2_error_younger},
       {"review2-wait-reuse", test_review2_wait_reuse},
       {"review2-line-buffer-last", test_review2_line_buffer_last},
+      {"park-free-next", test_park_free_next},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

@@ -199,7 +199,14 @@ module hdc_bank_tb
     output logic [hdc_bank_pkg::SET_W-1:0] probe_tag_write_set_o,
     output logic             probe_tag_read_o,       // stage 1 reads the tag RAM
     output logic [hdc_bank_pkg::SET_W-1:0] probe_tag_read_set_o,
-    output logic             probe_tag_held_o        // stage 1 waits for the write
+    output logic             probe_tag_held_o,       // stage 1 waits for the write
+
+    // WAIT BUFFER PROBES
+    output logic probe_wait_free_o,
+    output logic probe_wait_free_link_o,
+    output logic probe_wait_free_lookup_o,
+    output logic probe_wait_free_reuse_o,
+    output logic probe_wait_free_insert_o
 );
 
   localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(hdc_cfg_pkg::hdc_build_e'(BUILD));
@@ -451,6 +458,33 @@ module hdc_bank_tb
   assign probe_tag_read_o = u_bank.u_front.u_tag_pipe.st1_go;
   assign probe_tag_read_set_o = u_bank.u_front.u_tag_pipe.st1_q.set;
   assign probe_tag_held_o = u_bank.u_front.u_tag_pipe.s1_held_o;
+
+  // The cycle after a stage-5 free of a wait-buffer entry
+  hdc_bank_pkg::wait_mask_t probe_wait_line;
+  hdc_bank_pkg::wait_mask_t probe_wait_taken;
+
+  always_comb begin
+    for (int entry = 0; entry < hdc_bank_pkg::WAIT_ENTRIES; entry++) begin
+      probe_wait_line[entry] = u_bank.u_front.u_wait_buf.park_q[entry].op.req.addr ==
+          u_bank.u_front.u_wait_buf.lookup_line_i;
+    end
+    probe_wait_taken = '0;
+    if (u_bank.u_front.u_wait_buf.park_i && !u_bank.u_front.u_wait_buf.park_i_rec.op.wait_held) begin
+      probe_wait_taken[u_bank.u_front.u_wait_buf.park_idx_o] = 1'b1;
+    end
+    if (u_bank.u_front.u_wait_buf.data_new) begin
+      probe_wait_taken[u_bank.u_front.u_wait_buf.data_idx] = 1'b1;
+    end
+  end
+
+  assign probe_wait_free_o = |u_bank.u_front.u_wait_buf.stage5_free_q;
+  assign probe_wait_free_link_o = |u_bank.u_front.u_wait_buf.link_drop_q;
+  assign probe_wait_free_lookup_o = u_bank.u_front.u_tag_pipe.st3_q.valid &&
+      |(u_bank.u_front.u_wait_buf.stage5_free_q & probe_wait_line);
+  assign probe_wait_free_reuse_o = |(u_bank.u_front.u_wait_buf.stage5_free_q & probe_wait_taken);
+  assign probe_wait_free_insert_o = u_bank.u_front.u_wait_buf.park_new &&
+      u_bank.u_front.u_wait_buf.park_pred_live && u_bank.u_front.u_wait_buf.free_i &&
+      u_bank.u_front.u_wait_buf.stage5_hit[u_bank.u_front.u_wait_buf.park_pred];
 
   `HDC_ASSERT(fatal_held_a, fatal_o |=> fatal_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp)
