@@ -50,14 +50,9 @@ cov_harness_binds = $(strip \
 
 # The make test rule of a harness bench runs with its build folder moved and
 # the simulator's build command replaced by a Verilator build with coverage.
-# The small top level leaves out the snoop engine's protocol assertions. They
-# apply $past to signals declared in a generate loop, the case that Verilator
-# checks against one copy for every pass (Verilator and the simulator), and
-# under Verilator hp_t_07_bank_exit_a of slot 1 stops line_ram_poison_upsets,
-# which passes in the simulator with them.
 COV_OVERRIDES = BANK_TB_TIMEOUT=$(COV_UNIT_TIMEOUT) HM_TB_TIMEOUT=$(COV_UNIT_TIMEOUT) BANK_TB_DIR=$(abspath $(COV_BUILD))/bank HM_TB_DIR=$(abspath $(COV_BUILD))/hostmem \
   INGRESS_BUILD=$(COV_BUILD)/ingress LIB_BUILD=$(COV_BUILD)/lib TOP_BUILD=$(COV_BUILD)/top \
-  TOP_TIMEOUT=$(COV_TOP_TIMEOUT) 'TOP_SVA_FLAGS_small=-f dv/formal/sva_bank.f'
+  TOP_TIMEOUT=$(COV_TOP_TIMEOUT)
 
 
 define cov_harness_command
@@ -80,10 +75,9 @@ status=$$?; tail -n 5 $(COV_BUILD)/sv/$(1)/run.log; \
 grep -q "^$(call cov_sv_field,$(1),2): PASS" $(COV_BUILD)/sv/$(1)/run.log && test $$status -eq 0
 endef
 
-# Sources of each SystemVerilog area. The snoop engine's bench leaves out its
-# protocol assertions, as the top level does.
+# Sources of each SystemVerilog area
 COV_SOURCES_LINK = $(LINK_SOURCES)
-COV_SOURCES_SNOOP = $(filter-out -f dv/formal/sva_snoop.f,$(SNOOP_SOURCES))
+COV_SOURCES_SNOOP = $(SNOOP_SOURCES)
 COV_SOURCES_MAINT = $(MAINT_SOURCES)
 COV_SOURCES_ERRLOG = $(ERRLOG_SOURCES)
 

@@ -193,31 +193,64 @@ module hdc_snoop_sva
     assign sent = (entry_q[slot].rsp_sent || (rsp_fire && rsp_slot_q == SLOT)) &&
                   (!entry_q[slot].data || entry_q[slot].data_sent || (data_fire && data_slot == SLOT));
 
+    // The previous cycle is held in registers rather than read through $past or |=>, because
+    // in a generate loop Verilator 5.052 keeps one copy of that state, taken from slot 0.
+    slot_state_e state_last_q;
+    logic        cache_entry_last_q;  // the slot could be answered from the cache or the victim buffer
+    logic        sent_last_q;
+    logic        victim_answer_last_q;
+    logic        any_answer_last_q;
+    logic        wait_answer_last_q;
+    trk_idx_t    answer_trk_last_q;
+    logic        wake_last_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_last_q         <= SLOT_FREE;
+        cache_entry_last_q   <= 1'b0;
+        sent_last_q          <= 1'b0;
+        victim_answer_last_q <= 1'b0;
+        any_answer_last_q    <= 1'b0;
+        wait_answer_last_q   <= 1'b0;
+        answer_trk_last_q    <= '0;
+        wake_last_q          <= 1'b0;
+      end else begin
+        state_last_q         <= entry_q[slot].state;
+        cache_entry_last_q   <= (entry_q[slot].state == SLOT_BANK && cache_answer) ||
+                                (entry_q[slot].state == SLOT_VB && vb_rsp_valid_i && vb_rsp_i.slot == SLOT);
+        sent_last_q          <= sent;
+        victim_answer_last_q <= victim_answer;
+        any_answer_last_q    <= any_answer;
+        wait_answer_last_q   <= wait_answer;
+        answer_trk_last_q    <= answer_trk;
+        wake_last_q          <= wake;
+      end
+    end
+
     // HP-T-07: received, answered by a bank or the victim buffer, then freed after the last message
-    `HDC_ASSERT(hp_t_07_answer_entry_a,
-                entry_q[slot].state != SLOT_ANSWERED ##1 entry_q[slot].state == SLOT_ANSWERED |->
-                $past((entry_q[slot].state == SLOT_BANK && cache_answer) ||
-                      (entry_q[slot].state == SLOT_VB && vb_rsp_valid_i && vb_rsp_i.slot == SLOT)))
-    `HDC_ASSERT(hp_t_07_free_entry_a,
-                entry_q[slot].state != SLOT_FREE ##1 entry_q[slot].state == SLOT_FREE |->
-                $past(entry_q[slot].state == SLOT_ANSWERED && sent))
-    `HDC_ASSERT(hp_t_07_victim_entry_a,
-                entry_q[slot].state != SLOT_VICTIM ##1 entry_q[slot].state == SLOT_VICTIM |->
-                $past(entry_q[slot].state == SLOT_BANK && victim_answer))
-    `HDC_ASSERT(hp_t_07_bank_exit_a,
-                entry_q[slot].state == SLOT_BANK ##1 entry_q[slot].state != SLOT_BANK |->
-                $past(any_answer))
+    `HDC_ASSERT_NEVER(hp_t_07_answer_entry_a,
+                      state_last_q != SLOT_ANSWERED && entry_q[slot].state == SLOT_ANSWERED &&
+                      !cache_entry_last_q)
+    `HDC_ASSERT_NEVER(hp_t_07_free_entry_a,
+                      state_last_q != SLOT_FREE && entry_q[slot].state == SLOT_FREE &&
+                      !(state_last_q == SLOT_ANSWERED && sent_last_q))
+    `HDC_ASSERT_NEVER(hp_t_07_victim_entry_a,
+                      state_last_q != SLOT_VICTIM && entry_q[slot].state == SLOT_VICTIM &&
+                      !(state_last_q == SLOT_BANK && victim_answer_last_q))
+    `HDC_ASSERT_NEVER(hp_t_07_bank_exit_a,
+                      state_last_q == SLOT_BANK && entry_q[slot].state != SLOT_BANK && !any_answer_last_q)
 
     // HP-L-08: a snoop waits only from a WAIT answer, on the tracker it names
-    `HDC_ASSERT(hp_l_08_park_entry_a,
-                entry_q[slot].state != SLOT_PARKED ##1 entry_q[slot].state == SLOT_PARKED |->
-                $past(entry_q[slot].state == SLOT_BANK && wait_answer) &&
-                entry_q[slot].trk == $past(answer_trk))
+    `HDC_ASSERT_NEVER(hp_l_08_park_entry_a,
+                      state_last_q != SLOT_PARKED && entry_q[slot].state == SLOT_PARKED &&
+                      !(state_last_q == SLOT_BANK && wait_answer_last_q &&
+                        entry_q[slot].trk == answer_trk_last_q))
 
     // HP-T-10: every release of the tracker wakes the snoop, and nothing else does
-    `HDC_ASSERT(hp_t_10_wake_a, entry_q[slot].state == SLOT_PARKED && wake |=> entry_q[slot].state == SLOT_ISSUE)
-    `HDC_ASSERT(hp_t_10_stay_parked_a,
-                entry_q[slot].state == SLOT_PARKED && !wake |=> entry_q[slot].state == SLOT_PARKED)
+    `HDC_ASSERT_NEVER(hp_t_10_wake_a,
+                      state_last_q == SLOT_PARKED && wake_last_q && entry_q[slot].state != SLOT_ISSUE)
+    `HDC_ASSERT_NEVER(hp_t_10_stay_parked_a,
+                      state_last_q == SLOT_PARKED && !wake_last_q && entry_q[slot].state != SLOT_PARKED)
 
     // HP-E-12, HP-E-13: a snoop that waits is neither answered nor sent again before the release
     `HDC_ASSERT_NEVER(hp_e_12_answer_while_waiting_a, rsp_fire && rsp_slot_q == SLOT && waiting_q[slot])
