@@ -6,7 +6,7 @@ release
 prove: mode prove
 prove: depth 2
 release: mode prove
-release: depth 8
+release: depth 12
 timeout 600
 
 [engines]

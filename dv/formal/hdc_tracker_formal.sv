@@ -10,7 +10,7 @@ module hdc_tracker_formal
     localparam int unsigned SEL_W = $clog2(COUNT),
     localparam int unsigned LINE_W = 3,  // eight lines, in two sets
     localparam int unsigned AGE_W = 4,
-    localparam int unsigned RELEASE_BOUND = COUNT  // free to its release pulse
+    localparam int unsigned RELEASE_BOUND = 2 * COUNT  // free to its release pulse
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -575,13 +575,15 @@ module hdc_tracker_formal
       end
 `endif
       if (live) begin
-        inv_release: assert (freed_q[trk] == (u_dut.release_pending_q[trk] ||
-                                              (release_valid && sel_t'(release_idx) == sel_t'(trk))));
+        inv_release: assert ((freed_q[trk] || (busy_last_q[trk] && !busy[trk])) ==
+                             (u_dut.release_pending_q[trk] ||
+                              (release_valid && sel_t'(release_idx) == sel_t'(trk))));
+        inv_release_urgent: assert (!u_dut.release_urgent_q[trk] || u_dut.release_pending_q[trk]);
         inv_release_owed: assert (release_owed_q[trk] == freed_q[trk]);
         if (!release_owed_q[trk]) inv_release_age: assert (release_age_q[trk] == '0);
 
-        // HP-T-10: every free is reported on the release output, within the
-        // tracker count of cycles, and only a free. The bound needs a deeper
+        // HP-T-10: every free is reported on the release output, within
+        // twice the tracker count of cycles, and only a free. The bound needs a deeper
         // induction than the rest, so it is proved in a run of its own.
 `ifdef HDC_RELEASE_BOUND
         hp_t_10_release_bound: assert (release_age_q[trk] < age_t'(RELEASE_BOUND));
@@ -595,7 +597,7 @@ module hdc_tracker_formal
   end
 
   always_comb begin
-    if (live) inv_busy_last: assert (u_dut.busy_last_q == busy_last_q);
+    if (live) inv_plain_turn: assert (!u_dut.plain_turn_q || (|u_dut.release_plain));
   end
 
 `ifndef HDC_RELEASE_ONLY

@@ -7,7 +7,7 @@ module hdc_tracker_slice_sva
   import hdc_bank_pkg::*;
 #(
     parameter int unsigned TRACKER_COUNT = 32,
-    localparam int unsigned RELEASE_BOUND = TRACKER_COUNT  // free to its release pulse
+    localparam int unsigned RELEASE_BOUND = 2 * TRACKER_COUNT  // free to its release pulse
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -59,6 +59,7 @@ module hdc_tracker
     output logic      has_lb_o,
     output logic      mergeable_o,
     output logic      flip_done_o,
+    output logic      free_o,       // frees at this clock edge
     output trk_view_t view_o
 );
 
@@ -277,6 +278,7 @@ module hdc_tracker
 
   // A flip's RdOwnNoData installs nothing and frees on its GO
   assign flip_done_o = busy_q && go_i && (kind_q == TRK_FLIP);
+  assign free_o = busy_q && (pass_done_i || cancel_i || unlock_i || flip_done_o);
 
   always_comb begin
     view_o.busy = busy_q;
@@ -306,6 +308,7 @@ module hdc_tracker
   `HDC_ASSERT_NEVER(pass_twice_a, pass_take_i && pass_issued_q)
   `HDC_ASSERT_NEVER(unlock_other_a, unlock_i && !(busy_q && kind_q == TRK_SELF_SNOOP))
   `HDC_ASSERT(lock_held_a, (busy_q && kind_q == TRK_SELF_SNOOP && !unlock_i) |=> busy_q)
+  `HDC_ASSERT(free_a, free_o |=> !busy_q)
   `HDC_ASSERT_NEVER(
       lock_pass_a,
       busy_q && (kind_q inside {TRK_SELF_SNOOP, TRK_FLIP}) && (pass_req_o || lb_req_o || has_lb_q))

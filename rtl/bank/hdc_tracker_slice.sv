@@ -157,6 +157,7 @@ module hdc_tracker_slice
   trk_mask_t lb_req;
   trk_mask_t pass_req;
   trk_mask_t flip_done;
+  trk_mask_t freeing;
   d2h_req_op_e [TRACKER_COUNT-1:0] d2h_op;
   pool_idx_t [TRACKER_COUNT-1:0] pool_entry;
 
@@ -233,6 +234,7 @@ module hdc_tracker_slice
         .has_lb_o      (has_lb[trk]),
         .mergeable_o   (mergeable[trk]),
         .flip_done_o   (flip_done[trk]),
+        .free_o        (freeing[trk]),
         .view_o        (view[trk])
     );
   end
@@ -267,25 +269,58 @@ module hdc_tracker_slice
   // RELEASES
   // Several trackers can free in one cycle, so each free is remembered until
   // its pulse has gone out. A waiting snoop may see a pulse late, never early.
-  // The pulse is picked round robin, because a fixed order let a tracker wait
-  // without bound while lower-numbered trackers kept freeing.
-  trk_mask_t busy_last_q;
+  // The free is registered from its cause, as the tracker's busy flag is, so
+  // the picks start from registers and the pulse still leaves the cycle after
+  // busy falls.
+  // Only a tracker that held snoops (GO for an install, or a write lock) can
+  // have one parked on it, and the wake bound runs from its install or write,
+  // so its pulse is urgent. A free that finds its tracker's last pulse still
+  // waiting keeps that pulse's kind. Urgent and other pulses each have a
+  // round-robin pick, because a fixed order let a tracker wait without bound
+  // while others kept freeing, and the two kinds take turns while both wait.
+  trk_mask_t holds_snoop;
+  trk_mask_t release_pending;  // freed, pulse not yet out
   trk_mask_t release_pending_q;
-  trk_mask_t release_pending;
+  trk_mask_t release_urgent_q;
+  trk_mask_t release_plain;
+  trk_mask_t urgent_grant;
+  trk_mask_t plain_grant;
   trk_mask_t release_grant;
   trk_idx_t  release_pick;
+  logic      urgent_turn;
+  logic      plain_turn_q;  // a plain pulse goes next
 
-  assign release_pending = release_pending_q | (busy_last_q & ~busy);
+  for (genvar trk = 0; trk < TRACKER_COUNT; trk++) begin : gen_holds
+    assign holds_snoop[trk] = view[trk].holds_snoop;
+  end
+
+  // A plain turn is taken only with a plain pulse waiting, so the turn comes
+  // from a register and stays off the picks' paths.
+  assign release_pending = release_pending_q;
+  assign release_plain = release_pending_q & ~release_urgent_q;
+  assign urgent_turn = (|release_urgent_q) && !plain_turn_q;
+
+  hdc_rr_arb #(
+      .N(TRACKER_COUNT)
+  ) u_urgent_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (release_urgent_q),
+      .gnt_o    (urgent_grant),
+      .advance_i(urgent_turn)
+  );
 
   hdc_rr_arb #(
       .N(TRACKER_COUNT)
   ) u_release_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (release_pending),
-      .gnt_o    (release_grant),
-      .advance_i(|release_pending)
+      .req_i    (release_plain),
+      .gnt_o    (plain_grant),
+      .advance_i((|release_plain) && !urgent_turn)
   );
+
+  assign release_grant = urgent_turn ? urgent_grant : plain_grant;
 
   always_comb begin
     release_pick = '0;
@@ -296,15 +331,18 @@ module hdc_tracker_slice
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_last_q <= '0;
       release_pending_q <= '0;
+      release_urgent_q <= '0;
+      plain_turn_q <= 1'b0;
       release_valid_o <= 1'b0;
       release_o <= '0;
     end else begin
-      busy_last_q <= busy;
-      release_pending_q <= release_pending & ~release_grant;
-      release_valid_o <= |release_pending;
-      if (|release_pending) begin
+      release_pending_q <= (release_pending_q & ~release_grant) | freeing;
+      release_urgent_q <= (release_urgent_q & ~release_grant) |
+                          (freeing & holds_snoop & ~release_pending_q);
+      plain_turn_q <= urgent_turn && (|release_plain);
+      release_valid_o <= |release_pending_q;
+      if (|release_pending_q) begin
         release_o <= release_pick;
       end
     end
@@ -504,10 +542,11 @@ module hdc_tracker_slice
 
 `ifndef SYNTHESIS
   // Release wait
-  // Cycles a pending pulse has not been picked. Round robin picks it before
-  // the count reaches the tracker count, so its pulse is out within that many
-  // cycles of the free.
-  localparam int unsigned RELEASE_WAIT_W = $clog2(TRACKER_COUNT + 1);
+  // Cycles a pending pulse has not been picked. Each pick passes over every
+  // other tracker of its kind at most once, and the kinds take turns, so a
+  // pulse is out within twice the tracker count of cycles of its free.
+  localparam int unsigned RELEASE_BOUND = 2 * TRACKER_COUNT;
+  localparam int unsigned RELEASE_WAIT_W = $clog2(RELEASE_BOUND + 1);
 
   typedef logic [RELEASE_WAIT_W-1:0] release_wait_t;
 
@@ -518,9 +557,9 @@ module hdc_tracker_slice
       release_wait_q <= '0;
     end else begin
       for (int trk = 0; trk < TRACKER_COUNT; trk++) begin
-        if (!release_pending[trk] || release_grant[trk]) begin
+        if (!release_pending_q[trk] || release_grant[trk]) begin
           release_wait_q[trk] <= '0;
-        end else if (release_wait_q[trk] != release_wait_t'(TRACKER_COUNT)) begin
+        end else if (release_wait_q[trk] != release_wait_t'(RELEASE_BOUND)) begin
           release_wait_q[trk] <= release_wait_q[trk] + release_wait_t'(1);
         end
       end
@@ -528,7 +567,54 @@ module hdc_tracker_slice
   end
 
   for (genvar trk = 0; trk < TRACKER_COUNT; trk++) begin : gen_release_wait
-    `HDC_ASSERT_NEVER(release_bound_a, release_wait_q[trk] == release_wait_t'(TRACKER_COUNT))
+    `HDC_ASSERT_NEVER(release_bound_a, release_wait_q[trk] == release_wait_t'(RELEASE_BOUND))
+  end
+
+  `HDC_ASSERT(urgent_pending_a, (release_urgent_q & ~release_pending_q) == '0)
+  `HDC_ASSERT(plain_turn_a, !plain_turn_q || (|release_plain))
+  `HDC_ASSERT(release_grant_a, $onehot0(release_grant)
+              && ((release_grant & ~release_pending_q) == '0))
+
+  // Urgent lag
+  // An urgent pulse leaves the second cycle after its install or write, and
+  // later only behind other pulses. The snoop engine's wake bound starts its
+  // count at RELEASE_LAG, so every urgent pulse must leave within that many
+  // cycles of the free's cause.
+  localparam int unsigned RELEASE_LAG = 4;
+
+  release_wait_t [TRACKER_COUNT-1:0] urgent_lag_q;
+  release_wait_t                     urgent_lag_most_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_lag_q <= '0;
+      urgent_lag_most_q <= '0;
+    end else begin
+      for (int trk = 0; trk < TRACKER_COUNT; trk++) begin
+        if (freeing[trk] && holds_snoop[trk] && !release_pending_q[trk]) begin
+          urgent_lag_q[trk] <= release_wait_t'(1);
+        end else if (release_urgent_q[trk] && urgent_lag_q[trk] != release_wait_t'(RELEASE_BOUND)) begin
+          urgent_lag_q[trk] <= urgent_lag_q[trk] + release_wait_t'(1);
+        end
+        if (release_urgent_q[trk] && release_grant[trk] && urgent_lag_q[trk] > urgent_lag_most_q) begin
+          urgent_lag_most_q <= urgent_lag_q[trk];
+        end
+      end
+    end
+  end
+
+  // The count includes the cycle of the pulse on the output
+  for (genvar trk = 0; trk < TRACKER_COUNT; trk++) begin : gen_urgent_lag
+    `HDC_ASSERT_NEVER(
+        urgent_lag_a,
+        release_urgent_q[trk] && release_grant[trk] && 32'(urgent_lag_q[trk]) + 1 > RELEASE_LAG)
+  end
+
+  final begin
+    if (urgent_lag_most_q != '0) begin
+      $display("%m: longest install to urgent release pulse %0d cycles, bound %0d",
+               32'(urgent_lag_most_q) + 1, RELEASE_LAG);
+    end
   end
 
   // Write misses that fill from HBM leave a buffer for the read fills
