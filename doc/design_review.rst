@@ -986,6 +986,33 @@ are below.
      - Not built as a case and not fixed. Listed as a weakness in the
        README.
      - None yet.
+   * - 3
+     - In ``top_snoops_behind_delayed_responses_small`` a SnpData of bank 0
+       got WAIT on tracker 7, whose install came 2 cycles before its
+       release pulse. The woken snoop then waited 11 cycles in the snoop
+       engine for its bank's issue queue, was answered RETRY (replayed
+       behind an older action on its set), waited 20 cycles more, was
+       answered RETRY again, and was still waiting 65 cycles after the
+       pulse, so ``hp_t_08_wake_bound_a`` fired (simulation time 7,265).
+       The issue pick was round robin over every snoop of the bank, new or
+       woken, and each issue waits for one of the bank's two staging
+       places, which a snoop that forwards data holds for about 12 cycles
+       from issue until its line is in the data buffer. The woken snoop
+       went behind up to four newer snoops of its bank each time. The
+       release pulses were not late in this case.
+     - High
+     - A woken snoop keeps a flag until it is freed, and flagged entries go
+       first at the bank issue pick and the response register, round robin
+       among themselves. The tracker slice marks
+       the free of a tracker that held snoops (GO for an install, or a
+       write lock) as urgent. Urgent and other pulses each have a
+       round-robin pick, and the two kinds take turns while both wait, so
+       every pulse is out within twice the tracker count of cycles. The
+       wake bound now counts from the install or write: its count starts
+       at 4, the longest lag of an urgent pulse, which the slice asserts.
+     - The test and its large copy pass with ``hp_t_08_wake_bound_a``
+       and ``urgent_lag_a``. ``tracker-release`` proves the new pulse
+       bound at four trackers.
 
 No case failed in the order list. The reviewer ran a random bench of the
 order list alone against per-ID queues for about 14 million cycles (pops by

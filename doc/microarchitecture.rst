@@ -816,6 +816,12 @@ Answered       Response and data on their way out            Both taken by the l
   over the entries in Issue for that bank, so each bank takes one snoop a
   cycle. The bank's ready only moves the queue, and the pick looks at the
   queue's registered room.
+- An entry woken by a release is flagged until it is freed. Flagged entries
+  go ahead of the others at the issue pick and the response register, round
+  robin among themselves, through a second arbiter beside each plain one.
+  Without this a woken snoop queued behind the new snoops of its bank, each
+  of which waits for a staging place, and missed the 64-cycle bound after a
+  RETRY or two. The data buffer read keeps its plain pick.
   A parked entry holds nothing in the bank and is never picked, so it does
   not delay snoops of other lines.
 - A WAIT answer and a release of the named tracker in the same cycle send the
@@ -1450,7 +1456,13 @@ when it leaves stage 5, or later when its data is read:
   issued again.
 
 ``release_valid_o`` pulses with a tracker index when that tracker installs
-its line, gives up a lock or frees. A GO given to the bank in cycle c is seen
+its line, gives up a lock or frees. The free is registered from its cause,
+so the pulse leaves two cycles after the install pass or the lock drop
+unless other pulses wait. The pulse of a tracker that held snoops (GO for
+an install, or a write lock) is urgent, since the wake bound of a parked
+snoop runs from the install. Urgent and other pulses each have a round-robin
+pick and take turns while both wait, so an urgent pulse normally leaves on
+time and every pulse leaves within twice the tracker count of cycles. A GO given to the bank in cycle c is seen
 by every snoop that the bank accepts in cycle c + 1 or later.
 
 Self-snoops (host memory engine, ``ss_*``) are host memory accesses of

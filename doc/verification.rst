@@ -1949,7 +1949,7 @@ Results
      - Snoop engine
      - Left out (see Findings)
    * - HP-T-08
-     - ``hp_t_08_wake_bound_a`` (release pulse to last message, 64 cycles)
+     - ``hp_t_08_wake_bound_a`` (install or write to last message, 64 cycles)
      - Snoop engine, every top-level test of both builds
      - Assertion only (see Findings)
    * - HP-T-09
@@ -1961,9 +1961,9 @@ Results
      - Trackers
      - Proved by induction (depth 2)
    * - HP-T-10
-     - ``hp_t_10_release_bound`` (free to release pulse within the tracker count of cycles, 4)
+     - ``hp_t_10_release_bound`` (free to release pulse within twice the tracker count of cycles, 8)
      - Trackers
-     - Proved by induction (depth 8)
+     - Proved by induction (depth 12)
    * - HP-T-10
      - ``hp_t_10_wake``, ``hp_t_10_stay_parked``
      - Snoop engine
@@ -2169,6 +2169,15 @@ Findings
   in a copy, the run fails, and a bounded run of the copy reaches a pulse
   past the bound at step 10. The slice also checks the bound in simulation
   (``release_bound_a``) at its full 32 trackers.
+- The urgent pulses of trackers that held snoops and the other pulses now
+  have a round-robin pick each and take turns while both wait, so the bound
+  became twice the tracker count (8 cycles at four trackers). At depth 8
+  the induction failed on the new bound, and at depth 12 it proves.
+  ``inv_release`` now counts a tracker freed this cycle as pending, because
+  the slice registers the free from its cause, and ``inv_plain_turn`` holds
+  that a plain turn is taken only with a plain pulse waiting. With urgent
+  pulses always first, in a copy, a bounded run reaches a plain pulse past
+  the bound at step 14.
 - No snoop is parked on a partial write's lock when the write drops it after
   a data error (``hp_x_10_lock_drop_unparked``, the case of
   ``bank-snoop-parked-lock-drop``). ``lockdrop-prove`` proves this by
@@ -2232,20 +2241,24 @@ Findings
   release pulses became fair.
 - The 64-cycle bound of HP-T-08 for a snoop that waits for an install or a
   write is therefore checked as an assertion in the snoop engine
-  (``hp_t_08_wake_bound_a``). The engine sees the release pulse and not the
-  install, so each woken snoop counts the cycles from its pulse to its last
-  message in which the link takes both a response and a line, and the count
-  must stay below 64. The tracker frees the cycle after its install or write
-  pass and its pulse follows within the tracker count of cycles
-  (``release_bound_a``), so the two assertions together bound the answer at
-  64 plus 33 cycles after the install, not at 64. A first version held the
-  count to 31 cycles (64 less the tracker count and one), which would have
-  checked the bound of the specification, and it fired in
-  ``top_snoops_behind_delayed_responses_small``, where many snoops meet
-  port traffic on 48 lines. That run passes with the count held to 64, with
-  a largest count of 56 cycles (51 in the large build). How late the pulses were in that run was
-  not measured, so whether the answer met 64 cycles from the install is not
-  known. The engine prints the largest count of a run at its end.
+  (``hp_t_08_wake_bound_a``). Each woken snoop counts the cycles up to its
+  last message in which the link takes both a response and a line, and the
+  count must stay below 64. The engine sees the release pulse and not the
+  install, so the count starts at 4. The tracker slice asserts that every
+  urgent pulse, the pulse of a tracker that held snoops, leaves within 4
+  cycles of its install pass or lock drop (``urgent_lag_a``), so the two
+  assertions together check the bound of the specification from the install
+  or write. Earlier versions counted from the pulse alone, which could come
+  up to 33 cycles after the install. With the count from the pulse held to
+  64, ``top_snoops_behind_delayed_responses_small`` failed at 65 cycles
+  after the pulse, because the woken snoop went behind new snoops of its
+  bank and was answered RETRY twice (the design review has the case). With
+  woken snoops first and urgent pulses, the largest counts from the install
+  were 47 cycles in ``top_snoops_behind_delayed_responses_small`` (50
+  snoops woken) and 48 cycles in its large copy (20 woken), and no urgent
+  pulse came later than 2 cycles after its install.
+  ``top_snoop_latency_loaded_large`` woke no snoop. The engine and every slice print their largest figures at
+  the end of a run.
 
 Runs
 ~~~~
@@ -2267,7 +2280,7 @@ Runs
    * - ``tracker-prove``
      - Tracker slice, 4 trackers, 2 sets
      - Induction, depth 2
-     - 395
+     - 398
      - Proved
    * - ``snoop-prove``
      - Snoop engine, 4 slots, 2 banks
@@ -2276,8 +2289,8 @@ Runs
      - Proved
    * - ``tracker-release``
      - Tracker slice, 4 trackers, 2 sets
-     - Induction, depth 8
-     - 17
+     - Induction, depth 12
+     - 20
      - Proved
    * - ``lockdrop-prove``
      - Whole bank, 4 trackers, 2 sets
@@ -2288,10 +2301,10 @@ Runs
 The assertion counts hold every loop instance and the invariants. Every
 run uses k-induction in the SMT engine, with Bitwuzla but for
 ``tracker-release``, which uses Yices. The prover's own times were 1 s,
-43 s, 89 s, 6 s and 84 s, in the order of the table. ``make formal`` took
-9 min 50 s of wall time and 3 min 44 s of processor time with one job, on a
-shared 8-core machine under a load of about 30 that included three other
-runs of ours. It was not timed on a quiet machine. Each run has a time-out
+23 s, 74 s, 8 s and 57 s, in the order of the table, in the run after the
+release pulses got their urgent kind. ``make formal`` took about 9 minutes
+of wall time with one job, on a shared 8-core machine beside other runs of
+ours. It was not timed on a quiet machine. Each run has a time-out
 of 600 s in its configuration and 900 s in make, and ``formal_report.py``
 fails ``make formal`` unless every run's status file reads PASS, or FAIL for
 a run on the known list, which is now empty.
@@ -2882,12 +2895,13 @@ How the builds are made:
   compiled once for the benches with the timing scheduler and once for the
   others, and copied into every later build by ``dv/coverage/cov_verilate.sh``.
   This took ``errlog_small`` from 62 s to 38 s of CPU time.
-- The small top level is built without the snoop engine's protocol
-  assertions. They apply ``$past`` to signals declared in a generate loop,
-  which Verilator checks against one copy for every pass (see Verilator and
-  the simulator below), and under Verilator ``hp_t_07_bank_exit_a`` of slot 1
-  stopped ``line_ram_poison_upsets``, which passes in the simulator with
-  them. ``make test`` keeps them.
+- The small top level and the snoop engine's bench keep the snoop engine's
+  protocol assertions. Those of each slot read the previous cycle from
+  registers rather than through ``$past`` or ``|=>``, which Verilator checks
+  against one copy for every pass of a generate loop (see Verilator and the
+  simulator below). Before that change ``hp_t_07_bank_exit_a`` of slot 1
+  stopped ``line_ram_poison_upsets`` under Verilator, and both builds left
+  the assertions out.
 - Top-level tests get 3,600 s and unit tests 1,800 s.
 
 How the figures are counted:

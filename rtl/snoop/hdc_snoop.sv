@@ -62,11 +62,20 @@ module hdc_snoop
   snp_tag_t     [SLOTS-1:0] slot_tag;
   line_addr_t   [SLOTS-1:0] slot_addr;
 
+  logic         [SLOTS-1:0] slot_woken;
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_fields
-    assign slot_bank[slot] = entry_q[slot].addr[BANK_BITS-1:0];
-    assign slot_tag[slot]  = entry_q[slot].tag;
-    assign slot_addr[slot] = entry_q[slot].addr;
+    assign slot_bank[slot]  = entry_q[slot].addr[BANK_BITS-1:0];
+    assign slot_tag[slot]   = entry_q[slot].tag;
+    assign slot_addr[slot]  = entry_q[slot].addr;
+    assign slot_woken[slot] = entry_q[slot].woken;
   end
+
+  // Woken entries go ahead of the others at the bank issue and the response
+  // register, so that a snoop released by an install does not queue behind
+  // the new snoops of its bank. Each pick has a second round robin over the
+  // woken entries alone, beside the plain one, so the priority adds only the
+  // final choice to the pick's path.
 
   // ARRIVAL
   // The link holds the snoop for a cycle and the table for another, so a snoop reaches its
@@ -109,6 +118,10 @@ module hdc_snoop
   localparam int unsigned ISSUE_DEPTH = 2;
 
   logic          [BANKS-1:0][SLOTS-1:0] issue_want;
+  logic          [BANKS-1:0][SLOTS-1:0] issue_woken;
+  logic          [BANKS-1:0]            issue_woken_any;
+  logic          [BANKS-1:0][SLOTS-1:0] issue_woken_grant;
+  logic          [BANKS-1:0][SLOTS-1:0] issue_other_grant;
   logic          [BANKS-1:0][SLOTS-1:0] issue_grant;
   logic          [BANKS-1:0]            issue_load;
   logic          [BANKS-1:0]            issue_room;
@@ -124,15 +137,31 @@ module hdc_snoop
                                       (slot_bank[slot] == bank_sel_t'(bank));
     end
 
+    assign issue_woken[bank] = issue_want[bank] & slot_woken;
+    assign issue_woken_any[bank] = |issue_woken[bank];
+
+    hdc_rr_arb #(
+        .N(SLOTS)
+    ) u_issue_woken_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (issue_woken[bank]),
+        .gnt_o    (issue_woken_grant[bank]),
+        .advance_i(issue_load[bank] && issue_woken_any[bank])
+    );
+
     hdc_rr_arb #(
         .N(SLOTS)
     ) u_issue_arb (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .req_i    (issue_want[bank]),
-        .gnt_o    (issue_grant[bank]),
-        .advance_i(issue_load[bank])
+        .gnt_o    (issue_other_grant[bank]),
+        .advance_i(issue_load[bank] && !issue_woken_any[bank])
     );
+
+    assign issue_grant[bank] = issue_woken_any[bank] ? issue_woken_grant[bank] :
+                                                       issue_other_grant[bank];
 
     always_comb begin
       issue_slot[bank] = '0;
@@ -232,6 +261,10 @@ module hdc_snoop
 
   // RESPONSES TO THE LINK
   logic      [SLOTS-1:0] rsp_want;
+  logic      [SLOTS-1:0] rsp_woken;
+  logic                  rsp_woken_any;
+  logic      [SLOTS-1:0] rsp_woken_grant;
+  logic      [SLOTS-1:0] rsp_other_grant;
   logic      [SLOTS-1:0] rsp_grant;
   logic                  rsp_load;
   logic                  rsp_fire;
@@ -244,15 +277,30 @@ module hdc_snoop
     assign rsp_want[slot] = (entry_q[slot].state == SLOT_ANSWERED) && !entry_q[slot].rsp_queued;
   end
 
+  assign rsp_woken = rsp_want & slot_woken;
+  assign rsp_woken_any = |rsp_woken;
+
+  hdc_rr_arb #(
+      .N(SLOTS)
+  ) u_rsp_woken_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rsp_woken),
+      .gnt_o    (rsp_woken_grant),
+      .advance_i(rsp_load && rsp_woken_any)
+  );
+
   hdc_rr_arb #(
       .N(SLOTS)
   ) u_rsp_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (rsp_want),
-      .gnt_o    (rsp_grant),
-      .advance_i(rsp_load)
+      .gnt_o    (rsp_other_grant),
+      .advance_i(rsp_load && !rsp_woken_any)
   );
+
+  assign rsp_grant = rsp_woken_any ? rsp_woken_grant : rsp_other_grant;
 
   always_comb begin
     rsp_pick = '0;
@@ -395,6 +443,7 @@ module hdc_snoop
                 SNR_WAIT: begin
                   entry_q[slot].state <= wake_on_answer ? SLOT_ISSUE : SLOT_PARKED;
                   entry_q[slot].trk   <= bank_answer.trk;
+                  if (wake_on_answer) entry_q[slot].woken <= 1'b1;
                 end
                 default: begin
                   entry_q[slot].state <= SLOT_ISSUE;
@@ -403,7 +452,10 @@ module hdc_snoop
             end
           end
           SLOT_PARKED: begin
-            if (wake) entry_q[slot].state <= SLOT_ISSUE;
+            if (wake) begin
+              entry_q[slot].state <= SLOT_ISSUE;
+              entry_q[slot].woken <= 1'b1;
+            end
           end
           SLOT_VICTIM: begin
             if (vb_load && vb_grant[slot]) entry_q[slot].state <= SLOT_VB;
@@ -550,14 +602,16 @@ module hdc_snoop
   `HDC_COVER(table_full_c, slot_free == '0)
   `HDC_COVER(two_frees_c, free_by_rsp && free_by_data)
 
-  // Wake to last message (HP-T-08)
+  // Install to last message (HP-T-08)
   // A woken snoop counts the cycles in which the link takes both a response
-  // and a line, from its release pulse to its last message. The engine sees
-  // the pulse and not the install or write, which can be up to a tracker
-  // count of cycles earlier, so the count is held to the 64 cycles from the
-  // pulse. The unit testbench's banks answer as late as it likes, so it
-  // leaves the bound out with HDC_SNOOP_MODEL_BANKS.
+  // and a line, up to its last message, and must stay below 64 counted from
+  // the install or write. The engine sees the release pulse and not the
+  // install, so the count starts at the longest lag of an urgent pulse, which
+  // the tracker slice holds with urgent_lag_a. The unit testbench's banks
+  // answer as late as it likes, so it leaves the bound out with
+  // HDC_SNOOP_MODEL_BANKS.
   localparam int unsigned WAKE_BOUND = 64;
+  localparam int unsigned RELEASE_LAG = 4;
   localparam int unsigned WAKE_AGE_W = 8;
 
   typedef logic [WAKE_AGE_W-1:0] wake_age_t;
@@ -586,7 +640,7 @@ module hdc_snoop
         woken_q[slot] <= 1'b0;
       end else if (woken_now[slot]) begin
         woken_q[slot] <= 1'b1;
-        wake_age_q[slot] <= '0;
+        wake_age_q[slot] <= wake_age_t'(RELEASE_LAG);
       end else if (entry_q[slot].state == SLOT_PARKED) begin
         woken_q[slot] <= 1'b0;
       end else if (woken_q[slot] && link_takes && wake_age_q[slot] != '1) begin
@@ -619,7 +673,7 @@ module hdc_snoop
   end
 
   final begin
-    $display("%m: %0d snoops woken, longest release to last message %0d cycles, bound %0d",
+    $display("%m: %0d snoops woken, longest install to last message %0d cycles, bound %0d",
              woken_count_q, wake_age_most_q, WAKE_BOUND);
   end
 `endif

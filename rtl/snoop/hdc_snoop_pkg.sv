@@ -28,6 +28,7 @@ package hdc_snoop_pkg;
     logic        data_here;   // written into the data buffer
     logic        data_read;   // data buffer read issued
     logic        data_sent;
+    logic        woken;       // released from a wait, goes ahead of new snoops
   } snoop_entry_t;
 
   // Line in the snoop data buffer, poison covered by granule 0's code
