@@ -275,11 +275,14 @@ module hdc_tracker_slice
   // Only a tracker that held snoops (GO for an install, or a write lock) can
   // have one parked on it, and the wake bound runs from its install or write,
   // so its pulse is urgent. A free that finds its tracker's last pulse still
-  // waiting keeps that pulse's kind. Urgent and other pulses each have a
+  // waiting, and not leaving, keeps that pulse's kind. Urgent and other pulses each have a
   // round-robin pick, because a fixed order let a tracker wait without bound
   // while others kept freeing, and the two kinds take turns while both wait.
   trk_mask_t holds_snoop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bank's protocol checks
   trk_mask_t release_pending;  // freed, pulse not yet out
+  // verilator lint_on UNUSEDSIGNAL
   trk_mask_t release_pending_q;
   trk_mask_t release_urgent_q;
   trk_mask_t release_plain;
@@ -339,7 +342,7 @@ module hdc_tracker_slice
     end else begin
       release_pending_q <= (release_pending_q & ~release_grant) | freeing;
       release_urgent_q <= (release_urgent_q & ~release_grant) |
-                          (freeing & holds_snoop & ~release_pending_q);
+                          (freeing & holds_snoop & ~(release_pending_q & ~release_grant));
       plain_turn_q <= urgent_turn && (|release_plain);
       release_valid_o <= |release_pending_q;
       if (|release_pending_q) begin
@@ -576,10 +579,12 @@ module hdc_tracker_slice
               && ((release_grant & ~release_pending_q) == '0))
 
   // Urgent lag
-  // An urgent pulse leaves the second cycle after its install or write, and
-  // later only behind other pulses. The snoop engine's wake bound starts its
-  // count at RELEASE_LAG, so every urgent pulse must leave within that many
-  // cycles of the free's cause.
+  // The free of a tracker that held snoops has its pulse out the second
+  // cycle after its install or write, and later only behind other urgent
+  // pulses. The snoop engine's wake bound starts its count at RELEASE_LAG,
+  // so each such pulse must leave within that many cycles of the free's
+  // cause. A free whose tracker still has a plain pulse waiting is counted
+  // too, from the free.
   localparam int unsigned RELEASE_LAG = 4;
 
   release_wait_t [TRACKER_COUNT-1:0] urgent_lag_q;
@@ -591,23 +596,23 @@ module hdc_tracker_slice
       urgent_lag_most_q <= '0;
     end else begin
       for (int trk = 0; trk < TRACKER_COUNT; trk++) begin
-        if (freeing[trk] && holds_snoop[trk] && !release_pending_q[trk]) begin
+        if (freeing[trk] && holds_snoop[trk] && (urgent_lag_q[trk] == '0 || release_grant[trk])) begin
           urgent_lag_q[trk] <= release_wait_t'(1);
-        end else if (release_urgent_q[trk] && urgent_lag_q[trk] != release_wait_t'(RELEASE_BOUND)) begin
+        end else if (release_grant[trk]) begin
+          urgent_lag_q[trk] <= '0;
+        end else if (urgent_lag_q[trk] != '0 && urgent_lag_q[trk] != release_wait_t'(RELEASE_BOUND)) begin
           urgent_lag_q[trk] <= urgent_lag_q[trk] + release_wait_t'(1);
         end
-        if (release_urgent_q[trk] && release_grant[trk] && urgent_lag_q[trk] > urgent_lag_most_q) begin
+        if (release_grant[trk] && urgent_lag_q[trk] > urgent_lag_most_q) begin
           urgent_lag_most_q <= urgent_lag_q[trk];
         end
       end
     end
   end
 
-  // The count includes the cycle of the pulse on the output
+  // A pulse picked at count n leaves n + 1 cycles after the free's cause
   for (genvar trk = 0; trk < TRACKER_COUNT; trk++) begin : gen_urgent_lag
-    `HDC_ASSERT_NEVER(
-        urgent_lag_a,
-        release_urgent_q[trk] && release_grant[trk] && 32'(urgent_lag_q[trk]) + 1 > RELEASE_LAG)
+    `HDC_ASSERT_NEVER(urgent_lag_a, 32'(urgent_lag_q[trk]) >= RELEASE_LAG)
   end
 
   final begin
