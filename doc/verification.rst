@@ -2244,9 +2244,9 @@ Findings
   (``hp_t_08_wake_bound_a``). Each woken snoop counts the cycles up to its
   last message in which the link takes both a response and a line, and the
   count must stay below 64. The engine sees the release pulse and not the
-  install, so the count starts at 4. The tracker slice asserts that every
-  urgent pulse, the pulse of a tracker that held snoops, leaves within 4
-  cycles of its install pass or lock drop (``urgent_lag_a``), so the two
+  install, so the count starts at 4. The tracker slice asserts that the
+  pulse of every free of a tracker that held snoops leaves within 4 cycles
+  of its install pass or lock drop (``urgent_lag_a``), so the two
   assertions together check the bound of the specification from the install
   or write. Earlier versions counted from the pulse alone, which could come
   up to 33 cycles after the install. With the count from the pulse held to
@@ -2280,7 +2280,7 @@ Runs
    * - ``tracker-prove``
      - Tracker slice, 4 trackers, 2 sets
      - Induction, depth 2
-     - 398
+     - 399
      - Proved
    * - ``snoop-prove``
      - Snoop engine, 4 slots, 2 banks
@@ -2290,7 +2290,7 @@ Runs
    * - ``tracker-release``
      - Tracker slice, 4 trackers, 2 sets
      - Induction, depth 12
-     - 20
+     - 21
      - Proved
    * - ``lockdrop-prove``
      - Whole bank, 4 trackers, 2 sets
@@ -2304,7 +2304,11 @@ run uses k-induction in the SMT engine, with Bitwuzla but for
 23 s, 74 s, 8 s and 57 s, in the order of the table, in the run after the
 release pulses got their urgent kind. ``make formal`` took about 9 minutes
 of wall time with one job, on a shared 8-core machine beside other runs of
-ours. It was not timed on a quiet machine. Each run has a time-out
+ours. It was not timed on a quiet machine. After the second arbiters of
+woken snoops and the last change to the urgent flag, ``stage5-prove``,
+``tracker-prove`` and ``tracker-release`` proved again, while
+``snoop-prove`` and ``lockdrop-prove`` reached the 600 s time-out with the
+machine under a load of about 50, so they are not proved on that tree. Each run has a time-out
 of 600 s in its configuration and 900 s in make, and ``formal_report.py``
 fails ``make formal`` unless every run's status file reads PASS, or FAIL for
 a run on the known list, which is now empty.
