@@ -1002,8 +1002,8 @@ are below.
        release pulses were not late in this case.
      - High
      - A woken snoop keeps a flag until it is freed, and flagged entries go
-       first at the bank issue pick and the response register, round robin
-       among themselves. The tracker slice marks
+       first at the bank issue pick, the response register and the data
+       buffer read, round robin among themselves. The tracker slice marks
        the free of a tracker that held snoops (GO for an install, or a
        write lock) as urgent. Urgent and other pulses each have a
        round-robin pick, and the two kinds take turns while both wait, so

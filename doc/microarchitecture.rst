@@ -821,7 +821,8 @@ Answered       Response and data on their way out            Both taken by the l
   robin among themselves, through a second arbiter beside each plain one.
   Without this a woken snoop queued behind the new snoops of its bank, each
   of which waits for a staging place, and missed the 64-cycle bound after a
-  RETRY or two. The data buffer read keeps its plain pick.
+  RETRY or two. The data buffer's read pick sits inside the buffer, so
+  woken lines go first there by masking its requests.
   A parked entry holds nothing in the bank and is never picked, so it does
   not delay snoops of other lines.
 - A WAIT answer and a release of the named tracker in the same cycle send the

@@ -332,6 +332,7 @@ module hdc_snoop
 
   // SNOOP DATA
   logic      [SLOTS-1:0] read_want;
+  logic      [SLOTS-1:0] read_first;
   logic                  write_valid;
   snp_slot_t             write_slot;
   logic                  read_issue;
@@ -342,6 +343,9 @@ module hdc_snoop
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_read_want
     assign read_want[slot] = entry_q[slot].data_here && !entry_q[slot].data_read;
   end
+
+  // The buffer's pick is inside it, so woken lines are put first by masking
+  assign read_first = (|(read_want & slot_woken)) ? (read_want & slot_woken) : read_want;
 
   hdc_snoop_data #(
       .BANKS      (BANKS),
@@ -363,7 +367,7 @@ module hdc_snoop
       .vb_room_o        (vb_room),
       .write_valid_o    (write_valid),
       .write_slot_o     (write_slot),
-      .read_want_i      (read_want),
+      .read_want_i      (read_first),
       .read_issue_o     (read_issue),
       .read_slot_o      (read_slot),
       .tag_i            (slot_tag),
