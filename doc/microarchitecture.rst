@@ -817,12 +817,14 @@ Answered       Response and data on their way out            Both taken by the l
   cycle. The bank's ready only moves the queue, and the pick looks at the
   queue's registered room.
 - An entry woken by a release is flagged until it is freed. Flagged entries
-  go ahead of the others at the issue pick and the response register, round
-  robin among themselves, through a second arbiter beside each plain one.
-  Without this a woken snoop queued behind the new snoops of its bank, each
-  of which waits for a staging place, and missed the 64-cycle bound after a
-  RETRY or two. The data buffer's read pick sits inside the buffer, so
-  woken lines go first there by masking its requests.
+  go ahead of the others at the issue pick, the response register and the
+  data buffer read: each pick sees only the flagged requests while there
+  are any. Without this a woken snoop queued behind the new snoops of its
+  bank, each of which waits for a staging place, and missed the 64-cycle
+  bound after a RETRY or two. A version with a second arbiter for the
+  flagged entries beside each plain one, which is shorter in timing, fired
+  the bound in the large build's copy of the test, for a cause not yet
+  found.
   A parked entry holds nothing in the bank and is never picked, so it does
   not delay snoops of other lines.
 - A WAIT answer and a release of the named tracker in the same cycle send the

@@ -2304,11 +2304,12 @@ run uses k-induction in the SMT engine, with Bitwuzla but for
 23 s, 74 s, 8 s and 57 s, in the order of the table, in the run after the
 release pulses got their urgent kind. ``make formal`` took about 9 minutes
 of wall time with one job, on a shared 8-core machine beside other runs of
-ours. It was not timed on a quiet machine. After the second arbiters of
-woken snoops and the last change to the urgent flag, ``stage5-prove``,
-``tracker-prove`` and ``tracker-release`` proved again, while
-``snoop-prove`` and ``lockdrop-prove`` reached the 600 s time-out with the
-machine under a load of about 50, so they are not proved on that tree. Each run has a time-out
+ours. It was not timed on a quiet machine. After the last change to the
+urgent flag, ``stage5-prove``, ``tracker-prove`` and ``tracker-release``
+proved again, while ``snoop-prove`` and ``lockdrop-prove`` reached the
+600 s time-out with the machine under a load of about 50, so they are not
+proved on the final tree. ``snoop-prove`` of the tree before these changes
+was also still in its induction after 5 minutes under that load. Each run has a time-out
 of 600 s in its configuration and 900 s in make, and ``formal_report.py``
 fails ``make formal`` unless every run's status file reads PASS, or FAIL for
 a run on the known list, which is now empty.

@@ -71,11 +71,10 @@ module hdc_snoop
     assign slot_woken[slot] = entry_q[slot].woken;
   end
 
-  // Woken entries go ahead of the others at the bank issue and the response
-  // register, so that a snoop released by an install does not queue behind
-  // the new snoops of its bank. Each pick has a second round robin over the
-  // woken entries alone, beside the plain one, so the priority adds only the
-  // final choice to the pick's path.
+  // Woken entries go ahead of the others at the bank issue, the response
+  // register and the data buffer read, so that a snoop released by an
+  // install does not queue behind the new snoops of its bank. Each pick sees
+  // only the woken requests while there are any.
 
   // ARRIVAL
   // The link holds the snoop for a cycle and the table for another, so a snoop reaches its
@@ -120,8 +119,6 @@ module hdc_snoop
   logic          [BANKS-1:0][SLOTS-1:0] issue_want;
   logic          [BANKS-1:0][SLOTS-1:0] issue_woken;
   logic          [BANKS-1:0]            issue_woken_any;
-  logic          [BANKS-1:0][SLOTS-1:0] issue_woken_grant;
-  logic          [BANKS-1:0][SLOTS-1:0] issue_other_grant;
   logic          [BANKS-1:0][SLOTS-1:0] issue_grant;
   logic          [BANKS-1:0]            issue_load;
   logic          [BANKS-1:0]            issue_room;
@@ -142,26 +139,13 @@ module hdc_snoop
 
     hdc_rr_arb #(
         .N(SLOTS)
-    ) u_issue_woken_arb (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (issue_woken[bank]),
-        .gnt_o    (issue_woken_grant[bank]),
-        .advance_i(issue_load[bank] && issue_woken_any[bank])
-    );
-
-    hdc_rr_arb #(
-        .N(SLOTS)
     ) u_issue_arb (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .req_i    (issue_want[bank]),
-        .gnt_o    (issue_other_grant[bank]),
-        .advance_i(issue_load[bank] && !issue_woken_any[bank])
+        .req_i    (issue_woken_any[bank] ? issue_woken[bank] : issue_want[bank]),
+        .gnt_o    (issue_grant[bank]),
+        .advance_i(issue_load[bank])
     );
-
-    assign issue_grant[bank] = issue_woken_any[bank] ? issue_woken_grant[bank] :
-                                                       issue_other_grant[bank];
 
     always_comb begin
       issue_slot[bank] = '0;
@@ -263,8 +247,6 @@ module hdc_snoop
   logic      [SLOTS-1:0] rsp_want;
   logic      [SLOTS-1:0] rsp_woken;
   logic                  rsp_woken_any;
-  logic      [SLOTS-1:0] rsp_woken_grant;
-  logic      [SLOTS-1:0] rsp_other_grant;
   logic      [SLOTS-1:0] rsp_grant;
   logic                  rsp_load;
   logic                  rsp_fire;
@@ -282,25 +264,13 @@ module hdc_snoop
 
   hdc_rr_arb #(
       .N(SLOTS)
-  ) u_rsp_woken_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rsp_woken),
-      .gnt_o    (rsp_woken_grant),
-      .advance_i(rsp_load && rsp_woken_any)
-  );
-
-  hdc_rr_arb #(
-      .N(SLOTS)
   ) u_rsp_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (rsp_want),
-      .gnt_o    (rsp_other_grant),
-      .advance_i(rsp_load && !rsp_woken_any)
+      .req_i    (rsp_woken_any ? rsp_woken : rsp_want),
+      .gnt_o    (rsp_grant),
+      .advance_i(rsp_load)
   );
-
-  assign rsp_grant = rsp_woken_any ? rsp_woken_grant : rsp_other_grant;
 
   always_comb begin
     rsp_pick = '0;
