@@ -857,6 +857,15 @@ Answered       Response and data on their way out            Both taken by the l
   over the entries in Issue for that bank, so each bank takes one snoop a
   cycle. The bank's ready only moves the queue, and the pick looks at the
   queue's registered room.
+- An entry woken by a release is flagged until it is freed. Flagged entries
+  go ahead of the others at the issue pick, the response register and the
+  data buffer read: each pick sees only the flagged requests while there
+  are any. Without this a woken snoop queued behind the new snoops of its
+  bank, each of which waits for a staging place, and missed the 64-cycle
+  bound after a RETRY or two. A version with a second arbiter for the
+  flagged entries beside each plain one, which is shorter in timing, fired
+  the bound in the large build's copy of the test, for a cause not yet
+  found.
   A parked entry holds nothing in the bank and is never picked, so it does
   not delay snoops of other lines.
 - A WAIT answer and a release of the named tracker in the same cycle send the
@@ -1518,7 +1527,13 @@ when it leaves stage 5, or later when its data is read:
   issued again.
 
 ``release_valid_o`` pulses with a tracker index when that tracker installs
-its line, gives up a lock or frees. A GO given to the bank in cycle c is seen
+its line, gives up a lock or frees. The free is registered from its cause,
+so the pulse leaves two cycles after the install pass or the lock drop
+unless other pulses wait. The pulse of a tracker that held snoops (GO for
+an install, or a write lock) is urgent, since the wake bound of a parked
+snoop runs from the install. Urgent and other pulses each have a round-robin
+pick and take turns while both wait, so an urgent pulse normally leaves on
+time and every pulse leaves within twice the tracker count of cycles. A GO given to the bank in cycle c is seen
 by every snoop that the bank accepts in cycle c + 1 or later.
 
 Self-snoops (host memory engine, ``ss_*``) are host memory accesses of
