@@ -69,7 +69,9 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
   the tracker count of cycles.
 - The host memory port: reads and full or byte-masked writes of device
   memory, self-snoops of device-bias lines with a line lock until HBM has
-  the write, per-line order, completions with poison, keep and error flags.
+  the write or, for a read of a line that is not M, until the read's HBM
+  data has arrived, per-line order, completions with poison, keep and error
+  flags.
   A self-snoop never waits for a bank resource that waits for the host: it
   passes the parked device requests of its line once the oldest of them
   waits for a free tracker, a way, a victim entry or a line buffer, and the
