@@ -529,7 +529,7 @@ module hdc_replay_formal
     end
   end
 
-  assign ahead = u_bank.u_front.u_wait_buf.ahead_q;
+  assign ahead = u_bank.u_front.u_wait_buf.u_order.ahead_q;
   assign entry_pred_valid = u_bank.u_front.u_wait_buf.pred_valid_q;
   assign entry_passed = u_bank.u_front.u_wait_buf.passed_q;
   assign entry_pred = u_bank.u_front.u_wait_buf.pred_q;
