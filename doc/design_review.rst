@@ -1053,11 +1053,27 @@ assertions on in both builds. No fault of the round was found, so the table
 lists the cases and the test or argument for each.
 
 ``review2-wait-reuse`` fails in both builds and is listed as a known
-failure. The bench reports an HBM read of a device-bias line while a
-self-snoop holds its lock, and self-snoop data that no order of the
-requests ahead of it gives. The same errors come in the same order on the
-tree before the round, so the round did not cause them. Whether the bench's
-lock rule or the bank is wrong has not been analysed.
+failure. The bench reported an HBM read of a device-bias line while a
+self-snoop holds its lock, which was the bench counting a self-snoop's lock
+from its acceptance instead of its answer (fixed in the bench), and
+self-snoop data that no order of the requests ahead of it gives, which
+remains. The same errors come in the same order on the tree before the
+round, so the round did not cause them. Whether the bank reference model's
+order or the bank is wrong has not been analysed.
+
+The review missed a fault of the delayed tag write. Once the round was
+merged with the rest of the work, ``top_random_stall_mixed_seed41_large``
+returned a port read of a device-bias line (0x1000532, read at cycle 1,227
+behind a host write of the line, answered at cycle 1,419) with data that
+neither the host write nor any earlier write gives. Building the merged
+tree without each change in turn showed that the delayed tag write alone
+brings the failure, and the tree without it passes the test. The cause was
+not found in the time left, so the delayed tag write, the move of the
+line-buffer offer that was built on it, and their tests
+(``tag-write-read-next``, ``tag-write-back-to-back``,
+``tag-write-full-set`` and ``review2-tag-snoop-install``) were taken out
+again. Rows 1 to 4 below describe the withdrawn change. Their finding
+"sound" did not hold.
 
 .. list-table::
    :header-rows: 1

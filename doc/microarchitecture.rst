@@ -94,8 +94,7 @@ arbiter picks it a cycle ahead, and the tag pipeline runs five stages:
    from the raw state bits, the pseudo-LRU flops and the ways that trackers
    reserve.
 5. Way select. Hit way, state action, pseudo-LRU update, tracker allocation
-   and the tag row write. The row is registered and written to the RAM in the
-   next cycle.
+   and the tag row write.
 
 The wait buffer's tail lookup is the last of the stage-3 lookups to settle,
 because it compares the line with every entry. Its result (hit and tail
@@ -105,9 +104,7 @@ cycle do to each entry as a tail is worked out in stage 3 from inputs that do
 not depend on the lookup, and is registered beside it. The frees and the park
 of that cycle come from stage 5 and are late too, so they are registered as
 they come and applied to every entry at stage 4 before the tail selects.
-Stage 4 then applies the events of its own cycle as before. This
-predecessor work and the order check of stage 4 (Pipeline rules, below) sit
-in a module of their own beside the tag pipeline. The wait-buffer and tracker
+Stage 4 then applies the events of its own cycle as before. The wait-buffer and tracker
 lookups read their own copy of the stage-3 line address, so their wide
 compares do not load the flops that feed the compares inside the tag
 pipeline. The operation's own device-memory test is made at stage 2 and
@@ -398,23 +395,11 @@ Pipeline rules
 --------------
 
 - The tag and data RAMs are single-port macros without write masks. A tag
-  write rewrites the whole row from the corrected values of stage 4. Stage 5
-  registers the row and its write enable, and the row is written in the next
-  cycle, so no stage-5 decision reaches the RAM pins. Stage 4 marks an
-  operation that may write (the tag slot), and a slot in stage 5 without a
-  replay keeps the RAM for the next cycle. The registered address then
-  points at the row of stage 5, and in that cycle stage 1 holds its
-  operation and the arbiter picks nothing. A slot that stage 5 does not use
-  costs only that cycle. The slot leaves out the replay terms that come late
-  in stage 4 (the kill by a stage-5 action and the order check) and counts
-  only a wait-buffer predecessor that no free of that cycle can clear, so it
-  is kept for some operations that then replay or park. A data write uses a
-  fixed slot reserved at issue.
-- A read of a set made by stage 1 in the cycle that stage 5 decides to write
-  it sees the old row. Every tag write comes with a replay of its set, which
-  kills that read at stage 2 as it kills the younger operations in stages 2
-  to 4, so no bypass of the written row is needed. The next read of the set
-  comes at the earliest two cycles after the decision and sees the new row.
+  write rewrites the whole row from the corrected values of stage 4. Stage 4
+  reserves the RAM for the cycle of the write, and the registered address
+  then points at the row of stage 5. In that cycle stage 1 holds its
+  operation and the arbiter picks nothing. A data write uses a fixed slot
+  reserved at issue.
 - Every stage-5 action that changes what a later lookup sees (tag write,
   tracker or victim allocation, lock release, parking) replays every younger
   operation to the same set in stages 2 to 4. A bypass into stages 3 and 4
@@ -1336,13 +1321,13 @@ Flow control
   two. Write misses that wait for HBM therefore never hold more than six of
   the eight buffers.
 - The buffer that the trackers may take, with its two-free and three-free
-  flags, is chosen a cycle ahead and held in flops of the line buffers
-  beside their busy flags, so a tracker take does not start at the busy
-  flags. The next offer is worked out from the busy flags as the takes and
-  releases of the cycle leave them, with and without the stage-5 take, which
-  is late and only selects between the two. The offer therefore names
-  exactly the highest free buffer while two or more are free, which the
-  line buffers check every cycle, and it costs no cycle on any path.
+  flags, is chosen a cycle ahead and held in flops in the back half of the
+  bank, so a tracker take does not start at the buffers' busy flags. The
+  back half keeps its own copy of those flags, updated by the same takes and
+  releases. The next offer is worked out with and without the stage-5 take,
+  which is late and only selects between the two. The offer therefore names
+  exactly the buffer that the line buffers give a tracker in that cycle, and
+  it costs no cycle on any path.
 - The device memory interface gives a bank its lines in arrival order, so
   a read's data can wait at the head of the bank's return rows with the
   fills of write misses queued behind it. We keep this from hanging with

@@ -665,29 +665,6 @@ Every bank test checks, besides its own checks:
      - Each fault raises at least one error
      - The testbench
      - Passes
-   * - ``bank-tag-write-read-next-{large,small}``
-     - Every way of a fresh set filled by misses while reads of the lines
-       already sent stream through stage 1 from every port, three sets
-     - A read of the set beside a write decision, a hold of stage 1 and a
-       read of the set in the first cycle after the write, each at least
-       once, and every line filled once
-     - The registered tag write, a read of the set just written
-     - Passes
-   * - ``bank-tag-write-back-to-back-{large,small}``
-     - Two full sets, then misses of every way of both sent in turn with
-       fixed fill times, two rounds of full-line writes and one of reads,
-       then every new line read again
-     - Tag writes decided in consecutive cycles and two writes of one set
-       within 8 cycles, each at least once, and the flushed image
-     - The registered tag write, back-to-back installs in one set
-     - Passes
-   * - ``bank-tag-write-full-set-{large,small}``
-     - One set full of M lines, then misses, reads and writes of that set
-       in six rounds of twice its ways
-     - A read of the set beside a write decision and two writes of the set
-       within 8 cycles, each at least once, and the flushed image
-     - The registered tag write, a full set
-     - Passes
    * - ``bank-park-free-next-{large,small}``
      - Every port tracker waits for GO while requests of three lines, more
        than the wait buffer holds, park behind each other. The GOs then come

@@ -13,14 +13,6 @@ namespace {
 constexpr unsigned kGranuleBits = 72;
 constexpr unsigned kDataRowBits = 576;
 
-void fixed_fills(Env& env) {
-  env.knobs.hbm_min = env.knobs.hbm_max = 30;
-  env.knobs.go_min = env.knobs.go_max = 12;
-  env.knobs.data_min = env.knobs.data_max = 12;
-  env.knobs.bias_min = env.knobs.bias_max = 2;
-  env.knobs.wdata_min = env.knobs.wdata_max = 2;
-}
-
 std::string data_ram(Env& env) {
   std::string path;
   for (int ram = 0; ram < hdc_ram_count(); ram++)
@@ -52,58 +44,6 @@ int locate(Env& env, const std::string& ram, uint64_t line) {
 }
 
 }  // namespace
-
-// INSTALLS BESIDE SNOOP INVALIDATES AND WAY FLUSHES OF THE SET
-// A full set of dirty lines is kept while misses to the set evict and install,
-// and a snoop invalidate of a resident line and a flush by way of the set are
-// sent at every offset from 0 to 47 cycles after the miss, so that their tag
-// writes land beside the victim's and the install's. The model checks every
-// answer and the flushed memory.
-bool test_review2_tag_snoop_install(Env& env) {
-  start(env);
-  fixed_fills(env);
-  env.knobs.watchdog = 8000;
-  const unsigned sets = env.geo_.sets(), ports = env.geo_.ports, ways = env.geo_.ways;
-  unsigned set = 13 % sets;
-  std::vector<uint64_t> resident;
-  for (unsigned i = 0; i < ways; i++) {
-    resident.push_back(env.host_line(set, 700 + i));
-    env.write_random(resident.back(), i % ports, true);
-  }
-  if (!env.drain(kDrain)) return finish(env);
-
-  unsigned writes = 0, read_beside = 0, in_a_row = 0;
-  bool last_write = false;
-  env.on_cycle = [&] {
-    Vhdc_bank_tb* top = env.top();
-    bool write = top->probe_tag_write_o && top->probe_tag_write_set_o == set;
-    if (write) {
-      writes++;
-      if (top->probe_tag_read_o && top->probe_tag_read_set_o == set) read_beside++;
-      if (last_write) in_a_row++;
-    }
-    last_write = top->probe_tag_write_o;
-  };
-  uint64_t index = 0;
-  for (unsigned offset = 0; offset < 48; offset++, index++) {
-    uint64_t at = env.now() + 2;
-    uint64_t fresh = env.host_line(set, 800 + index);
-    if (offset % 2) env.read(fresh, offset % ports, true, at);
-    else env.write_random(fresh, offset % ports, offset % 4 == 0, at);
-    env.snoop(resident[offset % resident.size()], offset % 3 == 0 ? kSnpData : kSnpInv, at + offset);
-    env.maint_way(kMopFlush, set, (offset * 5) % ways, at + offset + (offset % 3));
-    if (offset % 3 == 2) env.read(resident[(offset + 1) % resident.size()], (offset + 1) % ports, true, at + offset + 1);
-    if (!env.drain(kDrain)) break;
-    resident[offset % resident.size()] = fresh;
-  }
-  env.on_cycle = nullptr;
-  // Writes of one set never come in consecutive cycles, because the first kills
-  // every read of the set behind it, so the count is only reported
-  env.chk.info("%u tag writes of the set, %u beside a read of it, %u right after another write", writes, read_beside,
-               in_a_row);
-  env.chk.check(read_beside > 0, "no read of the set came in the cycle of its write decision");
-  return finish(env);
-}
 
 // YOUNGER OPERATIONS OF A LINE WITH AN UNCORRECTABLE GRANULE
 // A read finds two flipped bits in one granule of a dirty or clean line, and a

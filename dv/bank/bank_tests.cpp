@@ -725,11 +725,6 @@ bool test_hold_set_full(Env& env);
 bool test_hold_notice_full(Env& env);
 bool test_hold_dirty_full(Env& env);
 
-// TAG WRITE TESTS
-bool test_tag_write_read_next(Env& env);
-bool test_tag_write_back_to_back(Env& env);
-bool test_tag_write_full_set(Env& env);
-bool test_review2_tag_snoop_install(Env& env);
 bool test_review2_error_younger(Env& env);
 bool test_review2_wait_reuse(Env& env);
 bool test_review2_line_buffer_last(Env& env);
@@ -792,10 +787,6 @@ int main(int argc, char** argv) {
       {"hold-set-full", test_hold_set_full},
       {"hold-notice-full", test_hold_notice_full},
       {"hold-dirty-full", test_hold_dirty_full},
-      {"tag-write-read-next", test_tag_write_read_next},
-      {"tag-write-back-to-back", test_tag_write_back_to_back},
-      {"tag-write-full-set", test_tag_write_full_set},
-      {"review2-tag-snoop-install", test_review2_tag_snoop_install},
       {"review2-error-younger", test_review2_error_younger},
       {"review2-wait-reuse", test_review2_wait_reuse},
       {"review2-line-buffer-last", test_review2_line_buffer_last},

@@ -194,13 +194,6 @@ module hdc_bank_tb
     output logic       probe_lb_release_o,
     output logic [3:0] probe_lb_free_count_o,
 
-    // TAG RAM PROBES
-    output logic             probe_tag_write_o,      // stage 5 decides a tag row write
-    output logic [hdc_bank_pkg::SET_W-1:0] probe_tag_write_set_o,
-    output logic             probe_tag_read_o,       // stage 1 reads the tag RAM
-    output logic [hdc_bank_pkg::SET_W-1:0] probe_tag_read_set_o,
-    output logic             probe_tag_held_o,       // stage 1 waits for the write
-
     // WAIT BUFFER PROBES
     output logic probe_wait_free_o,
     output logic probe_wait_free_link_o,
@@ -453,11 +446,6 @@ module hdc_bank_tb
   assign probe_lb_take_high_o = u_bank.u_back.lb_take_high_i;
   assign probe_lb_release_o = u_bank.u_back.lb_release || u_bank.u_back.lb_release_fix;
   assign probe_lb_free_count_o = u_bank.u_back.lb_free_count;
-  assign probe_tag_write_o = u_bank.u_front.u_tag_pipe.tag_we_i;
-  assign probe_tag_write_set_o = u_bank.u_front.u_tag_pipe.st5_o.set;
-  assign probe_tag_read_o = u_bank.u_front.u_tag_pipe.st1_go;
-  assign probe_tag_read_set_o = u_bank.u_front.u_tag_pipe.st1_q.set;
-  assign probe_tag_held_o = u_bank.u_front.u_tag_pipe.s1_held_o;
 
   // The cycle after a stage-5 free of a wait-buffer entry
   hdc_bank_pkg::wait_mask_t probe_wait_line;

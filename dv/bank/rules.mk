@@ -11,7 +11,6 @@ BANK_TB_CPP := dv/bank/bank_tests.cpp dv/bank/bank_ecc.cpp dv/bank/bank_pass_tes
 	dv/bank/bank_engines.cpp dv/bank/bank_model.cpp \
 	dv/common/hdc_check.cpp dv/common/hdc_ram_hook.cpp
 BANK_TB_CPP += dv/bank/bank_park_tests.cpp dv/bank/bank_timing_tests.cpp dv/bank/bank_model_tests.cpp dv/bank/bank_hold_tests.cpp
-BANK_TB_CPP += dv/bank/bank_tag_write_tests.cpp
 BANK_TB_CPP += dv/bank/bank_review2_tests.cpp
 BANK_TB_CPP += dv/bank/bank_free_tests.cpp
 # Protocol assertions bound into the bank, its tracker slice and trackers
@@ -71,11 +70,9 @@ BANK_DIRECTED += line-buffer-offer
 # The reference model's order of a self-snoop write among parked requests, without the design
 BANK_DIRECTED += model-order
 BANK_DIRECTED += hold-set-full hold-notice-full hold-dirty-full
-# Tag rows written the cycle after stage 5 decides them: a read of the set just written, back-to-back installs, a full set
-BANK_DIRECTED += tag-write-read-next tag-write-back-to-back tag-write-full-set
-# Second review of the bank's timing changes: tag writes beside snoops and way flushes, younger operations
-# of a line with an uncorrectable granule, wait-buffer reuse when full, the last free line buffer
-BANK_DIRECTED += review2-tag-snoop-install review2-error-younger review2-wait-reuse review2-line-buffer-last
+# Second review of the bank's timing changes: younger operations of a line with an uncorrectable granule,
+# wait-buffer reuse when full, the last free line buffer
+BANK_DIRECTED += review2-error-younger review2-wait-reuse review2-line-buffer-last
 # A stage-5 free registered by the wait buffer, with lookups, parks and inserts in the cycle after
 BANK_DIRECTED += park-free-next
 

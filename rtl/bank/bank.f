@@ -18,4 +18,3 @@ rtl/bank/hdc_bank_err.sv
 rtl/bank/hdc_bank_front.sv
 rtl/bank/hdc_bank_back.sv
 rtl/bank/hdc_bank.sv
-rtl/bank/hdc_tag_order.sv

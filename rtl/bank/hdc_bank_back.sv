@@ -204,6 +204,9 @@ module hdc_bank_back
   logic                                                 old_fill;
   logic                                                 old_poison;
   logic          [         3:0]                         lb_free_count;
+  logic                                                 buf_high_valid;
+  lb_idx_t                                              buf_high;
+  logic                                                 buf_spare;
 
   assign dt2_o = dt2;
 
@@ -212,8 +215,8 @@ module hdc_bank_back
       .rst_ni           (rst_ni),
       .free_low_valid_o (lb_free_valid_o),
       .free_low_o       (lb_low),
-      .free_high_valid_o(lb_high_valid_o),
-      .free_high_o      (lb_high_o),
+      .free_high_valid_o(buf_high_valid),
+      .free_high_o      (buf_high),
       .take_low_i       (lb_take_low),
       .take_high_i      (lb_take_high_i),
       .release_i        (lb_release),
@@ -221,7 +224,7 @@ module hdc_bank_back
       .release_fix_i    (lb_release_fix),
       .release_fix_lb_i (lb_release_fix_lb),
       .free_count_o     (lb_free_count),
-      .free_spare_o     (lb_spare_o),
+      .free_spare_o     (buf_spare),
       .pool_valid_i     (pool_data_valid_i),
       .pool_i           (pool_data_i),
       .hbm_valid_i      (hbm_fill_valid_i),
@@ -243,6 +246,76 @@ module hdc_bank_back
       .rsp_data_o       (lb_rsp_data),
       .rsp_poison_o     (lb_rsp_poison)
   );
+
+  // TRACKER OFFER
+  // The trackers' buffer and its flags are chosen a cycle ahead from a copy of
+  // the busy flags, so a tracker take starts at flops. The stage-5 take is
+  // late and only selects between the two next offers.
+  typedef logic [LINE_BUFFERS-1:0] lb_mask_t;
+
+  function automatic lb_idx_t highest_free(lb_mask_t free);
+    lb_idx_t high;
+    high = '0;
+    for (int lb = 0; lb < LINE_BUFFERS; lb++) begin
+      if (free[lb]) begin
+        high = lb_idx_t'(lb);
+      end
+    end
+    return high;
+  endfunction
+
+  lb_mask_t lb_busy_q;
+  lb_mask_t lb_offer_q;  // one-hot, the buffer offered to the trackers
+  lb_idx_t  lb_offer_idx_q;
+  logic     lb_offer_valid_q;
+  logic     lb_offer_spare_q;
+  lb_mask_t lb_low_mask;
+  lb_mask_t lb_freed;
+  lb_mask_t lb_free_next;
+  lb_idx_t  lb_high_keep;
+  lb_idx_t  lb_high_low;
+  lb_idx_t  lb_high_next;
+  logic [3:0] lb_count_next;
+
+  always_comb begin
+    lb_low_mask = '0;
+    for (int lb = LINE_BUFFERS - 1; lb >= 0; lb--) begin
+      if (!lb_busy_q[lb]) begin
+        lb_low_mask = lb_mask_t'(1) << lb;
+      end
+    end
+  end
+
+  for (genvar lb = 0; lb < LINE_BUFFERS; lb++) begin : gen_freed
+    assign lb_freed[lb] = (lb_release && dt2.lb == lb_idx_t'(lb)) ||
+                          (lb_release_fix && lb_release_fix_lb == lb_idx_t'(lb));
+  end
+
+  assign lb_free_next = (~lb_busy_q | lb_freed) & ~(lb_take_high_i ? lb_offer_q : '0);
+  assign lb_count_next = 4'($countones(lb_free_next));
+  assign lb_high_keep = highest_free(lb_free_next);
+  assign lb_high_low = highest_free(lb_free_next & ~lb_low_mask);
+  assign lb_high_next = lb_take_low ? lb_high_low : lb_high_keep;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_busy_q        <= '0;
+      lb_offer_q       <= lb_mask_t'(1) << (LINE_BUFFERS - 1);
+      lb_offer_idx_q   <= lb_idx_t'(LINE_BUFFERS - 1);
+      lb_offer_valid_q <= 1'b1;
+      lb_offer_spare_q <= 1'b1;
+    end else begin
+      lb_busy_q        <= ~lb_free_next | (lb_take_low ? lb_low_mask : '0);
+      lb_offer_q       <= lb_mask_t'(1) << lb_high_next;
+      lb_offer_idx_q   <= lb_high_next;
+      lb_offer_valid_q <= lb_take_low ? (lb_count_next >= 4'd3) : (lb_count_next >= 4'd2);
+      lb_offer_spare_q <= lb_take_low ? (lb_count_next >= 4'd4) : (lb_count_next >= 4'd3);
+    end
+  end
+
+  assign lb_high_valid_o = lb_offer_valid_q;
+  assign lb_high_o = lb_offer_idx_q;
+  assign lb_spare_o = lb_offer_spare_q;
 
   // The buffer read for a data write was chosen from stage 4
 `ifndef SYNTHESIS
@@ -372,6 +445,11 @@ module hdc_bank_back
   assign fatal_o = fatal_q;
 
   // CHECKS
+  `HDC_ASSERT(offer_valid_a, lb_high_valid_o == buf_high_valid)
+  `HDC_ASSERT(offer_spare_a, lb_spare_o == buf_spare)
+  `HDC_ASSERT_NEVER(offer_index_a, lb_high_valid_o && lb_high_o != buf_high)
+  `HDC_ASSERT_NEVER(offer_low_a, lb_free_valid_o && !lb_low_mask[lb_low])
+  `HDC_ASSERT(offer_one_hot_a, lb_offer_q == lb_mask_t'(1) << lb_high_o)
   `HDC_ASSERT(line_buffer_count_a, int'(lb_free_count) <= LINE_BUFFERS)
   `HDC_ASSERT_NEVER(
       data_and_tag_write_a,

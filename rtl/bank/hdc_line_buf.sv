@@ -9,8 +9,7 @@ module hdc_line_buf
     input logic clk_i,
     input logic rst_ni,
 
-    // Allocation: stage 5 takes the lowest free buffer, trackers the highest.
-    // The trackers' offer and its flags are registered.
+    // Allocation: stage 5 takes the lowest free buffer, trackers the highest
     output logic          free_low_valid_o,
     output lb_idx_t       free_low_o,
     output logic          free_high_valid_o,
@@ -69,23 +68,12 @@ module hdc_line_buf
   logic          [LINE_BUFFERS-1:0] poison_d;  // final poison after this cycle
   granule_mask_t [LINE_BUFFERS-1:0] bad_d;
 
-  typedef logic [LINE_BUFFERS-1:0] lb_mask_t;
-
-  function automatic lb_idx_t highest_free(lb_mask_t free);
-    lb_idx_t high;
-    high = '0;
-    for (int lb = 0; lb < LINE_BUFFERS; lb++) begin
-      if (free[lb]) begin
-        high = lb_idx_t'(lb);
-      end
-    end
-    return high;
-  endfunction
-
   // FREE BUFFERS
   always_comb begin
     free_low_valid_o = 1'b0;
     free_low_o = '0;
+    free_high_valid_o = 1'b0;
+    free_high_o = '0;
     free_count_o = '0;
     for (int lb = LINE_BUFFERS - 1; lb >= 0; lb--) begin
       if (!busy_q[lb]) begin
@@ -95,82 +83,13 @@ module hdc_line_buf
     end
     for (int lb = 0; lb < LINE_BUFFERS; lb++) begin
       if (!busy_q[lb]) begin
+        free_high_o  = lb_idx_t'(lb);
         free_count_o = free_count_o + 4'd1;
       end
     end
+    free_high_valid_o = (free_count_o >= 4'd2);
+    free_spare_o = (free_count_o >= 4'd3);
   end
-
-  // TRACKER OFFER
-  // The trackers' buffer and its flags are chosen a cycle ahead from the
-  // busy flags as this cycle's releases leave them, so a tracker take starts
-  // at flops. The next offer is worked out for every pair of takes, and the
-  // takes, which come late, only select among them. A tracker take always
-  // takes the buffer on offer, which is free.
-  lb_mask_t       offer_q;  // one-hot
-  lb_idx_t        offer_idx_q;
-  logic           offer_valid_q;
-  logic           offer_spare_q;
-  lb_mask_t       low_mask;
-  lb_mask_t       freed_mask;
-  lb_mask_t       free_next;
-  logic     [3:0] count_next;
-  logic     [5:2] at_least;  // at least this many free, before the takes
-  lb_idx_t        high_next;
-  logic           valid_next;
-  logic           spare_next;
-
-  assign low_mask   = free_low_valid_o ? lb_mask_t'(1) << free_low_o : '0;
-  assign free_next  = ~busy_q | freed_mask;
-  assign count_next = 4'($countones(free_next));
-
-  for (genvar count = 2; count <= 5; count++) begin : gen_at_least
-    assign at_least[count] = (count_next >= 4'(count));
-  end
-
-  always_comb begin
-    unique case ({
-      take_high_i, take_low_i
-    })
-      2'b00: begin
-        high_next  = highest_free(free_next);
-        valid_next = at_least[2];
-        spare_next = at_least[3];
-      end
-      2'b01: begin
-        high_next  = highest_free(free_next & ~low_mask);
-        valid_next = at_least[3];
-        spare_next = at_least[4];
-      end
-      2'b10: begin
-        high_next  = highest_free(free_next & ~offer_q);
-        valid_next = at_least[3];
-        spare_next = at_least[4];
-      end
-      default: begin
-        high_next  = highest_free(free_next & ~offer_q & ~low_mask);
-        valid_next = at_least[4];
-        spare_next = at_least[5];
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_q       <= lb_mask_t'(1) << (LINE_BUFFERS - 1);
-      offer_idx_q   <= lb_idx_t'(LINE_BUFFERS - 1);
-      offer_valid_q <= 1'b1;
-      offer_spare_q <= 1'b1;
-    end else begin
-      offer_q       <= lb_mask_t'(1) << high_next;
-      offer_idx_q   <= high_next;
-      offer_valid_q <= valid_next;
-      offer_spare_q <= spare_next;
-    end
-  end
-
-  assign free_high_valid_o = offer_valid_q;
-  assign free_high_o = offer_idx_q;
-  assign free_spare_o = offer_spare_q;
 
   // HBM FILL REGISTER
   // The line from the device memory interface is merged a cycle after it is
@@ -208,10 +127,10 @@ module hdc_line_buf
     logic       take;
     logic       freed;
 
-    assign take = (take_low_i && low_mask[lb]) || (take_high_i && offer_q[lb]);
+    assign take = (take_low_i && free_low_o == lb_idx_t'(lb)) ||
+                  (take_high_i && free_high_o == lb_idx_t'(lb));
     assign freed = (release_i && release_lb_i == lb_idx_t'(lb)) ||
                    (release_fix_i && release_fix_lb_i == lb_idx_t'(lb));
-    assign freed_mask[lb] = freed;
 
     always_comb begin
       fill_valid  = 1'b0;
@@ -358,10 +277,5 @@ module hdc_line_buf
                     hbm_valid_i && !busy_q[hbm_lb_i] && !(take_high_i && hbm_lb_i == free_high_o))
   `HDC_ASSERT_NEVER(hbm_pool_same_a, hbm_valid_q && pool_valid_i && pool_i.lb == hbm_lb_q)
   `HDC_ASSERT(count_a, free_count_o == 4'(LINE_BUFFERS - $countones(busy_q)))
-  `HDC_ASSERT(offer_valid_a, free_high_valid_o == (free_count_o >= 4'd2))
-  `HDC_ASSERT(offer_spare_a, free_spare_o == (free_count_o >= 4'd3))
-  `HDC_ASSERT_NEVER(offer_index_a, free_high_valid_o && free_high_o != highest_free(~busy_q))
-  `HDC_ASSERT(offer_one_hot_a, offer_q == lb_mask_t'(1) << free_high_o)
-  `HDC_ASSERT_NEVER(take_both_a, take_low_i && take_high_i && free_low_o == free_high_o)
 
 endmodule

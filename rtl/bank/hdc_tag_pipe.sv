@@ -166,24 +166,23 @@ module hdc_tag_pipe
   assign init_done_o = !init_busy_q;
 
   // STAGE 1 REGISTER
-  // The arbiter's pick is registered here. It holds while the tag row that
-  // stage 5 decided in the cycle before is written, and the arbiter picks
-  // nothing while it holds. A held operation is replayed by a stage-5 action
-  // to its set, as it would be one stage further on. It must not reach stage
-  // 5 sooner after that action than an operation picked after it, because a
-  // snoop's answer would otherwise be overtaken by a request for its line.
+  // The arbiter's pick is registered here. It holds while stage 5 writes the
+  // tag row, and the arbiter picks nothing while it holds. A held operation
+  // is replayed by a stage-5 action to its set, as it would be one stage
+  // further on. It must not reach stage 5 sooner after that action than an
+  // operation picked after it, because a snoop's answer would otherwise be
+  // overtaken by a request for its line.
   stage_t st1_q, st2_q, st3_q, st4_q;
-  logic slot5;
-  logic write_slot_q;  // the RAM port is kept for the write of stage 5's row
+  logic ram_slot;
   logic st1_go;
   logic st1_next_valid;
   set_t st1_next_set;
   set_t s1_set;
 
   assign s1_set = set_t'(s1_op_i.req.addr[BANK_BITS+:SET_BITS]);
-  assign slot5 = st5_o.valid && st5_o.tag_slot && !st5_o.replay;
-  assign s1_held_o = write_slot_q && st1_q.valid;
-  assign st1_go = st1_q.valid && !write_slot_q;
+  assign ram_slot = st5_o.valid && st5_o.tag_slot;
+  assign s1_held_o = ram_slot && st1_q.valid;
+  assign st1_go = st1_q.valid && !ram_slot;
   assign st1_next_valid = s1_held_o || s1_valid_i;
   assign st1_next_set = s1_held_o ? st1_q.set : s1_set;
 
@@ -201,41 +200,18 @@ module hdc_tag_pipe
   end
 
   // TAG RAM
-  // Stage 5's row is registered and written in the next cycle, so no stage-5
-  // decision reaches the RAM pins. A read in the cycle of the decision sees
-  // the old row, and the replay that comes with every tag write kills it, as
-  // it kills the stages behind.
   logic ram_we;
   logic ram_ce_q;
   set_t ram_set_q;
   logic [ROW_W-1:0] ram_wdata;
   logic [ROW_W-1:0] ram_rdata;
   logic tag_slot4;
-  logic write_q;
-  word_data_t [WAYS-1:0] write_row_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_q <= 1'b0;
-      write_slot_q <= 1'b0;
-    end else begin
-      write_q <= tag_we_i;
-      write_slot_q <= slot5;
-    end
-  end
-
-  // The row is taken every cycle, so the late write enable reaches no flop enable
-  always_ff @(posedge clk_i) begin
-    for (int way = 0; way < WAYS; way++) begin
-      write_row_q[way] <= pack_word(tag_row_i[way]);
-    end
-  end
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       word_data_t  data;
       word_check_t check;
-      data = write_row_q[way];
+      data = pack_word(tag_row_i[way]);
       for (int row = 0; row < TAG_CHECK_W; row++) begin
         logic parity;
         parity = 1'b0;
@@ -251,25 +227,26 @@ module hdc_tag_pipe
     end
   end
 
-  // Address and enable are registered a cycle ahead, from the slot of stage 5
-  // for its write and from stage 1 otherwise
+  // Address and enable are registered a cycle ahead. The row that stage 5 may
+  // write is chosen by the slot that stage 4 reserves, so stage 5's own
+  // decision only drives the write enable and data.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_ce_q  <= 1'b1;
       ram_set_q <= '0;
     end else begin
-      ram_ce_q <= init_busy_d || slot5 || st1_next_valid;
+      ram_ce_q <= init_busy_d || tag_slot4 || st1_next_valid;
       if (init_busy_d) begin
         ram_set_q <= init_set_d;
-      end else if (slot5) begin
-        ram_set_q <= st5_o.set;
+      end else if (tag_slot4) begin
+        ram_set_q <= st4_q.set;
       end else begin
         ram_set_q <= st1_next_set;
       end
     end
   end
 
-  assign ram_we = init_busy_q || write_q;
+  assign ram_we = init_busy_q || tag_we_i;
 
   hdc_ram_sp #(
       .DEPTH(SETS),
@@ -353,6 +330,23 @@ module hdc_tag_pipe
   logic [NODES-1:0] plru_bits3;
   logic [NODES-1:0] plru_q;
   logic wait_pass_q;
+  logic wait_valid_q;
+  wait_idx_t wait_tail_q;
+  logic new_q;
+  logic [WAIT_ENTRIES-1:0] tail_live_q;
+  logic [WAIT_ENTRIES-1:0] tail_replayed_q;
+  logic free_q;
+  wait_idx_t free_idx_q;
+  logic free_data_q;
+  wait_idx_t free_data_idx_q;
+  logic park_q;
+  wait_idx_t park_idx_q;
+  logic leave_q;
+  wait_idx_t leave_idx_q;
+  wait_idx_t leave_pred_q;
+  logic fixed_q;
+  logic data_q;
+  wait_idx_t other_q;
   logic [WAYS-1:0] devmem_ways3;
   logic [WAYS-1:0] devmem_ways_q;
 
@@ -399,6 +393,61 @@ module hdc_tag_pipe
     end
   end
 
+  // PREDECESSOR OF A NEW OPERATION
+  // A released operation heads its line, so only new operations look for a
+  // predecessor. An operation parking now becomes the tail of its line.
+  //
+  // The wait buffer's tail lookup arrives late in stage 3, so it is registered
+  // as it comes and the predecessor is selected at the start of stage 4. What
+  // the stage-3 leaves and inserts do to each entry as a tail is worked out
+  // here from inputs that do not depend on the lookup, and is registered beside
+  // it. The frees and the park of stage 5 are late as well, so they are
+  // registered as they come and applied at stage 4.
+  logic [WAIT_ENTRIES-1:0] tail_live3;  // entry as tail still gives a predecessor
+  logic [WAIT_ENTRIES-1:0] tail_replayed3;
+  logic new3;
+  logic insert3;
+  logic park3;
+  logic park_data3;
+  logic fixed3;  // the predecessor does not depend on the lookup
+  logic data3;  // the replaying reader is the predecessor if it may link
+  wait_idx_t other3;
+
+  always_comb begin
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      if (leave_i && leave_idx_i == wait_idx_t'(entry)) begin
+        tail_live3[entry] = leave_pred_valid_i;
+        tail_replayed3[entry] = wait_replayed_i[leave_pred_i];
+      end else begin
+        tail_live3[entry] = 1'b1;
+        tail_replayed3[entry] = wait_replayed_i[entry];
+      end
+    end
+  end
+
+  // Line compares against stage-5 and insert records
+  assign new3 = !st3_q.op.wait_held;
+  assign insert3 = insert_valid_i && insert_line_i == st3_q.op.req.addr && new3;
+  assign park3 = park_new_i && park_line_i == st3_q.op.req.addr && new3;
+  assign park_data3 = park_data_new_i && park_data_line_i == st3_q.op.req.addr && new3;
+
+  // The entry being written is not in the lookup yet, and is the newest of its line
+  always_comb begin
+    fixed3 = 1'b0;
+    data3  = 1'b0;
+    other3 = park_data_idx_i;
+    if (insert3) begin
+      fixed3 = 1'b1;
+      if (park_data3 && wait_replayed_i[insert_idx_i]) begin
+        data3 = 1'b1;
+      end else begin
+        other3 = insert_idx_i;
+      end
+    end else begin
+      data3 = park_data3;
+    end
+  end
+
   assign plru_bits3 = plru_new ? plru_new_bits : plru_bits;
 
   hdc_plru #(
@@ -432,6 +481,46 @@ module hdc_tag_pipe
     devmem_ways_q <= devmem_ways3;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q <= 1'b0;
+      wait_tail_q <= '0;
+      new_q <= 1'b0;
+      tail_live_q <= '0;
+      tail_replayed_q <= '0;
+      free_q <= 1'b0;
+      free_idx_q <= '0;
+      free_data_q <= 1'b0;
+      free_data_idx_q <= '0;
+      park_q <= 1'b0;
+      park_idx_q <= '0;
+      leave_q <= 1'b0;
+      leave_idx_q <= '0;
+      leave_pred_q <= '0;
+      fixed_q <= 1'b0;
+      data_q <= 1'b0;
+      other_q <= '0;
+    end else begin
+      wait_valid_q <= wait_valid_i;
+      wait_tail_q <= wait_tail_i;
+      new_q <= new3;
+      tail_live_q <= tail_live3;
+      tail_replayed_q <= tail_replayed3;
+      free_q <= free_i;
+      free_idx_q <= free_idx_i;
+      free_data_q <= free_data_i;
+      free_data_idx_q <= free_data_idx_i;
+      park_q <= park3;
+      park_idx_q <= park_idx_i;
+      leave_q <= leave_i;
+      leave_idx_q <= leave_idx_i;
+      leave_pred_q <= leave_pred_i;
+      fixed_q <= fixed3;
+      data_q <= data3;
+      other_q <= other3;
+    end
+  end
+
   // STAGE 4: CORRECT, COMPARE AND CHOOSE THE VICTIM
   tag_word_t [MAX_WAYS-1:0] row4;
   logic [MAX_WAYS-1:0] bad4;
@@ -445,10 +534,11 @@ module hdc_tag_pipe
   logic [WAYS-1:0] raw_invalid4;
   logic victim_ok4;
   way_t victim_way4;
+  logic lookup_valid4;
+  wait_idx_t lookup_pred4;
+  logic from_data4;
   logic pred_valid4;
   wait_idx_t pred4;
-  logic pred_kept4;
-  logic order_hold4;
   logic needs_victim4;
   logic [TAG_BITS-1:0] op_tag4;
   // verilator lint_off UNUSEDSIGNAL
@@ -585,67 +675,104 @@ module hdc_tag_pipe
         (st4_q.op.pass.by_way ? (raw_way_state4 != MESI_I) : hit4);
   end
 
-  // ORDER BEHIND OLDER OPERATIONS OF THE LINE
+  // Predecessor from the stage-3 lookup. The registered frees are applied to
+  // every entry before the tail selects, so they add no depth behind it.
+  logic [WAIT_ENTRIES-1:0] freeing4;
+  logic [WAIT_ENTRIES-1:0] tail_live4;
+  logic [WAIT_ENTRIES-1:0] tail_link4;  // a replaying reader may link behind it
+
+  always_comb begin
+    logic leave_freed;
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      freeing4[entry] = (free_q && free_idx_q == wait_idx_t'(entry)) ||
+          (free_data_q && free_data_idx_q == wait_idx_t'(entry));
+    end
+    leave_freed = (free_q && free_idx_q == leave_pred_q) ||
+        (free_data_q && free_data_idx_q == leave_pred_q);
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      if (leave_q && leave_idx_q == wait_idx_t'(entry)) begin
+        tail_live4[entry] = tail_live_q[entry] && !leave_freed;
+      end else begin
+        tail_live4[entry] = tail_live_q[entry] && !freeing4[entry];
+      end
+      tail_link4[entry] = !tail_live4[entry] || tail_replayed_q[entry];
+    end
+  end
+
+  always_comb begin
+    logic take_other;
+    lookup_pred4 = (leave_q && leave_idx_q == wait_tail_q) ? leave_pred_q : wait_tail_q;
+    lookup_valid4 = wait_valid_q && new_q && tail_live4[wait_tail_q];
+    take_other = fixed_q || (data_q && (!(wait_valid_q && new_q) || tail_link4[wait_tail_q]));
+    from_data4 = data_q && take_other && !park_q;
+    if (park_q) begin
+      lookup_valid4 = 1'b1;
+      lookup_pred4 = park_idx_q;
+    end else if (take_other) begin
+      lookup_valid4 = 1'b1;
+      lookup_pred4 = other_q;
+    end
+  end
+
+  always_comb begin
+    pred_valid4 = lookup_valid4;
+    pred4 = lookup_pred4;
+    if (leave_i && leave_idx_i == pred4) begin
+      pred_valid4 = pred_valid4 && leave_pred_valid_i;
+      pred4 = leave_pred_i;
+    end
+    if ((free_i && free_idx_i == pred4) || (free_data_i && free_data_idx_i == pred4)) begin
+      pred_valid4 = 1'b0;
+    end
+    if (park_new_i && park_line_i == st4_q.op.req.addr && !st4_q.op.wait_held) begin
+      pred_valid4 = 1'b1;
+      pred4 = park_idx_i;
+    end else if (park_data_new_i && park_data_line_i == st4_q.op.req.addr &&
+                 !st4_q.op.wait_held && (!pred_valid4 || wait_replayed_i[pred4])) begin
+      pred_valid4 = 1'b1;
+      pred4 = park_data_idx_i;
+    end
+  end
+
+  // LINE ORDER BEHIND THE DATA STAGES
+  // A read in stage 5 or the data stages can still replay, or mark its dirty line
+  // poisoned, after younger operations have passed stage 5. An operation that
+  // would change the line or its tag therefore replays until the read has left
+  // the correct stage and its poison mark is written. Reads go on, because they
+  // read the same granules and find the same error. A released operation that
+  // a replaying reader was linked ahead of replays too.
   logic read5;
-  line_addr_t read5_line;
+  logic line_busy4;
+  logic order_hold4;
 
   assign read5 = st5_o.valid && !st5_o.replay &&
       ((st5_o.hit && (st5_o.op.kind inside {BOP_READ, BOP_WRITE, BOP_SNOOP, BOP_SELF_SNOOP})) ||
        (st5_o.op.kind == BOP_MAINT && st5_o.op.pass.maint_op == MOP_SCRUB));
-  assign read5_line = (st5_o.op.kind == BOP_MAINT) ? st5_o.way_line : st5_o.op.req.addr;
 
-  hdc_tag_order u_order (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .st3_line_i        (st3_q.op.req.addr),
-      .st3_held_i        (st3_q.op.wait_held),
-      .st4_valid_i       (st4_q.valid),
-      .st4_kind_i        (st4_q.op.kind),
-      .st4_line_i        (st4_q.op.req.addr),
-      .st4_held_i        (st4_q.op.wait_held),
-      .st4_wait_idx_i    (st4_q.op.wait_idx),
-      .read5_i           (read5),
-      .read5_line_i      (read5_line),
-      .park_new_i        (park_new_i),
-      .park_line_i       (park_line_i),
-      .park_idx_i        (park_idx_i),
-      .insert_valid_i    (insert_valid_i),
-      .insert_line_i     (insert_line_i),
-      .insert_idx_i      (insert_idx_i),
-      .free_i            (free_i),
-      .free_idx_i        (free_idx_i),
-      .free_data_i       (free_data_i),
-      .free_data_idx_i   (free_data_idx_i),
-      .park_data_new_i   (park_data_new_i),
-      .park_data_line_i  (park_data_line_i),
-      .park_data_idx_i   (park_data_idx_i),
-      .data_read_i       (data_read_i),
-      .data_line_i       (data_line_i),
-      .mark_valid_i      (mark_valid_i),
-      .mark_line_i       (mark_line_i),
-      .wait_pred_i       (wait_pred_i),
-      .wait_replayed_i   (wait_replayed_i),
-      .leave_i           (leave_i),
-      .leave_idx_i       (leave_idx_i),
-      .leave_pred_valid_i(leave_pred_valid_i),
-      .leave_pred_i      (leave_pred_i),
-      .wait_valid_i      (wait_valid_i),
-      .wait_tail_i       (wait_tail_i),
-      .pred_valid_o      (pred_valid4),
-      .pred_o            (pred4),
-      .pred_kept_o       (pred_kept4),
-      .order_hold_o      (order_hold4)
-  );
+  always_comb begin
+    line_busy4 = read5 && st4_q.op.req.addr ==
+        ((st5_o.op.kind == BOP_MAINT) ? st5_o.way_line : st5_o.op.req.addr);
+    for (int stage = 0; stage < DATA_STAGES; stage++) begin
+      if (data_read_i[stage] && data_line_i[stage] == st4_q.op.req.addr) begin
+        line_busy4 = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < FIXUPS; entry++) begin
+      if (mark_valid_i[entry] && mark_line_i[entry] == st4_q.op.req.addr) begin
+        line_busy4 = 1'b1;
+      end
+    end
+  end
 
-  // TAG WRITE SLOT
-  // The slot leaves out the late replay terms of this cycle, the kill and the
-  // order hold, and takes only a predecessor that stays. A slot of an
-  // operation that then replays or parks is not used, because stage 5 writes
-  // nothing on a replay and the RAM port is kept only for a slot without one.
+  assign order_hold4 = st4_q.valid &&
+      ((st4_q.op.wait_held && wait_pred_i[st4_q.op.wait_idx]) ||
+       (line_busy4 && st4_q.op.kind != BOP_READ && st4_q.op.kind != BOP_FIXUP));
+
+  // Stage 1 is left empty for the write that stage 5 may make
   assign needs_victim4 = !(st4_q.op.kind == BOP_READ && !st4_q.op.req.alloc && !devmem_q);
   always_comb begin
     tag_slot4 = 1'b0;
-    if (st4_q.valid && !st4_q.replay) begin
+    if (st4_q.valid && !st4_q.replay && !kill(st4_q.valid, st4_q.set) && !order_hold4) begin
       if (row_error4) begin
         tag_slot4 = 1'b1;
       end else begin
@@ -656,7 +783,7 @@ module hdc_tag_pipe
           BOP_SELF_SNOOP: tag_slot4 = st4_q.op.pass.ss_write && hit4;
           BOP_MAINT: tag_slot4 = maint_write4;
           default: begin
-            tag_slot4 = !hit4 && !trk_hit_q && !pred_kept4 && !vb_hit_q && needs_victim4 &&
+            tag_slot4 = !hit4 && !trk_hit_q && !pred_valid4 && !vb_hit_q && needs_victim4 &&
                 victim_ok4 && !(|invalid_candidates);
           end
         endcase
@@ -707,23 +834,16 @@ module hdc_tag_pipe
   end
 
   // CHECKS
-`ifndef SYNTHESIS
-  set_t write_set_q;
-
-  always_ff @(posedge clk_i) begin
-    write_set_q <= st5_o.set;
-  end
-
-  `HDC_ASSERT_NEVER(ram_write_set_a,
-                    ram_we && ram_set_q != (init_busy_q ? init_set_q : write_set_q))
-`endif
-  `HDC_ASSERT_NEVER(stage1_during_write_a, st1_go && ram_we)
+  `HDC_ASSERT_NEVER(stage1_during_write_a, st1_go && (tag_we_i || init_busy_q))
   `HDC_ASSERT_NEVER(pick_while_held_a, s1_valid_i && s1_held_o)
   `HDC_ASSERT_NEVER(ram_enable_a, (st1_go || ram_we) && !ram_ce_q)
   `HDC_ASSERT_NEVER(ram_read_set_a, st1_go && ram_set_q != st1_q.set)
-  `HDC_ASSERT_NEVER(write_without_replay_a, tag_we_i && !replay_i)
+  `HDC_ASSERT_NEVER(ram_write_set_a, ram_we && ram_set_q != (init_busy_q ? init_set_q : st5_o.set))
+  `HDC_COVER(order_hold_new_c, order_hold4 && !st4_q.op.wait_held)
+  `HDC_COVER(order_hold_released_c, order_hold4 && st4_q.op.wait_held)
+  `HDC_COVER(pred_from_data_park_c, st4_q.valid && from_data4)
   `HDC_ASSERT_NEVER(lookup_copy_a, st3_q.valid && lookup_line_q != st3_q.op.req.addr)
-  `HDC_ASSERT_NEVER(write_without_slot_a, tag_we_i && !slot5)
+  `HDC_ASSERT_NEVER(write_without_slot_a, tag_we_i && !(st5_o.valid && st5_o.tag_slot))
   `HDC_ASSERT_KNOWN(stage_valid_known_a, {st1_q.valid, st2_q.valid, st3_q.valid, st4_q.valid,
                                           st5_o.valid})
   `HDC_ASSERT_NEVER(row_error_a, st4_q.valid && (row_error4 != (fixed4 || (|bad4))))
