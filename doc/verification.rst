@@ -3561,24 +3561,22 @@ or ``|=>`` to signals declared in the loop.
 What has been run
 -----------------
 
-``.ci/run`` ran once on a clean clone with an empty HOME on an 8-core
-machine, in 43 minutes, on the tree before the last fixes. ``make lint``,
-``make elab`` and ``make formal`` (five runs proved) passed. ``make test``
-ran the 360 tests of CI's tier: 357 passed, the two lock-drop tests failed
-as then listed, and ``top_snoops_behind_delayed_responses_small`` failed on
-the snoop engine's new wake bound (HP-T-08), which is now listed.
-``make mutants`` killed 65 rows, proved 6 and waived 1, and row 33's proof
-failed because its invariant lacked the wait buffer's bank-wait flags.
-``make coverage`` passed (lines 98.6%, branches 98.1%, 30 of 35 cover
-points). After that run the lock-drop test was changed to check that no
-snoop parks on the lock, the known failures and row 33's proof were
-mended, and these were run again alone: the two lock-drop tests in the
-simulator and in the coverage build, the snoop test (failing as listed),
-and row 33 with its proof. ``make regress`` was not run in full: its
-large-build copies outside CI's tier last ran in the previous tree's CI run,
-and of them only ``top_snoops_behind_delayed_responses_large`` ran on this
-tree (it fails the same bound and is listed). ``make model`` ran both
-models (``doc/protocol_models.rst``). ``make synth`` ran both builds on the
-final RTL. Not run:
-``make pnr``, a simulation of the synthesized netlist, and a timing of
-``.ci/run`` on two cores.
+``.ci/run`` ran on a clean clone of the final RTL with an empty HOME on an
+8-core machine. ``make lint``, ``make elab`` and ``make formal`` passed
+(five proofs closed by induction and the bounded replay check held to depth
+12). ``make test`` ran the 371 tests of CI's tier: 365 passed, the four
+then-listed known failures failed as listed, and
+``bank-random-mix-large-s1`` (the new urgent-pulse lag check) and
+``top_random_stall_mixed_open_writes_seed43_small`` failed, and both are
+now listed. ``make mutants`` killed 76 rows, proved 7 and waived 1 (84 rows). ``make coverage`` met the line and branch goals (98.6% and 98.1%) with 33 of 34 cover points and one excluded, and failed only because ``bank-random-mix-large-s1`` was not yet listed when it ran. A run just before it, on the tree that still had the
+delayed tag write, failed ``top_random_stall_mixed_seed41_large`` with a
+stale line, which a build of the merged tree without each change traced to
+the delayed tag write, and that change was taken out. ``make regress`` was
+not run in full. The large-build copies of the idle read hit and idle snoop
+tests were run alone on the final RTL's build of that run (12 cycles
+each). ``make model`` ran both models. ``make synth-small`` ran on the
+final RTL, ``make synth-large`` on the tree before the delayed tag write
+was taken out and the snoop engine's woken priority was merged, and
+``make place-unit`` on 12 units of the previous landing's RTL. A two-core
+``.ci/run`` of an earlier tree of this round was stopped after 300 of its
+355 tests. Not run: ``make pnr``, a simulation of the synthesized netlist.
