@@ -103,7 +103,7 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | worst setup slack after placement with an ideal clock, small build, unit by unit, slow corner | 0 ps | 10 of 12 placed units meet; crossbar -1.3 ps, bank -32.5 ps | make place-unit |
 | proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, and of one bank's lock drop, and the bounded replay check of one bank | every run proved | 5 of 5 proofs closed by induction; the replay check held to depth 12 | make formal |
 | protocol models, states explored | no error, every cover | message model 1,874,713 states (97 s), bank model 1,533,779 states (106 s) | make model |
-| line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | lines 98.6%, branches 98.1%, 33 of 34 points (`cp_pull_before_data` not hit; `cp_snoop_dropped_lock` excluded as proved unreachable), over every unit test of CI's tier in both builds and 22 small top-level tests | make coverage |
+| line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | lines 98.6%, branches 98.1%, 33 of 34 points (`cp_pull_before_data` not hit; `cp_snoop_dropped_lock` excluded as proved unreachable), over every unit test of CI's tier in both builds and 21 small top-level tests | make coverage |
 | mutant rows killed or proved equivalent | every row, at most two waived | 84 rows: 76 killed, 7 proved, 1 waived | make mutants |
 
 The synthesis figures are the synthesis tool's estimate before layout, with
@@ -237,7 +237,7 @@ Targets missed and features not complete:
   still waits at the head of the port's read split, so a write held by a
   congested bank still holds that port's later reads to other banks.
 - Coverage. `make coverage` collects over every unit test of both builds
-  and 22 small top-level tests, not the whole small top level, because the
+  and 21 small top-level tests, not the whole small top level, because the
   whole list does not fit CI's time. `cp_pull_before_data` is not hit (the
   host's WritePull comes the cycle after the DirtyEvict, and three
   stimuli in `top_dirty_evictions_pulled_at_once_small` did not reach it),
