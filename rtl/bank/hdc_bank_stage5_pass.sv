@@ -205,7 +205,7 @@ module hdc_bank_stage5_pass
           end else if (ss_lock && !trk_any_free_i) begin
             park_o = 1'b1;
             park_rec_o.reason = WAIT_FREE_TRACKER;
-          end else if (!pass.ss_write && st5_i.hit && hit_word.state == MESI_M && !hit_word.poison &&
+          end else if (!pass.ss_write && ss_m_line && !hit_word.poison &&
                        !mark_room_i) begin
             park_o = 1'b1;
           end else begin
