@@ -1028,4 +1028,33 @@ bool finish(Env& env) {
   return ok;
 }
 
+std::string data_ram(Env& env) {
+  constexpr int kDataRowBits = 576;
+  std::string path;
+  for (int ram = 0; ram < hdc_ram_count(); ram++)
+    if (hdc_ram_depth(ram) == int(env.geo_.sets() * env.geo_.ways) && hdc_ram_width(ram) == kDataRowBits)
+      path = hdc_ram_path(ram);
+  env.chk.check(!path.empty(), "no data RAM of %u x %d registered", env.geo_.sets() * env.geo_.ways, kDataRowBits);
+  return path;
+}
+
+int data_row(Env& env, const std::string& ram, uint64_t line) {
+  unsigned set = env.set_of(line);
+  for (unsigned way = 0; way < env.geo_.ways; way++) {
+    int row = int(set * env.geo_.ways + way);
+    env.flip(ram.c_str(), row, 0);
+    env.steps(2);
+    size_t events = env.errs.data_addrs.size();
+    env.read(line, 0);
+    env.drain(kDrain);
+    bool found = false;
+    for (size_t i = events; i < env.errs.data_addrs.size(); i++) found = found || env.errs.data_addrs[i] == line;
+    env.flip(ram.c_str(), row, 0);
+    env.steps(2);
+    if (found) return row;
+  }
+  env.chk.error("no data row of line %llx answered a probe", (unsigned long long)line);
+  return -1;
+}
+
 }  // namespace bank_tb

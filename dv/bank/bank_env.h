@@ -342,4 +342,12 @@ void start(Env& env);
 // Drain, read every line back and compare the flushed memory with the model
 bool finish(Env& env);
 
+// Path of the bank's data RAM as the RAM hooks register it
+std::string data_ram(Env& env);
+
+// The data RAM row of a cached line, found by flipping a bit in each way's
+// row of its set until a read of the line reports a correctable error, then
+// flipping it back. Returns -1, with an error, when no row answers.
+int data_row(Env& env, const std::string& ram, uint64_t line);
+
 }  // namespace bank_tb

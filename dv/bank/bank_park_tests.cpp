@@ -4,7 +4,6 @@
 #include <vector>
 
 #include "bank_env.h"
-#include "hdc_ram_hook.h"
 
 using namespace bank_tb;
 using hdc::Line;
@@ -424,37 +423,6 @@ bool test_park_leave_two_write(Env& env) { return park_leave_two_runs(env, true)
 namespace {
 
 constexpr unsigned kGranuleBits = 72;
-constexpr unsigned kDataRowBits = 576;
-
-std::string data_ram(Env& env) {
-  std::string path;
-  for (int ram = 0; ram < hdc_ram_count(); ram++)
-    if (hdc_ram_depth(ram) == int(env.geo_.sets() * env.geo_.ways) && hdc_ram_width(ram) == int(kDataRowBits))
-      path = hdc_ram_path(ram);
-  env.chk.check(!path.empty(), "no data RAM of %u x %u registered", env.geo_.sets() * env.geo_.ways, kDataRowBits);
-  return path;
-}
-
-// The row is found by flipping a bit in each way's row of the set until a read
-// of the line reports a correctable error, then flipping it back.
-int data_row(Env& env, const std::string& ram, uint64_t line) {
-  unsigned set = env.set_of(line);
-  for (unsigned way = 0; way < env.geo_.ways; way++) {
-    int row = int(set * env.geo_.ways + way);
-    env.flip(ram.c_str(), row, 0);
-    env.steps(2);
-    size_t events = env.errs.data_addrs.size();
-    env.read(line, 0);
-    env.drain(kDrain);
-    bool found = false;
-    for (size_t i = events; i < env.errs.data_addrs.size(); i++) found = found || env.errs.data_addrs[i] == line;
-    env.flip(ram.c_str(), row, 0);
-    env.steps(2);
-    if (found) return row;
-  }
-  env.chk.error("no data row of line %llx answered a probe", (unsigned long long)line);
-  return -1;
-}
 
 }  // namespace
 
