@@ -338,6 +338,9 @@ Writes
   line.
 - A line is poisoned by a write when any WUSER bit is set on any beat of the
   burst that falls in that line, whatever the strobes of that beat.
+- The two visits of a WRAP burst to its first line are two line operations,
+  performed in burst order, and a WUSER bit on either is one poisoned-input
+  event.
 - A partial write leaves a poisoned line poisoned. A full-line write
   without poison clears the poison of the line.
 - B is sent after every line of the burst has been performed, in AW order
@@ -950,8 +953,9 @@ changes nothing and is reported done. The steps are:
    it. A line of the page evicted earlier by a miss to another page can
    still have its HBM write or its write-pull in flight, and Flush must wait
    for it as well.
-4. Own, host to device only. The step starts when every host read of the
-   page accepted before Hold has completed. One RdOwnNoData is sent for each
+4. Own, in every flip to device bias, also of a page that already has
+   device bias. The step starts when every host read of the page accepted
+   before Hold has completed. One RdOwnNoData is sent for each
    of the 64 lines of the page, and nothing is installed.
 5. Switch. The bit is changed in the bias cache and the table word is written
    to HBM. The held device requests are released when that write has been
@@ -971,7 +975,8 @@ performed under the bit as it stands, because the host may need them to
 answer the RdOwnNoData of step 4.
 
 Neither Hold nor the bit change is seen at the ports, so the rules are tied
-to handshakes as follows:
+to handshakes as follows. These rules apply to host reads accepted after the
+FLIP_CMD write that pushed the flip.
 
 - A host access counts as looked up under the old bit when its request
   handshake is in a cycle before the bit changes. The bit changes before the
@@ -991,7 +996,9 @@ to handshakes as follows:
 - In a flip to host bias, a read of the page accepted before the AW
   handshake of the table write completes with keep = 0. keep is free for a
   read accepted from that handshake until the flip command queue reports the
-  flip done, and is 1 for a read accepted after that.
+  flip done, and is 1 for a read accepted after that. In a flip to host bias
+  of a page that already has host bias, keep is free for a read accepted
+  before the AW handshake of the table write.
 
 During a flip to device bias the host records the device as holding each
 line in E from the GO-E of the line's RdOwnNoData. Nothing is installed, so
@@ -1187,7 +1194,8 @@ Output                     High while
 error, and ``irq_fatal_o`` rises in the same cycle. For a tag error the
 access is the tag RAM read: when the row is read in cycle *t* (the RAM's
 output is valid at edge *t*), ``containment_o`` is high at edge *t* + 4 at
-the latest.
+the latest. For a bias table read or write, the access is its R or B
+handshake, and ``containment_o`` rises within 16 cycles of it.
 
 Reset and initialization
 ------------------------
@@ -1259,7 +1267,7 @@ in its bank before the line's pass sees the line as it was, and one ordered
 after it misses. A line that misses after its pass is cached again and stays
 cached when the command finishes, so software that needs the range empty
 stops traffic to it first. No request is refused or answered with an error
-because of a command.
+because of a command. No time is promised for a command.
 
 Patrol scrubber
 ---------------
@@ -1595,7 +1603,8 @@ HP-E-05
    RdShared and RdCurr are sent only for a host-memory line the device
    holds in I, RdOwn only for a host-memory line it holds in I or S, and
    RdOwnNoData only for a line of a host-bias page that it holds in I or S.
-   No request is sent for a line of a device-bias page.
+   No request is sent for a line of a device-bias page, other than the
+   RdOwnNoData of a flip's Own step.
 
 HP-E-06
    CleanEvict is sent only for an E line and DirtyEvict only for an M line of
@@ -1876,7 +1885,8 @@ BI-E-05
    and installs nothing.
 
 BI-E-06
-   No D2H message concerns a line whose page is device-bias when it is sent.
+   No D2H message concerns a line whose page is device-bias when it is
+   sent, other than the RdOwnNoData of a flip's Own step.
 
 BI-E-07
    A host memory access to a device-bias line is a self-snoop. A read
@@ -1911,9 +1921,12 @@ BI-E-11
    read of the page accepted after that RdOwnNoData completes with keep = 0.
 
 BI-E-12
-   In a flip to host bias, every host read of the page accepted before the
-   AW handshake of the table write completes with keep = 0, and every one
-   accepted after the flip is reported done completes with keep = 1.
+   In a flip to host bias, every host read of the page accepted after the
+   FLIP_CMD write that pushed the flip and before the AW handshake of the
+   table write completes with keep = 0, and every one accepted after the
+   flip is reported done completes with keep = 1. In a flip to host bias of
+   a page that already has host bias, keep is free for a read accepted
+   before the AW handshake of the table write.
 
 BI-E-13
    A host memory access to a device-bias line whose fill from HBM is in

@@ -164,7 +164,8 @@ that pass completes, and sends B when every line of the burst is done.
 A line whose beats carry any WUSER bit is reported once on the ingress
 error output as a poisoned input (ESRC_WLB, with the line address), when the
 line is complete in the write line buffer. The two visits of a WRAP burst to
-its first line are one line and one event, sent with the second visit. The
+its first line are two line writes and one event, sent with the second
+visit. The
 poison events have their own two-entry queue, and the write line buffer
 takes no W beat while that queue could not hold one more event, so no event
 is lost.

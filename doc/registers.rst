@@ -149,7 +149,13 @@ address space wraps and matches nothing. Software must program the window
 while no accelerator or host traffic is in flight, because the four registers
 are written one at a time.
 
-SCRUB_INTERVAL holds the number of clocks between two patrol scrub passes.
+SCRUB_INTERVAL
+
+=======  ========  ======  =====  =============================================
+Bits     Field     Access  Reset  Meaning
+=======  ========  ======  =====  =============================================
+[31:0]   INTERVAL  RW      0      clocks between two patrol passes
+=======  ========  ======  =====  =============================================
 
 Maintenance
 -----------
@@ -228,7 +234,8 @@ Bits       Field       Access  Reset  Meaning
 =========  ==========  ======  =====  ===========================================
 
 A running flip keeps its entry until it is finished, so LEVEL counts it
-and FULL is set while one flip runs and seven wait. A flip is finished when
+and FULL is set while one flip runs and seven wait. BUSY reads 0 for a
+cycle between two queued flips. A flip is finished when
 its Switch step has released the held requests
 (see the interface specification, section Bias flips). COUNT and DONE change
 in that cycle.
