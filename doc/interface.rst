@@ -1824,7 +1824,7 @@ Bias transitions
 ~~~~~~~~~~~~~~~~
 
 BI-T-01
-   A flip runs Hold, Drain, Flush, Own (host to device only) and Switch, in
+   A flip runs Hold, Drain, Flush, Own (every flip to device bias) and Switch, in
    that order, and one flip runs at a time.
 
 BI-T-02

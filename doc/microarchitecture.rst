@@ -939,7 +939,7 @@ window is answered as host bias in the compare stage and touches neither
 the cache nor the table.
 
 Flip commands wait in an eight-entry queue and run one at a time through
-Hold, Drain, Flush, Own (host to device only) and Switch. The running flip
+Hold, Drain, Flush, Own (every flip to device bias) and Switch. The running flip
 stays at the head of the queue until it finishes, so the queue level counts
 it. A flip of a page outside the window goes straight to done.
 
