@@ -242,16 +242,19 @@ void RefModel::resync(const std::set<uint64_t>& uncertain) {
   hm_acks_.clear();
   hm_acks_used_.clear();
   open_reads_.clear();
+  read_marks_.clear();
   host_reads_.clear();
   hm_reads_per_line_.clear();
 }
 
 // An accelerator read is ordered after every accelerator write accepted before
-// it, and in a free order against the host writes after those
-std::vector<MemLine> RefModel::read_window(const Order& o) const {
+// it, and in a free order against the host writes after those. An accelerator
+// write accepted after the read does not bound it: a host write can pass both
+// while they are parked and leave the read ahead of that write (BI-E-08).
+std::vector<MemLine> RefModel::read_window(const Order& o, uint64_t mark) const {
   size_t lo = o.floor;
   for (size_t i = o.floor; i < o.versions.size(); i++)
-    if (o.versions[i].from != kFromHost) lo = i;
+    if (o.versions[i].from != kFromHost && o.versions[i].serial <= mark) lo = i;
   std::vector<MemLine> values;
   for (size_t i = lo; i < o.versions.size(); i++) values.push_back(o.versions[i].value);
   return values;
@@ -260,8 +263,9 @@ std::vector<MemLine> RefModel::read_window(const Order& o) const {
 // At its address handshake a read keeps its exact expectation where only one value is possible
 void RefModel::add_read_values(AxiTxn& t, uint64_t line, bool at_address) {
   std::vector<MemLine> values;
+  uint64_t mark = read_marks_.count(&t) ? read_marks_.at(&t) : write_serial_;
   for (const Order& o : state(line).orders)
-    for (const MemLine& v : read_window(o))
+    for (const MemLine& v : read_window(o, mark))
       if (std::none_of(values.begin(), values.end(), [&](const MemLine& x) { return x.poison == v.poison && x.data == v.data; }))
         values.push_back(v);
   if (at_address && values.size() < 2 && t.alternatives.find(line) == t.alternatives.end()) return;
@@ -292,6 +296,7 @@ void RefModel::axi_addr(AxiTxn& t) {
       t.expect_poison[n] = v.poison;
     }
 
+    read_marks_[&t] = write_serial_;
     for (uint64_t line : lines_of_read(t)) {
       open_reads_[line].insert(&t);
       add_read_values(t, line, true);
@@ -345,6 +350,7 @@ void RefModel::axi_done(AxiTxn& t) {
   }
 
   reads_checked++;
+  read_marks_.erase(&t);
   for (uint64_t line : lines_of_read(t)) {
     auto it = open_reads_.find(line);
     if (it == open_reads_.end()) continue;

@@ -133,7 +133,7 @@ class RefModel {
   void add_read_values(AxiTxn& t, uint64_t line, bool at_address);
   void retire(uint64_t line, uint64_t serial);
   bool matches(const MemLine& v, const Line& data, bool poison) const;
-  std::vector<MemLine> read_window(const Order& o) const;
+  std::vector<MemLine> read_window(const Order& o, uint64_t mark) const;
   std::vector<MemLine> host_read_window(const Order& o, const HmAccess& a, const HostRead& r) const;
 
   Checker& chk_;
@@ -148,6 +148,7 @@ class RefModel {
   std::map<uint64_t, unsigned> hm_writes_per_line_;  // accepted and not completed
   std::map<uint64_t, uint64_t> hm_acks_, hm_acks_used_;  // HBM write responses of the host memory engine, per line
   std::map<uint64_t, std::set<AxiTxn*>> open_reads_;  // accelerator reads not yet done, per line
+  std::map<const AxiTxn*, uint64_t> read_marks_;  // latest write serial at each open read's address handshake
   bool value_matches(const MemLine& want, const Line& data, bool poison) const;
   std::map<const HmAccess*, HostRead> host_reads_;
   std::map<uint64_t, unsigned> hm_reads_per_line_;  // accepted and not completed
