@@ -92,6 +92,18 @@ bool BankModel::complete(Op& op, const Line& data, bool poison, uint64_t cycle, 
     pending_.erase(queue);
     self_snoop_points_.erase(op.addr);
   }
+
+  // The latest self-snoop write's point moves to the head of the line when the
+  // write it follows completes. A write behind it that completes leaves every
+  // request still pending behind it too, and their priors already hold its
+  // value, so the point is dropped.
+  auto point = self_snoop_points_.find(op.addr);
+  if (op.write && point != self_snoop_points_.end()) {
+    if (point->second.after_write == op.seq)
+      point->second.after_write = 0;
+    else if (point->second.after_write == 0)
+      self_snoop_points_.erase(point);
+  }
   pending_ops_.erase(op.seq);
   op.choices.clear();
 
