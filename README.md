@@ -157,15 +157,6 @@ Every test of `make test` passes except those listed in
 `dv/known_failures.txt`, which run, are reported, and do not fail
 `make test`:
 
-- `bank-review2-wait-reuse-small` and `-large`. Self-snoops of three
-  device-bias lines of one set among port reads and writes of them, with
-  the wait buffer full. Self-snoop reads of M lines return, and self-snoop
-  writes merge over, a line that no order of the requests ahead of them
-  gives in the bank reference model (first at cycle 304 in the small
-  build). The test fails the same way on the tree before the third timing
-  round. Whether the reference model's order or the bank is at fault is not
-  analysed, so a wrong datum to the host under this traffic is not ruled
-  out.
 - `bank-park-free-next-small` and `-large`. The test's own reach check: no
   insert linked to a wait-buffer entry that frees at stage 5 in the insert
   cycle was reached. Every order, data and assertion check of the test
@@ -176,12 +167,6 @@ Every test of `make test` passes except those listed in
   for it, so the HP-T-08 count from the install can be one cycle short
   there. The test passed before the urgent pulses were added. The cause of
   the lag is not analysed.
-- `top_random_stall_mixed_open_writes_seed43_small` (new). A port read of a
-  device-bias line with host and port writes of the line open returns bytes
-  that no order of those writes followed by the reference model gives. The
-  final images match. It passed before the last merges, and whether the
-  model or the block is at fault is not analysed, so a wrong datum under
-  this traffic is not ruled out.
 
 `make formal` has no known failure.
 
