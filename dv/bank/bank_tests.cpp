@@ -730,6 +730,9 @@ bool test_review2_wait_reuse(Env& env);
 bool test_review2_line_buffer_last(Env& env);
 // WAIT BUFFER FREE TESTS
 bool test_park_free_next(Env& env);
+// WAITS KEYED TO A TRACKER
+bool test_wait_key_lookup(Env& env);
+bool test_wait_key_offer(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -791,6 +794,8 @@ int main(int argc, char** argv) {
       {"review2-wait-reuse", test_review2_wait_reuse},
       {"review2-line-buffer-last", test_review2_line_buffer_last},
       {"park-free-next", test_park_free_next},
+      {"wait-key-lookup", test_wait_key_lookup},
+      {"wait-key-offer", test_wait_key_offer},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

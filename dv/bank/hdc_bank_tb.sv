@@ -199,7 +199,11 @@ module hdc_bank_tb
     output logic probe_wait_free_link_o,
     output logic probe_wait_free_lookup_o,
     output logic probe_wait_free_reuse_o,
-    output logic probe_wait_free_insert_o
+    output logic probe_wait_free_insert_o,
+
+    // TRACKER KEY PROBES
+    output logic probe_key_stale_lookup_o,
+    output logic probe_key_taken_again_o
 );
 
   localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(hdc_cfg_pkg::hdc_build_e'(BUILD));
@@ -473,6 +477,48 @@ module hdc_bank_tb
   assign probe_wait_free_insert_o = u_bank.u_front.u_wait_buf.park_new &&
       u_bank.u_front.u_wait_buf.park_pred_live && u_bank.u_front.u_wait_buf.free_i &&
       u_bank.u_front.u_wait_buf.stage5_hit[u_bank.u_front.u_wait_buf.park_pred];
+
+  // A port request at stage 5 whose lookup named a tracker that has since let
+  // the line go, and a parked entry keyed to a tracker that let go after its
+  // insert and has been taken again while the entry still waits
+  hdc_bank_pkg::wait_mask_t probe_key_let_go_q;
+  hdc_bank_pkg::wait_mask_t probe_key_waiting;
+  hdc_bank_pkg::wait_mask_t probe_key_idle;
+
+  always_comb begin
+    for (int entry = 0; entry < hdc_bank_pkg::WAIT_ENTRIES; entry++) begin
+      probe_key_waiting[entry] = u_bank.u_front.u_wait_buf.valid[entry] &&
+          !u_bank.u_front.u_wait_buf.flight[entry] &&
+          u_bank.u_front.u_wait_buf.park_q[entry].reason inside
+              {hdc_bank_pkg::WAIT_TRACKER, hdc_bank_pkg::WAIT_WAY};
+      probe_key_idle[entry] =
+          !u_bank.trk_busy[u_bank.u_front.u_wait_buf.park_q[entry].wake_trk];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_key_let_go_q <= '0;
+    end else begin
+      for (int entry = 0; entry < hdc_bank_pkg::WAIT_ENTRIES; entry++) begin
+        if (u_bank.u_front.u_wait_buf.insert_valid_q &&
+            u_bank.u_front.u_wait_buf.insert_idx_q == hdc_bank_pkg::wait_idx_t'(entry)) begin
+          probe_key_let_go_q[entry] <= 1'b0;
+        end else if (probe_key_waiting[entry] && probe_key_idle[entry]) begin
+          probe_key_let_go_q[entry] <= 1'b1;
+        end else if (!probe_key_waiting[entry]) begin
+          probe_key_let_go_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign probe_key_stale_lookup_o = u_bank.st5.valid && !u_bank.st5.replay &&
+      u_bank.st5.op.kind inside {hdc_bank_pkg::BOP_READ, hdc_bank_pkg::BOP_WRITE} &&
+      u_bank.st5.trk_hit && !u_bank.st5.pred_valid && !u_bank.st5.vb_hit &&
+      !(u_bank.trk_busy[u_bank.st5.trk_idx] &&
+        u_bank.u_trackers.view[u_bank.st5.trk_idx].req.addr == u_bank.st5.op.req.addr);
+  assign probe_key_taken_again_o = |(probe_key_let_go_q & probe_key_waiting & ~probe_key_idle);
 
   `HDC_ASSERT(fatal_held_a, fatal_o |=> fatal_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp)

@@ -349,8 +349,8 @@ module hdc_bank
   trk_idx_t         view_idx;
   err_event_t       hbm_poison;
 
-  // Passes look at the tracker that their lookup found
-  assign view_idx = (st5.op.kind inside {BOP_SNOOP, BOP_SELF_SNOOP, BOP_MAINT}) ?
+  // Passes and port requests look at the tracker that their lookup found
+  assign view_idx = (st5.op.kind inside {BOP_READ, BOP_WRITE, BOP_SNOOP, BOP_SELF_SNOOP, BOP_MAINT}) ?
       st5.trk_idx : st5.op.trk;
 
   hdc_tracker_slice #(

@@ -25,7 +25,7 @@ module hdc_bank_stage5
     input logic      [  TRACKERS-1:0] mergeable_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the fields a pass needs are read
-    input trk_view_t                  view_i,          // tracker of a pass
+    input trk_view_t                  view_i,          // tracker of a pass or a lookup
     // verilator lint_on UNUSEDSIGNAL
 
     // Line buffers
@@ -116,6 +116,7 @@ module hdc_bank_stage5
   line_addr_t victim_line;
   logic upgrade;
   logic no_alloc;
+  logic line_held;
 
   assign op = st5_i.op;
   assign is_port = (op.kind == BOP_READ) || (op.kind == BOP_WRITE);
@@ -134,6 +135,9 @@ module hdc_bank_stage5
   assign lb_release_fix_lb_o = op.fix_lb;
   assign upgrade = st5_i.hit;
   assign no_alloc = op.kind == BOP_READ && !op.req.alloc && !st5_i.devmem;
+
+  // The tracker seen at stage 3 may have freed since, or been taken for another line
+  assign line_held = view_i.busy && view_i.req.addr == op.req.addr;
 
   // PASSES FROM THE ENGINES
   logic          pass_tag_we;
@@ -368,6 +372,10 @@ module hdc_bank_stage5
               park_o = 1'b1;
               park_rec_o.reason = WAIT_VICTIM;
               park_rec_o.wake_vb = st5_i.vb_idx;
+            end else if (st5_i.trk_hit && !line_held) begin
+              // A lock released by the host memory engine replays no younger
+              // lookup, so the request parks on order alone and looks again.
+              park_o = 1'b1;
             end else if (st5_i.trk_hit) begin
               if (op.kind == BOP_READ && mergeable_i[st5_i.trk_idx]) begin
                 merge_o = 1'b1;

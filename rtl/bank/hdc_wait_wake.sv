@@ -13,9 +13,12 @@ module hdc_wait_wake
 
     // Parked records, and records written this cycle
     input wait_park_t   [WAIT_ENTRIES-1:0] park_i,
+    input logic                            stage5_park_i,  // stage 5 parks, the insert follows
+    input trk_idx_t                        stage5_trk_i,
     input logic                            insert_i,
     input wait_idx_t                       insert_idx_i,
     input wait_reason_e                    insert_reason_i,
+    input trk_idx_t                        insert_trk_i,
     input logic                            data_i,
     input wait_idx_t                       data_idx_i,
     input wait_reason_e                    data_reason_i,
@@ -36,6 +39,11 @@ module hdc_wait_wake
   wait_mask_t                     victim_held;
   wait_mask_t                     awake;
   wait_mask_t                     awake_q;
+  wait_mask_t                     keyed;  // waits on one tracker
+  logic       [     TRACKERS-1:0] trk_busy_q;
+  logic                           stage5_let_go;
+  logic                           insert_let_go_q;
+  logic                           insert_let_go;
 
   assign awake_o = awake_q;
 
@@ -70,21 +78,52 @@ module hdc_wait_wake
     end
   end
 
+  // TRACKER LET GO
+  // A wait on a tracker ends when that tracker's hold on the line ends. The
+  // index can be taken for another line a cycle after its free, before the
+  // entry is offered or even written, so the end is latched. The lookup saw
+  // the tracker busy two cycles before stage 5, and a free since then shows
+  // as a cycle with the tracker idle: in the stage-5 cycle or the one before
+  // it, in the insert cycle, or in any cycle after.
+  always_comb begin
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      keyed[entry] = park_i[entry].reason inside {WAIT_TRACKER, WAIT_WAY};
+    end
+  end
+
+  assign stage5_let_go = !trk_busy_i[stage5_trk_i] || !trk_busy_q[stage5_trk_i];
+  assign insert_let_go = insert_let_go_q || !trk_busy_i[insert_trk_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_busy_q <= '0;
+      insert_let_go_q <= 1'b0;
+    end else begin
+      trk_busy_q <= trk_busy_i;
+      if (stage5_park_i) begin
+        insert_let_go_q <= stage5_let_go;
+      end
+    end
+  end
+
   // Wake conditions are sampled, so an entry is offered a cycle after its
   // condition holds. A stale wake costs only a pass, because stage 5 checks
   // the condition again and parks the operation anew. An entry parked this
-  // cycle wakes from its new record only, and only when it waits on order.
+  // cycle wakes from its new record only, and only when it waits on order or
+  // its tracker has let go. Once awake, an entry keyed to a tracker stays
+  // awake until it parks again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awake_q <= '0;
     end else begin
       for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
         if (insert_i && insert_idx_i == wait_idx_t'(entry)) begin
-          awake_q[entry] <= insert_reason_i == WAIT_READY;
+          awake_q[entry] <= insert_reason_i == WAIT_READY ||
+              (insert_reason_i inside {WAIT_TRACKER, WAIT_WAY} && insert_let_go);
         end else if (data_i && data_idx_i == wait_idx_t'(entry)) begin
           awake_q[entry] <= data_reason_i == WAIT_READY;
         end else begin
-          awake_q[entry] <= awake[entry];
+          awake_q[entry] <= awake[entry] || (keyed[entry] && awake_q[entry]);
         end
       end
     end
@@ -93,5 +132,9 @@ module hdc_wait_wake
   // CHECKS
   `HDC_ASSERT_INIT(vb_entries_a, VB_ENTRIES <= (1 << VB_IDX_W))
   `HDC_ASSERT_NEVER(written_twice_a, insert_i && data_i && insert_idx_i == data_idx_i)
+  `HDC_ASSERT_NEVER(data_keyed_a, data_i && data_reason_i inside {WAIT_TRACKER, WAIT_WAY})
+  `HDC_COVER(insert_let_go_c,
+             insert_i && insert_reason_i inside {WAIT_TRACKER, WAIT_WAY} && insert_let_go)
+  `HDC_COVER(keyed_taken_again_c, |(keyed & awake_q & ~awake))
 
 endmodule
