@@ -807,7 +807,9 @@ The rows below are failing cases found after the round, in the park and
 self-snoop bank tests and in the open cases above. Row 1 changed rule
 BI-E-10 of the interface specification, and the microarchitecture notes give
 the new pass (Self-snoop pass). Rows 4 to 6 came from the tracker and bank
-proofs and from the progress bound of HP-T-08.
+proofs and from the progress bound of HP-T-08. Row 9 came from a top-level
+run with a host that holds its answers while its own host memory accesses
+are open.
 
 .. list-table::
    :header-rows: 1
@@ -956,6 +958,27 @@ proofs and from the progress bound of HP-T-08.
      - ``replay-bmc`` (bounded, depth 12, one bank at four trackers) in
        ``make formal``. ``replay-prove`` (induction, depth 3) and
        ``replay-cover`` by hand.
+   * - 9
+     - Every port tracker of a bank waits for a GO that the host holds. A
+       port write of a line finds a host write's lock at its stage-3
+       lookup, the lock is released before stage 5, and stage 5 parks the
+       write on the freed tracker (``WAIT_TRACKER``). A miss of another
+       line takes the tracker two cycles later, and the entry, which woke
+       only while its tracker index was idle, now waits for that miss. The
+       same happens when the lock frees after the park and the index is
+       taken again while the entry is awake but not yet offered. The host
+       reads of the line park behind the write, whose wait counted as one
+       on its own line, and the block hangs.
+     - High
+     - Stage 5 parks a port request on its looked-up tracker only while
+       that tracker is busy on the request's line, and otherwise parks it
+       on order alone to look again. The wake logic latches the end of a
+       ``WAIT_TRACKER`` or ``WAIT_WAY`` wait from the stage-5 cycle on, and
+       the entry stays awake until it parks again. The microarchitecture
+       notes give the rule (Waits on a tracker).
+     - Bank tests ``bank-wait-key-lookup`` and ``bank-wait-key-offer`` of
+       both builds, which hang on the design without the fix and check
+       that their case was reached.
 
 Review of the self-snoop pass and the shared order list
 -------------------------------------------------------

@@ -629,7 +629,7 @@ follows:
      - a free line buffer
      - passes
    * - ``WAIT_TRACKER``
-     - the tracker or write lock of the line
+     - the tracker or lock that holds the line
      - waits
    * - ``WAIT_VICTIM``
      - the victim entry of the line
@@ -686,6 +686,45 @@ The assertions ``self_snoop_bank_wait_a`` (no self-snoop parks for a
 passing reason), ``bank_wait_reason_a`` (the flag matches the reason) and
 ``pass_withheld_a`` (a parked self-snoop whose line is at rest behind a
 passing reason is awake and may pass) check the rule in every bank test.
+
+Waits on a tracker
+------------------
+
+A ``WAIT_TRACKER`` or ``WAIT_WAY`` entry names its tracker by index, and a
+freed index can be taken for another line in the cycle after its free. The
+wait therefore ends when the tracker's hold on the line ends, whatever the
+index does afterwards:
+
+- Stage 5 parks a port request on the tracker found by its stage-3 lookup
+  only while the tracker view shows that tracker busy on the request's
+  line. Port requests read the view of their looked-up tracker, as passes
+  do. A lock that the host memory engine releases is not a stage-5 action
+  and replays no younger lookup, so a request whose tracker let go between
+  its lookup and stage 5 parks on order alone (``WAIT_READY``) and looks
+  again when it is released. A self-snoop and a line pass make the same
+  check before they park.
+- The wake logic latches the end of the wait. The lookup saw the tracker
+  busy two cycles before stage 5, so one idle cycle of the tracker in the
+  stage-5 cycle or the cycle before, in the insert cycle, or in any later
+  cycle wakes the entry. A keyed entry then stays awake until it parks
+  again, even when the index is busy for another line before the entry is
+  offered.
+- A ``WAIT_WAY`` entry names one of the trackers of other lines that
+  reserve a way of its set. When that tracker frees, the entry looks again
+  and may park on another one.
+
+An awake keyed entry no longer waits on its own line. As the oldest entry of
+its line it holds a self-snoop back only until it is released, as an entry
+that waits on order does, and it then parks with what it waits for at that
+time. A self-snoop is therefore never held behind a tracker that holds
+another line.
+
+The bank tests ``wait-key-lookup`` and ``wait-key-offer`` hold every GO
+while a port write of a locked line is swept against the unlock, and check
+that the host reads of the line still answer. The first moves the unlock
+between the write's lookup and its park, and the second sends two snoops
+over the awake write's first offers, while a miss of another line takes
+the freed tracker.
 
 Port admission
 --------------

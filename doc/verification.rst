@@ -679,6 +679,25 @@ Every bank test checks, besides its own checks:
        cycle was reached (small build 318 frees, 313 dropped links, 5
        lookups, 27 reuses; the large build ran the rounds without the
        offset sweep), and every other check passes
+   * - ``bank-wait-key-lookup-{large,small}``
+     - A cached device-bias line under a host write's lock, every other
+       port tracker held by a miss whose GO the host holds, a port write of
+       the line 10 to -2 cycles ahead of the unlock with misses of other
+       lines one a cycle behind it, then three port reads and three host
+       reads of the line, 13 rounds
+     - The host reads complete within 3,000 cycles while the GOs are held,
+       then every request in line order and every datum, and at least one
+       port request at stage 5 whose looked-up tracker had let the line go
+     - Ordering and races, Shared resources (BI-E-10)
+     - Passes
+   * - ``bank-wait-key-offer-{large,small}``
+     - As ``bank-wait-key-lookup`` with the port write parked 40 cycles
+       ahead of the unlock, and two snoops of other lines sent 0 to 6
+       cycles after it, 7 rounds
+     - As ``bank-wait-key-lookup``, and at least one cycle with a parked
+       entry whose tracker let go and was taken again before its release
+     - Ordering and races, Shared resources (BI-E-10)
+     - Passes
 
 Host link area
 ~~~~~~~~~~~~~~
