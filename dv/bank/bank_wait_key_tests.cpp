@@ -12,7 +12,7 @@ constexpr uint64_t kAnswerLimit = 3000;  // cycles the host reads get while ever
 
 struct KeyCounts {
   unsigned stale = 0;  // port requests at stage 5 whose looked-up tracker has let the line go
-  unsigned again = 0;  // cycles with a parked entry whose tracker let go and was taken again
+  unsigned again = 0;  // cycles with a parked entry whose tracker let go and holds another line
 };
 
 struct Round {
@@ -60,7 +60,7 @@ bool run_round(Env& env, unsigned round, const Round& setup, uint64_t& index, Ke
 
   // The port write of the line, the stream of misses, the port reads
   std::vector<Op*> ops;
-  uint64_t at = unlock - uint64_t(setup.lead);
+  uint64_t at = uint64_t(int64_t(unlock) - setup.lead);
   ops.push_back(&env.write(line, 1, env.rng.line(), hdc::kFullMask, false, at));
   uint64_t from = std::max(at + 1, unlock - 3);
   for (uint64_t cycle = from; cycle <= unlock + 4; cycle++, index++)
@@ -116,12 +116,12 @@ bool sweep(Env& env, const std::vector<Round>& rounds, const char* form, bool ne
     round++;
   }
   env.chk.info("%s: %u of %zu rounds answered the host reads while the GOs were held; %u stale lookups at stage 5, "
-               "%u cycles with a let-go tracker taken again under a waiting entry",
+               "%u cycles with a let-go tracker taken for another line under a waiting entry",
                form, answered, rounds.size(), counts.stale, counts.again);
   if (need_stale)
     env.chk.check(counts.stale > 0, "%s: no port request reached stage 5 after its looked-up tracker let go", form);
   else
-    env.chk.check(counts.again > 0, "%s: no waiting entry saw its tracker let go and taken again", form);
+    env.chk.check(counts.again > 0, "%s: no waiting entry saw its tracker let go and taken for another line", form);
   return finish(env);
 }
 

@@ -480,10 +480,12 @@ module hdc_bank_tb
 
   // A port request at stage 5 whose lookup named a tracker that has since let
   // the line go, and a parked entry keyed to a tracker that let go after its
-  // insert and has been taken again while the entry still waits
+  // insert and has been taken again for another line while the entry still
+  // waits
   hdc_bank_pkg::wait_mask_t probe_key_let_go_q;
   hdc_bank_pkg::wait_mask_t probe_key_waiting;
   hdc_bank_pkg::wait_mask_t probe_key_idle;
+  hdc_bank_pkg::wait_mask_t probe_key_other;
 
   always_comb begin
     for (int entry = 0; entry < hdc_bank_pkg::WAIT_ENTRIES; entry++) begin
@@ -493,6 +495,9 @@ module hdc_bank_tb
               {hdc_bank_pkg::WAIT_TRACKER, hdc_bank_pkg::WAIT_WAY};
       probe_key_idle[entry] =
           !u_bank.trk_busy[u_bank.u_front.u_wait_buf.park_q[entry].wake_trk];
+      probe_key_other[entry] =
+          u_bank.u_trackers.view[u_bank.u_front.u_wait_buf.park_q[entry].wake_trk].req.addr !=
+          u_bank.u_front.u_wait_buf.park_q[entry].op.req.addr;
     end
   end
 
@@ -518,7 +523,8 @@ module hdc_bank_tb
       u_bank.st5.trk_hit && !u_bank.st5.pred_valid && !u_bank.st5.vb_hit &&
       !(u_bank.trk_busy[u_bank.st5.trk_idx] &&
         u_bank.u_trackers.view[u_bank.st5.trk_idx].req.addr == u_bank.st5.op.req.addr);
-  assign probe_key_taken_again_o = |(probe_key_let_go_q & probe_key_waiting & ~probe_key_idle);
+  assign probe_key_taken_again_o =
+      |(probe_key_let_go_q & probe_key_waiting & ~probe_key_idle & probe_key_other);
 
   `HDC_ASSERT(fatal_held_a, fatal_o |=> fatal_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp)
