@@ -64,6 +64,27 @@ void RefModel::set_bias(uint64_t page, bool device) {
   hbm_.put(word_addr & ~uint64_t(63), table);
 }
 
+// HOST REQUESTS OF PORT READS
+
+unsigned RefModel::read_miss_request(uint64_t line, bool allocate) const {
+  switch (home(line)) {
+    case kHostMemory:
+      return allocate ? kRdShared : kRdCurr;
+    case kHostBiasDevice:
+      return kRdOwnNoData;
+    default:
+      return kNoRequest;
+  }
+}
+
+// A RdCurr installs nothing, so no read joins it. A no-allocate read of host
+// memory waits behind an allocating request as well, and hits once the line
+// is installed.
+bool RefModel::read_joins(uint64_t line, unsigned open_request, bool allocate) const {
+  if (open_request == kRdCurr) return false;
+  return allocate || home(line) != kHostMemory;
+}
+
 // LINE VERSIONS
 
 MemLine RefModel::initial(uint64_t line) const {

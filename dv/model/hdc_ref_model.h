@@ -50,6 +50,16 @@ class RefModel {
   uint64_t hbm_addr(uint64_t line) const { return (line << kLineShift) - devmem_base; }
   void set_bias(uint64_t page_index, bool device);  // writes the table in the HBM image
 
+  // HOST REQUESTS OF PORT READS
+  // The request that a port read miss of the line sends, from the access table.
+  // A device-bias line sends none and is filled from HBM.
+  static constexpr unsigned kNoRequest = 8;
+  unsigned read_miss_request(uint64_t line, bool allocate) const;
+  // Whether a port read that finds a request of its line open joins that
+  // request's tracker. A read that does not join waits until the tracker
+  // completes and then looks the line up again.
+  bool read_joins(uint64_t line, unsigned open_request, bool allocate) const;
+
   // PORT EVENTS
   void axi_addr(AxiTxn& t);  // AR or AW handshake
   void axi_done(AxiTxn& t);  // last R beat or B

@@ -87,6 +87,13 @@ TOP_TESTS += $(TOP_TESTS_SELF_SNOOP_OPEN)
 TOP_TESTS_COVER_REACH := snoop_with_go_same_cycle:1 dirty_evictions_pulled_at_once:1 containment_under_held_read_beat:1 \
   wait_buffer_full_behind_fills:1
 TOP_TESTS += $(TOP_TESTS_COVER_REACH)
+# Transfers around the release of reset, both builds
+TOP_TESTS_RESET_EDGES := reset_edge_apb_held_low:1 reset_edge_apb_write:1 reset_edge_apb_read:1 reset_edge_devmem_window:1
+TOP_TESTS += $(TOP_TESTS_RESET_EDGES)
+# A window and a range that end at the top of the address space, an allocating read behind a RdCurr, and a
+# whole-cache command after a range flush, both builds
+TOP_TESTS_SMALL_DEFECTS := devmem_window_at_top:1 maint_range_at_top:1 rdcurr_then_allocating_read:1 maint_whole_after_range:7
+TOP_TESTS += $(TOP_TESTS_SMALL_DEFECTS)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 
 # Tests that end with the eviction drain instead of the whole-cache flush, in both builds, so that the write-back
