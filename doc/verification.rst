@@ -1954,6 +1954,107 @@ other tests check only in the data.
      - Known failure, the bank logs each such fill again as a poisoned HBM
        read
 
+Reset edges and the top of the address space
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset edge tests hold ``rst_ni`` low for 1 to 12 cycles and drive the APB
+pins themselves, so that a transfer's setup phase falls in the first cycle
+after ``rst_ni`` rises, which the APB driver cannot do. From the fall of
+``rst_ni`` until STATUS.INIT_DONE reads 1 they watch the AXI ready outputs,
+the host memory port readies and the H2D credit outputs in every cycle, and
+each of them must stay low. A transfer begun in the first cycle after the
+release must complete by the fourth edge, because the block leaves reset
+within three cycles and then answers without wait states.
+
+The other tests in this table place a device memory window and a maintenance
+range at the top of the 48-bit address space, send an allocating read behind
+the RdCurr of a no-allocate read of the same line, and start a whole-cache
+flush after a range flush.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 32 14 10
+
+   * - Test
+     - Stimulus
+     - Checks
+     - Covers
+     - Status
+   * - ``top_reset_edge_apb_held_low_{large,small}``
+     - PSEL and PENABLE driven in setup, access and idle patterns in every
+       cycle of resets of 1 to 12 cycles, reads on every port and a write
+       presented from the release, and a read of ID in the first cycle
+       after it
+     - PREADY low in every cycle with ``rst_ni`` low, no ready or credit
+       output high before INIT_DONE, the ID value, then every access against
+       the model
+     - Reset and initialization, steps 1, 2 and 4
+     - Known failure, PREADY follows PSEL and PENABLE while ``rst_ni`` is
+       low
+   * - ``top_reset_edge_apb_write_{large,small}``
+     - A write of SCRUB_INTERVAL whose setup phase is the first cycle after
+       the release, after resets of 1 to 12 cycles
+     - The write ends OKAY by the fourth edge, and SCRUB_INTERVAL reads the
+       written value after INIT_DONE
+     - Reset and initialization, step 2
+     - Known failure, the write completes while the registers are still in
+       reset and is lost
+   * - ``top_reset_edge_apb_read_{large,small}``
+     - SCRUB_INTERVAL written, a reset, a read of it in the first cycle
+       after the release, and at once a write and a read of it
+     - The reset value 0 by the fourth edge, then the written value before
+       and after INIT_DONE
+     - Reset and initialization, step 2
+     - Known failure, the block's own reset assertion fires at the first
+       read's access edge, while the values at the ports are right
+   * - ``top_reset_edge_devmem_window_{large,small}``
+     - DEVMEM_SIZE_LO written in the first cycle after resets of 1, 3, 6
+       and 12 cycles, the rest of the window after INIT_DONE, then a port
+       read and a host memory port read of device-bias lines
+     - DEVMEM_SIZE_LO reads back, the port read is filled from HBM with no
+       host request, and both reads return the model's data
+     - Reset and initialization, Device memory window and bias
+     - Known failure, the size is lost, so device memory is taken as host
+       memory
+   * - ``top_devmem_window_at_top_{large,small}``
+     - A host-bias window of the last MiB below 2^48. Port reads of its
+       first line and of the first line of its last page, host memory port
+       reads and a write of window lines, and a port read of the written
+       line
+     - Each port read sends one RdOwnNoData and no RdShared and is filled
+       from its HBM address (0 for the first line). The host memory port
+       reads reach HBM at their offsets. Data and keep against the model
+     - Device memory window and bias
+     - Known failure, the window matches no address
+   * - ``top_maint_range_at_top_{large,small}``
+     - Two E lines and one M line of host memory in the last 4 KiB below
+       2^48 and one E line just below it, then a range flush of that 4 KiB
+     - A CleanEvict of each E line and a DirtyEvict of the M line before
+       DONE, no eviction of the line below, memory and host records after
+       the flush, and a miss on the next read
+     - Maintenance, the range of a command
+     - Known failure, the range covers no line
+   * - ``top_rdcurr_then_allocating_read_{large,small}``
+     - A no-allocate read of a missing host memory line, answered 120
+       cycles after its RdCurr, and an allocating read of the line from
+       another port 13 cycles after the RdCurr
+     - One RdCurr, and one RdShared after the RdCurr's GO-I and data, since
+       the model lets no read join a RdCurr. The allocating read's data
+       follows the RdShared, and later allocating and no-allocate reads hit
+       without a request
+     - Ordering and races, a no-allocate and an allocating read of one line
+     - Known failure, the allocating read is merged into the RdCurr and the
+       line is not installed
+   * - ``top_maint_whole_after_range_seed7_{large,small}``
+     - Random traffic with host snoops, a range flush of 232 host memory
+       lines that finishes, then a whole-cache flush started under traffic
+       with MAINT_BASE and MAINT_SIZE left as they were
+     - Both commands end with DONE, the block's assertions stay quiet, and
+       the drain
+     - Maintenance
+     - Known failure, the maintenance unit's row assertion fires in the
+       whole-cache flush
+
 Protocol models
 ---------------
 

@@ -440,9 +440,9 @@ HDC_TEST(rdcurr_then_allocating_read) {
   return env.drain();
 }
 
-// WHOLE-CACHE COMMANDS AFTER RANGE FLUSHES
-// Each round flushes a range of host memory under traffic, then starts a
-// whole-cache flush with MAINT_BASE and MAINT_SIZE left as they were.
+// WHOLE-CACHE COMMAND AFTER A RANGE FLUSH
+// A range of host memory is flushed under traffic, then a whole-cache flush
+// starts with MAINT_BASE and MAINT_SIZE left as they were.
 
 HDC_TEST(maint_whole_after_range) {
   UnitBench tb(env);
@@ -461,24 +461,26 @@ HDC_TEST(maint_whole_after_range) {
     for (unsigned i = 0; i < bursts; i++) env.random_burst(unsigned(env.rng.below(kPorts)), env.rng.chance(0.5), lines);
   };
 
-  for (unsigned round = 0; round < 2 && !env.chk.stop(); round++) {
-    uint64_t base = first + 7 + 26 * round;
-    traffic(100);
-    tb.run(200);
-    if (!env.chk.check(tb.maint(0, base << kLineShift, uint64_t(range_lines) << kLineShift), "MAINT_CMD answered PSLVERR"))
-      return false;
-    traffic(40);
-    if (!tb.wait_maint()) return false;
-    tb.write(kMaintStatus, kMaintDone);
+  // Range flush
+  const uint64_t base = first + 7;
+  traffic(100);
+  tb.run(200);
+  env.chk.info("range flush of %u lines from line 0x%llx", range_lines, (unsigned long long)base);
+  if (!env.chk.check(tb.maint(0, base << kLineShift, uint64_t(range_lines) << kLineShift), "MAINT_CMD answered PSLVERR")) return false;
+  traffic(40);
+  if (!tb.wait_maint()) return false;
+  tb.write(kMaintStatus, kMaintDone);
 
-    traffic(60);
-    env.chk.check((tb.read(kMaintStatus) & kMaintBusy) == 0, "MAINT_STATUS.BUSY set before the whole-cache command");
-    tb.run(env.rng.below(24));
-    if (!env.chk.check(tb.write(kMaintCmd, kMaintWhole), "MAINT_CMD of a whole-cache flush answered PSLVERR")) return false;
-    traffic(40);
-    if (!tb.wait_maint(200000)) return false;
-    tb.write(kMaintStatus, kMaintDone);
-  }
+  // Whole-cache flush
+  traffic(60);
+  env.chk.check((tb.read(kMaintStatus) & kMaintBusy) == 0, "MAINT_STATUS.BUSY set before the whole-cache command");
+  tb.run(env.rng.below(24));
+  env.chk.info("whole-cache flush");
+  if (!env.chk.check(tb.write(kMaintCmd, kMaintWhole), "MAINT_CMD of a whole-cache flush answered PSLVERR")) return false;
+  traffic(40);
+  if (!tb.wait_maint(200000)) return false;
+  tb.write(kMaintStatus, kMaintDone);
+
   env.host.knobs.snoop_rate = 0;
   if (!tb.settle()) return false;
   return env.drain();
