@@ -495,6 +495,82 @@ static OrderRun order_run(int final_case, bool read_passes, bool read_sees_write
   return run;
 }
 
+// A PORT READ OPEN ACROSS A HOST WRITE OF A DEVICE-BIAS LINE
+// A port write of bytes 0 to 31 completes, then a port read of the line
+// takes its AR, a second port write of bytes 16 to 47 is accepted after it,
+// and a host write of bytes 32 to 63 arrives while both are open. The read
+// must see the first write. Against the host write and the second port
+// write it is free, since the host write may pass both while they are parked,
+// so it may return the host write without the second port write.
+enum class ReadSees { kFirst, kHost, kSecondThenHost, kHostThenSecond, kSecond, kInitial, kHostOnly, kStray };
+
+static unsigned read_window_run(ReadSees sees) {
+  Checker chk;
+  chk.quiet = true;
+  Rng rng(9);
+  BuildInfo build = BuildInfo::large();
+  HostLink host(chk, rng, build.link);
+  HbmModel hbm(chk, rng);
+  RefModel model(chk, build, host, hbm);
+  model.devmem_base = 0x4000'0000;
+  model.devmem_size = 0x10'0000;
+  model.bias_table_base = 0x20'0000;
+  model.set_bias(0, true);
+  uint64_t line = model.devmem_base >> 6;
+  Line initial = hbm.read(0).data;
+
+  auto port_write = [&](unsigned from, unsigned fill) {
+    auto t = std::make_shared<AxiTxn>();
+    t->write = true;
+    t->addr = line << 6;
+    t->size = 6;
+    Beat b;
+    for (unsigned i = from; i < from + 32; i++) {
+      b.set_byte(i, uint8_t(fill + i));
+      b.strb |= uint64_t(1) << i;
+    }
+    t->beats.push_back(b);
+    model.axi_addr(*t);
+    return t;
+  };
+  auto apply = [&](Line& value, unsigned from, unsigned fill) {
+    for (unsigned i = from; i < from + 32; i++) value.set_byte(i, uint8_t(fill + i));
+  };
+
+  auto first = port_write(0, 0x10);
+  model.axi_done(*first);
+
+  auto read = std::make_shared<AxiTxn>();
+  read->addr = line << 6;
+  read->size = 6;
+  model.axi_addr(*read);
+
+  auto second = port_write(16, 0x60);
+  HmAccess write;
+  write.write = true;
+  write.line = line;
+  write.tag = 1;
+  write.mask = 0xffff'ffff'0000'0000ull;
+  for (unsigned i = 32; i < 64; i++) write.data.set_byte(i, uint8_t(0xa0 + i));
+  model.hm_accept(write);
+
+  Line seen = initial;
+  bool first_seen = sees != ReadSees::kInitial && sees != ReadSees::kHostOnly;
+  if (first_seen) apply(seen, 0, 0x10);
+  if (sees == ReadSees::kSecondThenHost || sees == ReadSees::kSecond) apply(seen, 16, 0x60);
+  if (sees != ReadSees::kFirst && sees != ReadSees::kSecond && sees != ReadSees::kInitial) merge(seen, write.data, write.mask);
+  if (sees == ReadSees::kHostThenSecond) apply(seen, 16, 0x60);
+  if (sees == ReadSees::kStray) seen.set_byte(8, uint8_t(seen.byte(8) ^ 0x01));
+
+  Beat got;
+  for (unsigned i = 0; i < 64; i++) got.set_byte(i, seen.byte(i));
+  got.strb = kFullMask;
+  got.last = true;
+  read->beats.push_back(got);
+  model.axi_done(*read);
+  return chk.errors;
+}
+
 // AXI MASTER RESET INSIDE A LINE
 // A 256-bit port takes two beats per line. The first beat of ID 1 arrives,
 // then either a beat of ID 2 follows at once, or the master is reset and a
@@ -570,6 +646,16 @@ int main() {
          "model: a host read that saw the open write, then the write on top of the host's, is refused");
   expect(order_run(1, true, false).errors == 0, "model: a host read ahead of the open write returns the line without it");
   expect(order_run(1, true, true).errors == 1, "model: a host read ahead of the open write that returns it is refused");
+  expect(read_window_run(ReadSees::kFirst) == 0, "model: a port read open across a host write may return the line at its AR");
+  expect(read_window_run(ReadSees::kHost) == 0,
+         "model: a port read open across a host write may return it ahead of a port write accepted after the read");
+  expect(read_window_run(ReadSees::kSecondThenHost) == 0 && read_window_run(ReadSees::kHostThenSecond) == 0,
+         "model: a port read open across a host write may return it with the later port write in either order");
+  expect(read_window_run(ReadSees::kSecond) == 0, "model: a port read open across a host write may return the later port write alone");
+  expect(read_window_run(ReadSees::kInitial) == 1, "model: a port read without a port write completed before its AR is refused");
+  expect(read_window_run(ReadSees::kHostOnly) == 1,
+         "model: a port read with the host write but without a port write completed before its AR is refused");
+  expect(read_window_run(ReadSees::kStray) == 1, "model: a port read of a line that no order gives is refused");
   host_link_snoop_checks(passes, failures);
   host_memory_checks(passes, failures);
   printf("%d passed, %d failed\n", passes, failures);
