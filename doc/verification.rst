@@ -679,6 +679,16 @@ Every bank test checks, besides its own checks:
        cycle was reached (small build 318 frees, 313 dropped links, 5
        lookups, 27 reuses; the large build ran the rounds without the
        offset sweep), and every other check passes
+   * - ``bank-model-point-{large,small}``
+     - The bank model alone: a self-snoop write passes parked writes of its
+       line, and a write behind its order point completes, or the write the
+       point follows completes and then one behind it, with a younger write
+       still pending
+     - A second self-snoop read or write of the prior of the oldest pending
+       request is taken, and one of the first self-snoop's value, older
+       than the completed write, or of a stray line is refused
+     - BI-E-08, BI-E-10
+     - Passes
 
 Host link area
 ~~~~~~~~~~~~~~

@@ -185,3 +185,97 @@ bool test_model_order(Env& env) {
   printf("FIGURE bank model-order checks %u\n", cases);
   return env.chk.errors == 0;
 }
+
+// SELF-SNOOP WRITE ORDER POINT AFTER A WRITE COMPLETES
+// A self-snoop write leaves a point (the write it follows and the value it
+// left) that the next self-snoop of the line is ordered after. Once a write
+// behind the point completes, the priors of the requests still pending hold
+// the point's value and that write, so the next self-snoop is checked against
+// the head of the line instead. When the write the point follows completes,
+// the point moves to the head.
+bool test_model_point(Env& env) {
+  unsigned cases = 0;
+  auto expect = [&](bool cond, const char* what) {
+    cases++;
+    env.chk.check(cond, "model point: %s", what);
+  };
+
+  // A write passed by the first self-snoop completes, with a younger write still pending
+  for (unsigned stale = 0; stale < 2; stale++) {
+    ModelBench bench;
+    Op& first = bench.write(false);
+    LineValue old = first.prior;
+    LineValue one = bench.self_snoop(old, false);
+    expect(first.prior.data == one.data, "a parked write is performed over the self-snoop write");
+    Op& second = bench.write(false);
+    if (!stale) {
+      expect(bench.model.self_snoop_read_fits(bench.line, bench.cycle, one), "a self-snoop read at the point fits");
+      expect(!bench.model.self_snoop_read_fits(bench.line, bench.cycle, old),
+             "a self-snoop read of the line ahead of the point does not");
+    }
+    bench.complete_write(first);
+    LineValue head = second.prior;
+    expect(head.data != one.data, "the completed write changed the line");
+    bool fits = false;
+    if (stale) {
+      expect(!bench.model.self_snoop_read_fits(bench.line, bench.cycle, one),
+             "a self-snoop read of the point's value, older than the completed write, does not fit");
+      bench.self_snoop(one, false, &fits);
+      expect(!fits, "a self-snoop write over the point's value, older than the completed write, is reported");
+    } else {
+      expect(bench.model.self_snoop_read_fits(bench.line, bench.cycle, head),
+             "a self-snoop read of the prior of the oldest pending request fits");
+      LineValue two = bench.self_snoop(head, false, &fits);
+      expect(fits, "a self-snoop write over the prior of the oldest pending request is taken");
+      LineValue merged = two;
+      hdc::merge(merged.data, second.wdata, second.mask);
+      expect(second.prior.data == two.data && second.expect.data == merged.data,
+             "the pending write is then performed over the second self-snoop write");
+    }
+  }
+
+  // The write the point follows completes, then a write behind it, with a third still pending
+  for (unsigned stale = 0; stale < 2; stale++) {
+    ModelBench bench;
+    Op& first = bench.write(false);
+    Op& second = bench.write(false);
+    LineValue one = bench.self_snoop(first.expect, false);
+    expect(second.prior.data == one.data, "the write behind the point is performed over the self-snoop write");
+    Op& third = bench.write(false);
+    bench.complete_write(first);
+    expect(bench.model.self_snoop_read_fits(bench.line, bench.cycle, one),
+           "a self-snoop read at the point fits once the write it follows completes");
+    bench.complete_write(second);
+    LineValue head = third.prior;
+    bool fits = false;
+    if (stale) {
+      expect(!bench.model.self_snoop_read_fits(bench.line, bench.cycle, one),
+             "a self-snoop read of the moved point's value, older than the completed write, does not fit");
+      bench.self_snoop(one, false, &fits);
+      expect(!fits, "a self-snoop write over the moved point's value is reported");
+    } else {
+      expect(bench.model.self_snoop_read_fits(bench.line, bench.cycle, head),
+             "a self-snoop read of the prior of the oldest pending request fits");
+      bench.self_snoop(head, false, &fits);
+      expect(fits, "a self-snoop write over the prior of the oldest pending request is taken");
+    }
+  }
+
+  // A line that no order gives is still reported
+  {
+    ModelBench bench;
+    Op& first = bench.write(false);
+    bench.self_snoop(first.prior, false);
+    bench.write(false);
+    bench.complete_write(first);
+    LineValue stray;
+    stray.data = bench.rng.line();
+    bool fits = true;
+    expect(!bench.model.self_snoop_read_fits(bench.line, bench.cycle, stray), "a self-snoop read of a stray line does not fit");
+    bench.self_snoop(stray, false, &fits);
+    expect(!fits, "a self-snoop write over a stray line is reported");
+  }
+
+  env.chk.info("%u checks of the model's self-snoop order point", cases);
+  return env.chk.errors == 0;
+}

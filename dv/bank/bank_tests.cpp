@@ -730,6 +730,8 @@ bool test_review2_wait_reuse(Env& env);
 bool test_review2_line_buffer_last(Env& env);
 // WAIT BUFFER FREE TESTS
 bool test_park_free_next(Env& env);
+// SELF-SNOOP ORDER POINT IN THE MODEL
+bool test_model_point(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -791,6 +793,7 @@ int main(int argc, char** argv) {
       {"review2-wait-reuse", test_review2_wait_reuse},
       {"review2-line-buffer-last", test_review2_line_buffer_last},
       {"park-free-next", test_park_free_next},
+      {"model-point", test_model_point},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

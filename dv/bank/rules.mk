@@ -75,6 +75,8 @@ BANK_DIRECTED += hold-set-full hold-notice-full hold-dirty-full
 BANK_DIRECTED += review2-error-younger review2-wait-reuse review2-line-buffer-last
 # A stage-5 free registered by the wait buffer, with lookups, parks and inserts in the cycle after
 BANK_DIRECTED += park-free-next
+# The model's self-snoop write order point once a write ahead of or behind it completes
+BANK_DIRECTED += model-point
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))
