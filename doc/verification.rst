@@ -679,6 +679,19 @@ Every bank test checks, besides its own checks:
        cycle was reached (small build 318 frees, 313 dropped links, 5
        lookups, 27 reuses; the large build ran the rounds without the
        offset sweep), and every other check passes
+   * - ``bank-lb-wait-self-snoop-{large,small}``
+     - Eight full-line write hits of device-bias lines hold every line
+       buffer while their write data is held back for 1,500 cycles. A
+       partial write hit of a cached device-bias line parks for a line
+       buffer with a read of the line behind it, and a self-snoop of the
+       line follows, a read in one round and a write in the other
+     - The self-snoop answered within 600 cycles with no line buffer free
+       and both requests still parked, the answer leaving stage 5 while
+       the oldest parked entry of the line waits for a line buffer (probe),
+       then the write and the read completing in line order after it, the
+       read with the self-snoop write under the port write
+     - BI-E-10 (the line-buffer wait)
+     - Passes
    * - ``bank-model-point-{large,small}``
      - The bank model alone: a self-snoop write passes parked writes of its
        line, and a write behind its order point completes, or the write the
@@ -1258,8 +1271,12 @@ line with the value and the target.
      - Passes
    * - ``top_selftest``
      - The harness models without the design: AXI loopback, planted faults
-       in messages, HBM and APB behaviour, reference model versions
-     - Each planted fault is reported, legal traffic raises nothing
+       in messages, HBM and APB behaviour, reference model versions, and a
+       port read open across a host write with a port write accepted after
+       its AR
+     - Each planted fault is reported, legal traffic raises nothing. The
+       open read may return the host write ahead of the later port write,
+       and a line without the port write completed before its AR is refused
      - The harness
      - Passes
 

@@ -732,6 +732,8 @@ bool test_review2_line_buffer_last(Env& env);
 bool test_park_free_next(Env& env);
 // SELF-SNOOP ORDER POINT IN THE MODEL
 bool test_model_point(Env& env);
+// LINE BUFFER WAIT TESTS
+bool test_lb_wait_self_snoop(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -794,6 +796,7 @@ int main(int argc, char** argv) {
       {"review2-line-buffer-last", test_review2_line_buffer_last},
       {"park-free-next", test_park_free_next},
       {"model-point", test_model_point},
+      {"lb-wait-self-snoop", test_lb_wait_self_snoop},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

@@ -199,7 +199,13 @@ module hdc_bank_tb
     output logic probe_wait_free_link_o,
     output logic probe_wait_free_lookup_o,
     output logic probe_wait_free_reuse_o,
-    output logic probe_wait_free_insert_o
+    output logic probe_wait_free_insert_o,
+
+    // SELF-SNOOP PASS PROBES
+    output logic                   probe_lb_park_o,
+    output logic [LINE_ADDR_W-1:0] probe_lb_park_addr_o,
+    output logic                   probe_ss_pass_lb_o,
+    output logic [4:0]             probe_ss_line_parked_o
 );
 
   localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(hdc_cfg_pkg::hdc_build_e'(BUILD));
@@ -473,6 +479,27 @@ module hdc_bank_tb
   assign probe_wait_free_insert_o = u_bank.u_front.u_wait_buf.park_new &&
       u_bank.u_front.u_wait_buf.park_pred_live && u_bank.u_front.u_wait_buf.free_i &&
       u_bank.u_front.u_wait_buf.stage5_hit[u_bank.u_front.u_wait_buf.park_pred];
+
+  // A port operation parked at stage 5 for a line buffer, and a self-snoop
+  // answered at stage 5 while the oldest parked entry of its line waits for one
+  hdc_bank_pkg::wait_mask_t probe_ss_line;
+  hdc_bank_pkg::wait_mask_t probe_ss_line_lb;
+
+  always_comb begin
+    for (int entry = 0; entry < hdc_bank_pkg::WAIT_ENTRIES; entry++) begin
+      probe_ss_line[entry] = u_bank.u_front.u_wait_buf.valid[entry] &&
+          u_bank.u_front.u_wait_buf.park_q[entry].op.req.addr == u_bank.u_back.u_stage5.op.req.addr;
+      probe_ss_line_lb[entry] = probe_ss_line[entry] && !u_bank.u_front.u_wait_buf.flight[entry] &&
+          !u_bank.u_front.u_wait_buf.pred_valid[entry] &&
+          u_bank.u_front.u_wait_buf.park_q[entry].reason == hdc_bank_pkg::WAIT_LINE_BUFFER;
+    end
+  end
+
+  assign probe_lb_park_o = u_bank.u_back.u_stage5.park_o &&
+      u_bank.u_back.u_stage5.park_rec_o.reason == hdc_bank_pkg::WAIT_LINE_BUFFER;
+  assign probe_lb_park_addr_o = u_bank.u_back.u_stage5.park_rec_o.op.req.addr;
+  assign probe_ss_pass_lb_o = u_bank.u_back.u_stage5.ss_rsp_valid_o && |probe_ss_line_lb;
+  assign probe_ss_line_parked_o = u_bank.u_back.u_stage5.ss_rsp_valid_o ? 5'($countones(probe_ss_line)) : '0;
 
   `HDC_ASSERT(fatal_held_a, fatal_o |=> fatal_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp)

@@ -273,8 +273,6 @@ Targets missed and features not complete:
 
 Weaknesses found and not yet mended:
 
-- No test holds a bank's line buffers while a self-snoop waits, so the
-  line-buffer wait of the self-snoop pass is asserted but never exercised.
 - A host read of a device-bias line that is not M in the bank now holds a
   lock on the line until its HBM data arrives (BI-E-08), so port requests
   of that line wait for the HBM read. No test measures the cost.
