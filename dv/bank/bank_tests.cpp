@@ -733,6 +733,10 @@ bool test_park_free_next(Env& env);
 // WAITS KEYED TO A TRACKER
 bool test_wait_key_lookup(Env& env);
 bool test_wait_key_offer(Env& env);
+// SELF-SNOOP ORDER POINT IN THE MODEL
+bool test_model_point(Env& env);
+// LINE BUFFER WAIT TESTS
+bool test_lb_wait_self_snoop(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -796,6 +800,8 @@ int main(int argc, char** argv) {
       {"park-free-next", test_park_free_next},
       {"wait-key-lookup", test_wait_key_lookup},
       {"wait-key-offer", test_wait_key_offer},
+      {"model-point", test_model_point},
+      {"lb-wait-self-snoop", test_lb_wait_self_snoop},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");
