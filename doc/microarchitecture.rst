@@ -136,7 +136,10 @@ pool, and when the tracker has GO and data the line moves into one of the
 bank's line buffers. An install pass then writes the tag row and the line and
 delivers the data to the request that missed and to up to three merged
 reads. Other requests to the line park in the wait buffer and replay in
-order after the install.
+order after the install. A RdCurr tracker installs nothing, so it takes
+merges of no-allocate reads only. An allocating read of its line parks on
+the tracker, and when the tracker has completed it misses and sends its
+own RdShared.
 
 The pseudo-LRU bits of a set are read at stage 3 and updated from stage 5,
 and the victim choice skips the ways that trackers reserve. The update is

@@ -208,6 +208,11 @@ bool BankModel::pending_kind(uint64_t line, bool write, bool alloc_read) const {
   return false;
 }
 
+bool BankModel::read_joins(bool alloc_read, unsigned host_op) {
+  if (host_op == kRdShared) return true;
+  return host_op == kRdCurr && !alloc_read;
+}
+
 bool BankModel::pending_only_full_writes(uint64_t line) const {
   auto found = pending_.find(line);
   if (found == pending_.end()) return false;

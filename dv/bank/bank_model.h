@@ -155,6 +155,11 @@ class BankModel {
   bool pending_any(uint64_t line) const;
   bool pending_kind(uint64_t line, bool write, bool alloc_read) const;
   bool pending_only_full_writes(uint64_t line) const;
+  // Whether a read of a missing host memory line takes the data of the read
+  // request outstanding for it. A RdShared installs the line and takes any
+  // read. A RdCurr installs nothing and takes only a no-allocate read, so an
+  // allocating read waits for it to complete and then misses.
+  static bool read_joins(bool alloc_read, unsigned host_op);
   const std::deque<uint64_t>* pending(uint64_t line) const;
   size_t pending_lines() const { return pending_.size(); }
 

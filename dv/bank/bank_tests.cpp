@@ -730,6 +730,8 @@ bool test_review2_wait_reuse(Env& env);
 bool test_review2_line_buffer_last(Env& env);
 // WAIT BUFFER FREE TESTS
 bool test_park_free_next(Env& env);
+// ORDER OF READS OF ONE LINE
+bool test_order_curr_alloc(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -791,6 +793,7 @@ int main(int argc, char** argv) {
       {"review2-wait-reuse", test_review2_wait_reuse},
       {"review2-line-buffer-last", test_review2_line_buffer_last},
       {"park-free-next", test_park_free_next},
+      {"order-curr-alloc", test_order_curr_alloc},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

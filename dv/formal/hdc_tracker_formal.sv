@@ -75,6 +75,7 @@ module hdc_tracker_formal
   trk_view_t                   view;
   mask_t                       busy;
   mask_t                       mergeable;
+  mask_t                       curr_mergeable;
   logic                        pass_valid;
   trk_idx_t                    pass_trk;
   bank_op_e                    pass_kind;
@@ -125,6 +126,7 @@ module hdc_tracker_formal
       .view_o           (view),
       .busy_o           (busy),
       .mergeable_o      (mergeable),
+      .curr_mergeable_o (curr_mergeable),
       .pass_valid_o     (pass_valid),
       .pass_trk_o       (pass_trk),
       .pass_kind_o      (pass_kind),
@@ -312,7 +314,7 @@ module hdc_tracker_formal
         assume (!alloc_rec_i.has_way || !(alloc_rec_i.kind inside {TRK_RD_CURR, TRK_SELF_SNOOP, TRK_FLIP}));
         assume (alloc_rec_i.has_way || alloc_rec_i.kind != TRK_WRITE_LOCK);
       end
-      if (merge_i) assume (32'(merge_idx_i) < COUNT && mergeable[sel_t'(merge_idx_i)]);
+      if (merge_i) assume (32'(merge_idx_i) < COUNT && (mergeable[sel_t'(merge_idx_i)] || curr_mergeable[sel_t'(merge_idx_i)]));
       if (pass_take_i) assume (pass_valid);
       if (pass_back_i) assume (32'(pass_back_idx_i) < COUNT && pass_out_q[sel_t'(pass_back_idx_i)]);
       if (pass_done_i) assume (32'(pass_done_idx_i) < COUNT && pass_out_q[sel_t'(pass_done_idx_i)]);

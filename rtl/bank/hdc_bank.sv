@@ -221,6 +221,7 @@ module hdc_bank
   logic                         trk_any_free;
   trk_idx_t                     trk_free;
   logic       [   TRACKERS-1:0] trk_mergeable;
+  logic       [   TRACKERS-1:0] trk_curr_mergeable;
   logic       [   TRACKERS-1:0] trk_busy;
   trk_view_t                    trk_view;
   logic                         lb_low_valid;
@@ -378,6 +379,7 @@ module hdc_bank
       .view_o           (trk_view),
       .busy_o           (trk_busy),
       .mergeable_o      (trk_mergeable),
+      .curr_mergeable_o (trk_curr_mergeable),
       .pass_valid_o     (pass_valid),
       .pass_trk_o       (pass_trk),
       .pass_kind_o      (pass_kind),
@@ -451,6 +453,7 @@ module hdc_bank
       .trk_any_free_i       (trk_any_free),
       .trk_free_i           (trk_free),
       .trk_mergeable_i      (trk_mergeable),
+      .trk_curr_mergeable_i (trk_curr_mergeable),
       .trk_view_i           (trk_view),
       .vb_view_i            (vb_view_i),
       .dirty_grant_i        (dirty_grant),

@@ -23,6 +23,7 @@ module hdc_bank_stage5
     input trk_idx_t                   trk_free_i,
     input vb_view_t  [VB_ENTRIES-1:0] vb_view_i,
     input logic      [  TRACKERS-1:0] mergeable_i,
+    input logic      [  TRACKERS-1:0] curr_mergeable_i,  // only no-allocate reads merge into a RdCurr
     // verilator lint_off UNUSEDSIGNAL
     // Only the fields a pass needs are read
     input trk_view_t                  view_i,          // tracker of a pass
@@ -369,7 +370,8 @@ module hdc_bank_stage5
               park_rec_o.reason = WAIT_VICTIM;
               park_rec_o.wake_vb = st5_i.vb_idx;
             end else if (st5_i.trk_hit) begin
-              if (op.kind == BOP_READ && mergeable_i[st5_i.trk_idx]) begin
+              if (op.kind == BOP_READ &&
+                  (mergeable_i[st5_i.trk_idx] || (no_alloc && curr_mergeable_i[st5_i.trk_idx]))) begin
                 merge_o = 1'b1;
               end else begin
                 park_o = 1'b1;

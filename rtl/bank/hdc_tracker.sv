@@ -57,7 +57,8 @@ module hdc_tracker
     output logic      busy_o,
     output logic      has_way_o,
     output logic      has_lb_o,
-    output logic      mergeable_o,
+    output logic      mergeable_o,       // any read may merge
+    output logic      curr_mergeable_o,  // a no-allocate read may merge into this RdCurr
     output logic      flip_done_o,
     output logic      free_o,       // frees at this clock edge
     output trk_view_t view_o
@@ -99,6 +100,7 @@ module hdc_tracker
   logic                     fill_ready;
   mesi_e                    install_state;
   logic                     install_tag;
+  logic                     merge_open;
 
   // KIND DECODE
   assign is_write = (req_q.op == LOP_WRITE);
@@ -273,8 +275,11 @@ module hdc_tracker
   assign busy_o = busy_q;
   assign has_way_o = busy_q && has_way_q;
   assign has_lb_o = has_lb_q;
-  assign mergeable_o = busy_q && !is_write && !pass_issued_q && (int'(merges_q) < MERGES) &&
-                       !(kind_q inside {TRK_WRITE_LOCK, TRK_SELF_SNOOP, TRK_FLIP});
+  // A RdCurr installs nothing, so an allocating read parks on it and misses afterwards
+  assign merge_open = busy_q && !is_write && !pass_issued_q && (int'(merges_q) < MERGES) &&
+                      !(kind_q inside {TRK_WRITE_LOCK, TRK_SELF_SNOOP, TRK_FLIP});
+  assign mergeable_o = merge_open && (kind_q != TRK_RD_CURR);
+  assign curr_mergeable_o = merge_open && (kind_q == TRK_RD_CURR);
 
   // A flip's RdOwnNoData installs nothing and frees on its GO
   assign flip_done_o = busy_q && go_i && (kind_q == TRK_FLIP);
@@ -298,7 +303,7 @@ module hdc_tracker
 
   // CHECKS
   `HDC_ASSERT_NEVER(alloc_busy_a, alloc_i && busy_q)
-  `HDC_ASSERT_NEVER(merge_closed_a, merge_i && !mergeable_o)
+  `HDC_ASSERT_NEVER(merge_closed_a, merge_i && !merge_open)
   `HDC_ASSERT_NEVER(go_idle_a, go_i && !busy_q)
   `HDC_ASSERT_NEVER(go_twice_a, go_i && go_q)
   `HDC_ASSERT_NEVER(note_twice_a, note_i && note_q)

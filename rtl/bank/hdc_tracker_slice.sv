@@ -38,6 +38,7 @@ module hdc_tracker_slice
     output trk_view_t                 view_o,
     output logic       [TRACKER_COUNT-1:0] busy_o,
     output logic       [TRACKER_COUNT-1:0] mergeable_o,
+    output logic       [TRACKER_COUNT-1:0] curr_mergeable_o,
 
     // Passes through the pipeline
     output logic       pass_valid_o,
@@ -149,6 +150,7 @@ module hdc_tracker_slice
   trk_mask_t has_way;
   trk_mask_t has_lb;
   trk_mask_t mergeable;
+  trk_mask_t curr_mergeable;
   trk_mask_t d2h_req;
   trk_mask_t bias_req;
   trk_mask_t hbm_req;
@@ -233,6 +235,7 @@ module hdc_tracker_slice
         .has_way_o     (has_way[trk]),
         .has_lb_o      (has_lb[trk]),
         .mergeable_o   (mergeable[trk]),
+        .curr_mergeable_o(curr_mergeable[trk]),
         .flip_done_o   (flip_done[trk]),
         .free_o        (freeing[trk]),
         .view_o        (view[trk])
@@ -241,6 +244,7 @@ module hdc_tracker_slice
 
   assign busy_o = busy;
   assign mergeable_o = mergeable;
+  assign curr_mergeable_o = curr_mergeable;
   assign view_o = view[view_idx_i];
   assign busy_count_o = 6'($countones(busy));
 
