@@ -669,16 +669,29 @@ Every bank test checks, besides its own checks:
      - Every port tracker waits for GO while requests of three lines, more
        than the wait buffer holds, park behind each other. The GOs then come
        and 60 more requests of the lines arrive one or two cycles apart, in
-       eight rounds
+       eight rounds. Then, 96 times, every port tracker but one waits for a
+       GO due 400 cycles later, a read parks for the last tracker, and a read
+       and a write of its line arrive 16 to 39 cycles after that tracker's
+       request (GO and data 20 to 23 cycles), so that one of them takes
+       stage 1 a cycle before the released read
      - Completion in line order and every datum, nothing done before the
        GOs, and in the cycle after a stage-5 free at least one dropped
        link, one lookup of the freed line, one reuse of the freed entry and
        one insert linked to an entry freeing in the insert cycle
      - Wait-buffer insert (the registered stage-5 free)
-     - Fails, listed: no insert linked to an entry freeing in the insert
-       cycle was reached (small build 318 frees, 313 dropped links, 5
-       lookups, 27 reuses; the large build ran the rounds without the
-       offset sweep), and every other check passes
+     - Passes (inserts beside the free at 5 of the 96 runs in the large
+       build and 3 in the small build)
+   * - ``bank-order-curr-alloc-{large,small}``
+     - A read of a missing host memory line, allocating or not, and a
+       second read of the line 1, 4, 13 or 30 cycles after the first one's
+       host request, with GO and data 60 cycles after each request, then a
+       third read
+     - The host requests, the install and the third read's hit or miss
+       against the reference model's merge rule (an allocating read never
+       takes a RdCurr's data), the second read after the first when it does
+       not merge, and every datum
+     - Ordering and races (no-allocate and allocating reads of one line)
+     - Passes
 
 Host link area
 ~~~~~~~~~~~~~~

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <string>
 #include <vector>
 
 #include "bank_env.h"
@@ -104,28 +105,52 @@ bool test_park_free_next(Env& env) {
     env.chk.check(all_done(ops), "round %u: not every request of the parked lines completed", round);
   }
 
-  // A read parks for a free tracker, and a read and a write of its line follow
-  // at 61 offsets from the GOs, so that one parks in the cycle before the
-  // parked read is released and inserts as it frees at stage 5
-  env.knobs.go_min = env.knobs.go_max = 4;
-  env.knobs.data_min = env.knobs.data_max = 4;
-  for (unsigned offset = 0; offset <= 60; offset++) {
-    env.go_hold = true;
-    for (unsigned i = 0; i < held; i++, index++) env.read(env.host_line(unsigned(index % sets), 4000 + index), i % ports);
-    if (!env.run_until([&] { return env.queued() == 0; }, 5000, "the tracker-holding misses to be taken")) return false;
-    env.steps(100);
-    uint64_t line = env.dev_line(unsigned((13 * index + 5) % sets), 7000 + index, true);
-    index++;
-    std::vector<Op*> ops;
-    ops.push_back(&env.read(line, 0));
-    env.steps(40);
-    env.go_hold = false;
-    uint64_t at = env.now() + offset;
-    ops.push_back(&env.read(line, 1 % ports, true, at));
-    ops.push_back(&env.write_random(line, 2 % ports, offset % 2 == 0, at + 1));
-    if (!env.drain(kDrain)) return false;
-    env.chk.check(all_done(ops), "offset %u: a request of the parked line did not complete", offset);
+  // An insert meets the stage-5 free of its predecessor only when a new
+  // request takes stage 1 in the cycle before the released predecessor does:
+  // the new request then parks behind it at stage 5, and its insert falls in
+  // the next cycle, when the released request frees its entry. The arbiter
+  // ranks tracker passes over releases and releases over port requests, so
+  // while install passes stream in, a new request and a waiting release
+  // seldom take stage 1 one cycle apart.
+  // Here every port tracker but one waits for a GO due long after, and a read
+  // parks for the last one. When that tracker frees, the parked read is taken
+  // in the cycle its release is first offered, and a read and a write of its
+  // line arrive at 24 offsets around that cycle, for four GO and data
+  // latencies of the tracker and from every port in turn.
+  const unsigned slow = 400;
+  std::string reached;
+  for (unsigned quick = 20; quick < 24; quick++) {
+    for (unsigned offset = 16; offset < 40; offset++) {
+      unsigned inserts = counts.inserts;
+      env.knobs.go_min = env.knobs.go_max = slow;
+      env.knobs.data_min = env.knobs.data_max = slow;
+      for (unsigned i = 0; i + 1 < held; i++, index++)
+        env.read(env.host_line(unsigned(index % sets), 4000 + index), i % ports);
+      if (!env.run_until([&] { return env.queued() == 0 && busy_trackers(env) == held - 1; }, 5000,
+                         "the slow misses to be sent"))
+        return false;
+      env.knobs.go_min = env.knobs.go_max = quick;
+      env.knobs.data_min = env.knobs.data_max = quick;
+      env.read(env.host_line(unsigned(index % sets), 4000 + index), 0);
+      index++;
+      if (!env.run_until([&] { return busy_trackers(env) == held; }, 5000, "the quick miss to be sent")) return false;
+      uint64_t sent = env.now();
+      uint64_t line = env.dev_line(unsigned((13 * index + 5) % sets), 7000 + index, true);
+      index++;
+      std::vector<Op*> ops;
+      ops.push_back(&env.read(line, 0));
+      uint64_t at = sent + offset;
+      unsigned port = offset % ports;
+      ops.push_back(&env.read(line, port, true, at));
+      ops.push_back(&env.write_random(line, (port + 1) % ports, offset % 2 == 0, at + 1));
+      if (!env.drain(kDrain)) return false;
+      env.chk.check(all_done(ops), "latency %u, offset %u: a request of the parked line did not complete", quick,
+                    offset);
+      if (counts.inserts != inserts) reached += " " + std::to_string(quick) + "/" + std::to_string(offset);
+    }
   }
+  env.chk.info("latencies and offsets with an insert beside the stage-5 free of its predecessor:%s",
+               reached.empty() ? " none" : reached.c_str());
   env.on_cycle = nullptr;
 
   env.chk.info("stage-5 frees %u: %u with links dropped, %u looked up in the next cycle, %u entries taken again in the "

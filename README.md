@@ -166,10 +166,6 @@ Every test of `make test` passes except those listed in
   round. Whether the reference model's order or the bank is at fault is not
   analysed, so a wrong datum to the host under this traffic is not ruled
   out.
-- `bank-park-free-next-small` and `-large`. The test's own reach check: no
-  insert linked to a wait-buffer entry that frees at stage 5 in the insert
-  cycle was reached. Every order, data and assertion check of the test
-  passes.
 - `bank-random-mix-large-s1`. The new check `urgent_lag_a` fires: the
   release pulse of a freed tracker that held snoops leaves 5 cycles after
   its install, past the 4 cycles that the snoop engine's wake count takes
