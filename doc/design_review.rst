@@ -800,14 +800,15 @@ are listed as weaknesses in the README:
 - When a younger entry frees at stage 5 in the cycle a reader replays, the
   entry behind it loses its link and is left as a head with the reader in
   its line-order set, so it might be released ahead of the reader. This
-  behaviour predates the round, and whether stage 5 makes it unreachable is
-  not proved.
+  behaviour predates the round, and rows 3 and 8 below show that the case
+  is not reachable.
 
 The rows below are failing cases found after the round, in the park and
 self-snoop bank tests and in the open cases above. Row 1 changed rule
 BI-E-10 of the interface specification, and the microarchitecture notes give
 the new pass (Self-snoop pass). Rows 4 to 6 came from the tracker and bank
-proofs and from the progress bound of HP-T-08.
+proofs and from the progress bound of HP-T-08. Row 9 came from a directed
+case of the ordering rules for reads of one missing host memory line.
 
 .. list-table::
    :header-rows: 1
@@ -864,13 +865,13 @@ proofs and from the progress bound of HP-T-08.
        with no live entry of its line, so every other entry of the line
        parked after it, and no such entry reaches stage 5 again within the
        two cycles to the replay. The reasoning is in the microarchitecture
-       notes (Wait-buffer leave and replay order). It is not proved
-       formally.
+       notes (Wait-buffer leave and replay order), and row 8 proves it.
      - Assertion ``replay_beside_younger_free_a`` in every bank and
        top-level test. Bank tests ``bank-park-replay-younger-large`` and
        ``bank-park-replay-younger-small``, two replaying readers with a
        write and a read of the line 0 to 10 cycles behind, where the
-       readers return the line as it was before the write.
+       readers return the line as it was before the write. ``replay-wait``
+       (row 8).
    * - 4
      - A bank sent the release pulses of freed trackers by fixed priority.
        While trackers 0 and 1 took turns to free, a higher-numbered tracker
@@ -944,18 +945,40 @@ proofs and from the progress bound of HP-T-08.
        No test holds line buffers, because a miss takes its buffer only
        once its fill can be read.
    * - 8
-     - Row 3 rested on an argument and on simulation. A check of one bank
-       was written for it: a reader that replays from the data stages into
-       a new entry never meets a stage-5 free of an entry of its line that
-       is not a replayed reader.
+     - Row 3 rested on an argument and on simulation. A reader that replays
+       from the data stages into a new entry must never meet a stage-5 free
+       of an entry of its line that is not a replayed reader. The check of
+       one bank holds this to depth 12, but its own cover is first reached
+       at step 16, so it does not reach the case, and its induction does
+       not finish.
      - None
-     - No change to the design. No run reached the case. The bounded check
-       holds it with the invariants of the argument to depth 12. The
-       induction over those invariants and the wait buffer's line order
-       neither failed nor finished, so the case is not proved.
-     - ``replay-bmc`` (bounded, depth 12, one bank at four trackers) in
-       ``make formal``. ``replay-prove`` (induction, depth 3) and
-       ``replay-cover`` by hand.
+     - No change to the design. A second check proves the case by
+       induction. It runs the full wait buffer under a model of the tag,
+       stage-5 and data stages, and assumes the tag stages' predecessor
+       rule: a new operation that goes on at stage 5 has no live entry of
+       its line and none in the park register. The check of one bank holds
+       that rule as an invariant to depth 12, and it is not proved.
+     - ``replay-wait`` (induction, depth 3, 30 s) and ``replay-reach``
+       (covers reached at step 14) in ``make formal``, with ``replay-bmc``
+       (bounded, depth 12, one bank at four trackers). ``replay-prove``
+       and ``replay-cover`` by hand.
+   * - 9
+     - A no-allocate read of a missing host memory line sends RdCurr, and
+       an allocating read of the line reaches stage 5 while the RdCurr is
+       outstanding. The read merged into the RdCurr tracker, returned its
+       data, sent no RdShared and left the line uninstalled, so the next
+       read missed again. The ordering rules have the allocating read wait
+       for the RdCurr's tracker and then miss.
+     - Medium
+     - A RdCurr tracker takes merges of no-allocate reads only. The tracker
+       gives one merge flag for any read, which a RdCurr tracker never
+       raises, and one for no-allocate reads into a RdCurr, and stage 5
+       parks an allocating read on the RdCurr tracker
+       (``WAIT_TRACKER``). A no-allocate read behind a RdShared still
+       merges and returns the installed line.
+     - Bank tests ``bank-order-curr-alloc-large`` and ``-small``, the four
+       pairings of allocating and no-allocate reads 1 to 30 cycles apart,
+       checked against the reference model's merge rule.
 
 Review of the self-snoop pass and the shared order list
 -------------------------------------------------------

@@ -596,7 +596,10 @@ in the replay cycle and leave the entry behind it as a head with the reader
 in its line-order set. The assertion ``replay_beside_younger_free_a`` checks
 this in every bank and top-level test, and the bank test
 ``park-replay-younger`` sends a write and a read of the line 0 to 10 cycles
-behind two replaying readers. The argument is not proved formally.
+behind two replaying readers. The formal check ``replay-wait`` proves the
+case by induction for the wait buffer under a model of the stages, given
+the tag stages' rule that a new operation without a predecessor has no live
+entry of its line. That rule is checked to a bounded depth only.
 
 Self-snoop pass
 ---------------

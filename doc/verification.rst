@@ -2449,7 +2449,28 @@ Findings
   holds in ``replay-bmc``. With all of them, the step neither failed nor
   finished in 30 minutes at depth 3, with Bitwuzla or with Yices, nor in 10
   minutes at depth 5, on the shared machine under a load of 25 to 50. The
-  case is therefore still not proved, and the run is kept for runs by hand.
+  run is kept for runs by hand.
+- ``replay-wait`` proves the same property by k-induction at depth 3 in
+  30 s, and is part of ``make formal``. It runs the wait buffer at full size
+  (16 entries) under a model of stages 1 to 5 and the two data stages. The
+  model holds one operation per stage, takes a release only when it is
+  offered, lets a released operation at stage 5 free its entry, park again
+  or read on, lets a reader in the last data stage replay or, if it was
+  released, free its entry, and gives a new operation a free entry for its
+  park or replay, as its reservation does. It assumes the tag stages'
+  predecessor rule: a new operation that goes on at stage 5 has no live
+  entry of its line and none in the park register. That rule is the
+  invariant ``inv_stage5_alone`` of ``replay-bmc`` and is not proved. The
+  induction needs five invariants: a released operation in a stage names a
+  live entry of its line in flight that no other stage or the park
+  register names, a new reader in a data stage has no live entry of its
+  line but replayed readers that are not in flight (nor on offer, with an
+  empty park register, in the first data stage), the offered entry is live
+  and waiting, an insert writes a free entry or its own released entry, and
+  the leave and insert masks decode their registers.
+- ``replay-reach`` (cover, depth 20, 14 s, in ``make formal``) reaches a
+  new reader's replay beside a stage-5 free at step 14, also with a
+  replayed reader of its line waiting in the buffer.
 - The covers of ``replay-cover`` (run by hand, 9 minutes under a load of
   about 25, with an earlier and smaller set of the invariants) reach a replay into a new entry in the cycle of a stage-5 free
   at step 16, and a replay three cycles after a stage-5 free of the

@@ -624,3 +624,329 @@ module hdc_replay_formal
   end
 
 endmodule
+
+// Wait buffer under a model of the tag stages, stage 5 and the data stages,
+// for the same case as an induction that closes.
+module hdc_replay_wait_formal
+  import hdc_pkg::*;
+  import hdc_bank_pkg::*;
+#(
+    localparam int unsigned VB_ENTRIES = 4,
+    localparam int unsigned STAGES = 7,  // stages 1 to 5, then the two data stages
+    localparam int unsigned STAGE5 = 4,
+    localparam int unsigned LAST = STAGES - 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Choices of the operations and of stage 5
+    input logic       new_valid_i,
+    input logic [1:0] new_line_i,
+    input logic       park5_i,        // a new operation at stage 5 parks
+    input logic       reader5_i,      // one that goes on reads through the data stages
+    input logic [1:0] held5_i,        // a released one frees, parks again or reads on
+    input logic       replay_i,       // a reader replays from the last data stage
+    input wait_park_t park_rec_i,
+    input logic       park_pred_valid_i,
+    input wait_idx_t  park_pred_i,
+    input logic       release_take_i,
+
+    // Wake conditions
+    input logic     [  TRACKERS-1:0] trk_busy_i,
+    input logic                      trk_room_i,
+    input logic                      trk_any_free_i,
+    input logic                      dirty_grant_i,
+    input logic                      notice_grant_i,
+    input logic                      lb_room_i,
+    input vb_view_t [VB_ENTRIES-1:0] vb_view_i
+);
+
+  typedef logic [WAIT_ENTRIES-1:0] entry_mask_t;
+
+  // RESET
+  logic started_q;
+  initial started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_comb if (!started_q) assume (!rst_ni);
+  always_comb if (started_q) assume (rst_ni);
+
+  // STAGES
+  // Each stage holds one operation: a released one names its entry, a new
+  // one its line, and in the data stages only readers remain.
+  logic       [STAGES-1:0] stage_valid_q;
+  logic       [STAGES-1:0] stage_held_q;
+  wait_idx_t  [STAGES-1:0] stage_idx_q;
+  line_addr_t [STAGES-1:0] stage_line_q;
+
+  logic       park;
+  wait_park_t park_rec;
+  logic       free;
+  logic       go_on;  // stage 5 sends its operation to the data stages
+  logic       free_data;
+  logic       park_data;
+  wait_park_t park_data_rec;
+  logic       release_valid;
+  bank_op_t   release_op;
+  logic       new_free_valid;
+  logic       data_free_valid;
+
+  wire stage5_valid = stage_valid_q[STAGE5];
+  wire stage5_held = stage_held_q[STAGE5];
+  wire last_valid = stage_valid_q[LAST];
+  wire last_held = stage_held_q[LAST];
+
+  always_comb begin
+    park = 1'b0;
+    free = 1'b0;
+    go_on = 1'b0;
+    park_rec = park_rec_i;
+    park_rec.op.req.addr = stage_line_q[STAGE5];
+    park_rec.op.wait_held = stage5_held;
+    park_rec.op.wait_idx = stage_idx_q[STAGE5];
+    park_rec.op.wait_res = !stage5_held;
+    if (stage5_valid && stage5_held) begin
+      free = held5_i == 2'd0;
+      park = held5_i == 2'd1;
+      go_on = held5_i >= 2'd2;
+    end else if (stage5_valid) begin
+      park = park5_i;
+      go_on = !park5_i && reader5_i;
+    end
+
+    free_data = last_valid && last_held && !replay_i;
+    park_data = last_valid && replay_i;
+    park_data_rec = park_rec_i;
+    park_data_rec.op.req.addr = stage_line_q[LAST];
+    park_data_rec.op.wait_held = last_held;
+    park_data_rec.op.wait_idx = stage_idx_q[LAST];
+    park_data_rec.op.wait_res = !last_held;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_held_q <= '0;
+      stage_idx_q <= '0;
+      stage_line_q <= '0;
+    end else begin
+      stage_valid_q[0] <= release_take_i || new_valid_i;
+      stage_held_q[0] <= release_take_i;
+      stage_idx_q[0] <= release_op.wait_idx;
+      stage_line_q[0] <= release_take_i ? release_op.req.addr : line_addr_t'(new_line_i);
+      for (int stage = 1; stage < STAGES; stage++) begin
+        stage_valid_q[stage] <= stage_valid_q[stage-1];
+        stage_held_q[stage] <= stage_held_q[stage-1];
+        stage_idx_q[stage] <= stage_idx_q[stage-1];
+        stage_line_q[stage] <= stage_line_q[stage-1];
+      end
+      stage_valid_q[STAGE5+1] <= go_on;
+    end
+  end
+
+  hdc_wait_buf #(
+      .VB_ENTRIES(VB_ENTRIES)
+  ) u_wait_buf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .port_room_o       (),
+      .ss_room_o         (),
+      .maint_room_o      (),
+      .reserve_i         (1'b0),
+      .unreserve_late_i  (1'b0),
+      .unreserve_data_i  (1'b0),
+      .lookup_line_i     ('0),
+      .lookup_valid_o    (),
+      .lookup_tail_o     (),
+      .lookup_pass_o     (),
+      .park_i            (park),
+      .park_i_rec        (park_rec),
+      .park_claim_i      (stage5_valid && !stage5_held),
+      .park_pred_valid_i (park_pred_valid_i),
+      .park_pred_i       (park_pred_i),
+      .park_idx_o        (),
+      .insert_valid_o    (),
+      .insert_line_o     (),
+      .insert_idx_o      (),
+      .park_data_i       (park_data),
+      .park_data_rec_i   (park_data_rec),
+      .park_data_idx_o   (),
+      .pred_valid_o      (),
+      .replayed_o        (),
+      .free_now_o        (),
+      .leave_o           (),
+      .leave_idx_o       (),
+      .leave_pred_valid_o(),
+      .leave_pred_o      (),
+      .free_i            (free),
+      .free_idx_i        (stage_idx_q[STAGE5]),
+      .free_data_i       (free_data),
+      .free_data_idx_i   (stage_idx_q[LAST]),
+      .release_valid_o   (release_valid),
+      .release_op_o      (release_op),
+      .release_take_i    (release_take_i),
+      .trk_busy_i        (trk_busy_i),
+      .trk_room_i        (trk_room_i),
+      .trk_any_free_i    (trk_any_free_i),
+      .dirty_grant_i     (dirty_grant_i),
+      .notice_grant_i    (notice_grant_i),
+      .lb_room_i         (lb_room_i),
+      .vb_view_i         (vb_view_i),
+      .used_o            ()
+  );
+
+  // ENTRY STATE
+  entry_mask_t valid;
+  entry_mask_t flight_q;
+  entry_mask_t replayed_q;
+  entry_mask_t leave_mask_q;
+  entry_mask_t passed_q;
+  logic        insert_valid_q;
+  logic        insert_held_q;
+  wait_idx_t   insert_idx_q;
+  line_addr_t  insert_line_q;
+  line_addr_t  [WAIT_ENTRIES-1:0] entry_line;
+
+  assign valid = u_wait_buf.valid;
+  assign flight_q = u_wait_buf.flight_q;
+  assign replayed_q = u_wait_buf.replayed_q;
+  assign leave_mask_q = u_wait_buf.leave_mask_q;
+  assign passed_q = u_wait_buf.passed_q;
+  assign insert_valid_q = u_wait_buf.insert_valid_q;
+  assign insert_held_q = u_wait_buf.insert_held_q;
+  assign insert_idx_q = u_wait_buf.insert_idx_q;
+  assign insert_line_q = u_wait_buf.insert_rec_q.op.req.addr;
+  assign new_free_valid = u_wait_buf.new_valid;
+  assign data_free_valid = u_wait_buf.data_idx_valid;
+
+  for (genvar entry = 0; entry < WAIT_ENTRIES; entry++) begin : gen_line
+    assign entry_line[entry] = u_wait_buf.park_q[entry].op.req.addr;
+  end
+
+  // INPUTS THE BANK GIVES
+  // The arbiter takes only the offered release, and stage 1 takes one
+  // operation. A new operation holds a reservation, so its park and its
+  // replay find a free entry. A new operation that goes on at stage 5 had no
+  // live entry of its line and none in the park register: this is the tag
+  // stages' predecessor rule, which the whole-bank run checks as an
+  // invariant.
+  entry_mask_t line_kept;
+
+  always_comb begin
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      line_kept[entry] = valid[entry] && entry_line[entry] == stage_line_q[STAGE5] &&
+          !(free_data && stage_idx_q[LAST] == wait_idx_t'(entry)) && !leave_mask_q[entry];
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (release_take_i) assume (release_valid);
+      if (release_take_i) assume (!new_valid_i);
+      if (park && !stage5_held) assume (new_free_valid);
+      if (park_data && !last_held) assume (data_free_valid);
+      if (stage5_valid && !stage5_held && !park) begin
+        assume (line_kept == '0);
+        assume (!(insert_valid_q && !insert_held_q && insert_line_q == stage_line_q[STAGE5]));
+      end
+    end
+  end
+
+  // REPLAY BESIDE A YOUNGER FREE
+  logic younger_free;
+
+  assign younger_free = park_data && !last_held && free && !passed_q[stage_idx_q[STAGE5]] &&
+                        valid[stage_idx_q[STAGE5]] && !leave_mask_q[stage_idx_q[STAGE5]] &&
+                        !replayed_q[stage_idx_q[STAGE5]] &&
+                        entry_line[stage_idx_q[STAGE5]] == stage_line_q[LAST];
+
+  always_comb begin
+    if (rst_ni) begin
+      replay_beside_younger_free : assert (!younger_free);
+    end
+  end
+
+  // INVARIANTS
+  // A released operation in a stage names a live entry of its line that is
+  // in flight, no other stage names it, and the park register holds none of
+  // them. A new reader in the data stages has no live entry of its line but
+  // replayed ones, none in flight. In the first data stage none of them is on
+  // offer, and the park register is empty, because stage 5 held the reader
+  // in the cycle before.
+  logic [STAGES-1:0] held_bad;
+  logic [STAGES-1:0] reader_bad;
+
+  always_comb begin
+    for (int stage = 0; stage < STAGES; stage++) begin
+      held_bad[stage] = stage_valid_q[stage] && stage_held_q[stage] &&
+          (!valid[stage_idx_q[stage]] || !flight_q[stage_idx_q[stage]] ||
+           entry_line[stage_idx_q[stage]] != stage_line_q[stage] ||
+           (insert_valid_q && insert_held_q && insert_idx_q == stage_idx_q[stage]));
+      for (int other = stage + 1; other < STAGES; other++) begin
+        if (stage_valid_q[stage] && stage_held_q[stage] && stage_valid_q[other] && stage_held_q[other] &&
+            stage_idx_q[stage] == stage_idx_q[other]) begin
+          held_bad[stage] = 1'b1;
+        end
+      end
+      reader_bad[stage] = 1'b0;
+      if (stage > STAGE5 && stage_valid_q[stage] && !stage_held_q[stage]) begin
+        for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+          if (valid[entry] && entry_line[entry] == stage_line_q[stage] && !leave_mask_q[entry] &&
+              (!replayed_q[entry] || flight_q[entry] ||
+               (stage == STAGE5 + 1 && release_valid && u_wait_buf.offer_idx_q == wait_idx_t'(entry)))) begin
+            reader_bad[stage] = 1'b1;
+          end
+        end
+        if (stage == STAGE5 + 1 && insert_valid_q) begin
+          reader_bad[stage] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The offered entry is live and waiting, an insert writes a free entry or
+  // the entry of the released operation that parks again, and the masks
+  // decode their registers
+  logic offer_bad;
+  logic insert_bad;
+  logic mask_bad;
+
+  assign offer_bad = release_valid &&
+      (!valid[u_wait_buf.offer_idx_q] || flight_q[u_wait_buf.offer_idx_q]);
+  assign insert_bad = insert_valid_q &&
+      (insert_held_q ? (!valid[insert_idx_q] || !flight_q[insert_idx_q] ||
+                        entry_line[insert_idx_q] != insert_line_q) :
+                       valid[insert_idx_q]);
+  assign mask_bad = u_wait_buf.insert_mask_q !=
+          ((insert_valid_q && !insert_held_q) ? entry_mask_t'(1) << insert_idx_q : '0) ||
+      leave_mask_q != (u_wait_buf.leave_q ? entry_mask_t'(1) << u_wait_buf.leave_idx_q : '0);
+
+  always_comb begin
+    if (rst_ni) begin
+      inv_held : assert (held_bad == '0);
+      inv_reader : assert (reader_bad == '0);
+      inv_offer : assert (!offer_bad);
+      inv_insert : assert (!insert_bad);
+      inv_masks : assert (!mask_bad);
+    end
+  end
+
+  // REACHED CASES
+  // A new reader replays beside a stage-5 free, and beside one while a
+  // replayed reader of its line waits in the buffer.
+  logic line_replayed;
+
+  always_comb begin
+    line_replayed = 1'b0;
+    for (int entry = 0; entry < WAIT_ENTRIES; entry++) begin
+      if (valid[entry] && replayed_q[entry] && entry_line[entry] == stage_line_q[LAST]) line_replayed = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      replay_beside_free_c : cover (park_data && !last_held && free);
+      replay_beside_free_line_c : cover (park_data && !last_held && free && line_replayed);
+    end
+  end
+
+endmodule

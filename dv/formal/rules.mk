@@ -35,10 +35,10 @@ $(LOCKDROP_COPIES): $(LOCKDROP_SRC)/%.sv: rtl/bank/%.sv
 	! grep -n '\$$onehot(' $@
 
 # The replay check reads the same bank as the lock-drop proof, through the same
-# copies. Its runs are added here, so they get their own rule. Its induction
-# does not close yet, so make formal runs the bounded check and the induction
-# is run by hand.
-REPLAY_RUNS := replay-bmc
+# copies. Its runs are added here, so they get their own rule. The whole-bank
+# induction does not close, so make formal runs the bounded check and the
+# wait-buffer proof, and the whole-bank induction is run by hand.
+REPLAY_RUNS := replay-bmc replay-wait replay-reach
 REPLAY_COVERS := replay-cover replay-prove
 FORMAL_RUNS += $(REPLAY_RUNS)
 FORMAL_COVERS += $(REPLAY_COVERS)
