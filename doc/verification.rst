@@ -669,16 +669,18 @@ Every bank test checks, besides its own checks:
      - Every port tracker waits for GO while requests of three lines, more
        than the wait buffer holds, park behind each other. The GOs then come
        and 60 more requests of the lines arrive one or two cycles apart, in
-       eight rounds
+       eight rounds. Then, 96 times, every port tracker but one waits for a
+       GO due 400 cycles later, a read parks for the last tracker, and a read
+       and a write of its line arrive 16 to 39 cycles after that tracker's
+       request (GO and data 20 to 23 cycles), so that one of them takes
+       stage 1 a cycle before the released read
      - Completion in line order and every datum, nothing done before the
        GOs, and in the cycle after a stage-5 free at least one dropped
        link, one lookup of the freed line, one reuse of the freed entry and
        one insert linked to an entry freeing in the insert cycle
      - Wait-buffer insert (the registered stage-5 free)
-     - Fails, listed: no insert linked to an entry freeing in the insert
-       cycle was reached (small build 318 frees, 313 dropped links, 5
-       lookups, 27 reuses; the large build ran the rounds without the
-       offset sweep), and every other check passes
+     - Passes (inserts beside the free at 5 of the 96 runs in the large
+       build and 3 in the small build)
    * - ``bank-wait-key-lookup-{large,small}``
      - A cached device-bias line under a host write's lock, every other
        port tracker held by a miss whose GO the host holds, a port write of
@@ -720,6 +722,17 @@ Every bank test checks, besides its own checks:
        request is taken, and one of the first self-snoop's value, older
        than the completed write, or of a stray line is refused
      - BI-E-08, BI-E-10
+     - Passes
+   * - ``bank-order-curr-alloc-{large,small}``
+     - A read of a missing host memory line, allocating or not, and a
+       second read of the line 1, 4, 13 or 30 cycles after the first one's
+       host request, with GO and data 60 cycles after each request, then a
+       third read
+     - The host requests, the install and the third read's hit or miss
+       against the reference model's merge rule (an allocating read never
+       takes a RdCurr's data), the second read after the first when it does
+       not merge, and every datum
+     - Ordering and races (no-allocate and allocating reads of one line)
      - Passes
 
 Host link area
@@ -2583,7 +2596,28 @@ Findings
   holds in ``replay-bmc``. With all of them, the step neither failed nor
   finished in 30 minutes at depth 3, with Bitwuzla or with Yices, nor in 10
   minutes at depth 5, on the shared machine under a load of 25 to 50. The
-  case is therefore still not proved, and the run is kept for runs by hand.
+  run is kept for runs by hand.
+- ``replay-wait`` proves the same property by k-induction at depth 3 in
+  30 s, and is part of ``make formal``. It runs the wait buffer at full size
+  (16 entries) under a model of stages 1 to 5 and the two data stages. The
+  model holds one operation per stage, takes a release only when it is
+  offered, lets a released operation at stage 5 free its entry, park again
+  or read on, lets a reader in the last data stage replay or, if it was
+  released, free its entry, and gives a new operation a free entry for its
+  park or replay, as its reservation does. It assumes the tag stages'
+  predecessor rule: a new operation that goes on at stage 5 has no live
+  entry of its line and none in the park register. That rule is the
+  invariant ``inv_stage5_alone`` of ``replay-bmc`` and is not proved. The
+  induction needs five invariants: a released operation in a stage names a
+  live entry of its line in flight that no other stage or the park
+  register names, a new reader in a data stage has no live entry of its
+  line but replayed readers that are not in flight (nor on offer, with an
+  empty park register, in the first data stage), the offered entry is live
+  and waiting, an insert writes a free entry or its own released entry, and
+  the leave and insert masks decode their registers.
+- ``replay-reach`` (cover, depth 20, 14 s, in ``make formal``) reaches a
+  new reader's replay beside a stage-5 free at step 14, also with a
+  replayed reader of its line waiting in the buffer.
 - The covers of ``replay-cover`` (run by hand, 9 minutes under a load of
   about 25, with an earlier and smaller set of the invariants) reach a replay into a new entry in the cycle of a stage-5 free
   at step 16, and a replay three cycles after a stage-5 free of the

@@ -737,6 +737,8 @@ bool test_wait_key_offer(Env& env);
 bool test_model_point(Env& env);
 // LINE BUFFER WAIT TESTS
 bool test_lb_wait_self_snoop(Env& env);
+// ORDER OF READS OF ONE LINE
+bool test_order_curr_alloc(Env& env);
 
 int main(int argc, char** argv) {
   std::string name;
@@ -802,6 +804,7 @@ int main(int argc, char** argv) {
       {"wait-key-offer", test_wait_key_offer},
       {"model-point", test_model_point},
       {"lb-wait-self-snoop", test_lb_wait_self_snoop},
+      {"order-curr-alloc", test_order_curr_alloc},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

@@ -15,6 +15,7 @@ BANK_TB_CPP += dv/bank/bank_review2_tests.cpp
 BANK_TB_CPP += dv/bank/bank_free_tests.cpp
 BANK_TB_CPP += dv/bank/bank_wait_key_tests.cpp
 BANK_TB_CPP += dv/bank/bank_lb_wait_tests.cpp
+BANK_TB_CPP += dv/bank/bank_order_tests.cpp
 # Protocol assertions bound into the bank, its tracker slice and trackers
 BANK_TB_SVA := -f dv/formal/sva_bank.f
 BANK_TB_DEPS := $(BANK_TB_RTL) $(wildcard rtl/lib/*.svh) rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
@@ -83,6 +84,8 @@ BANK_DIRECTED += wait-key-lookup wait-key-offer
 BANK_DIRECTED += model-point
 # A self-snoop passing a port request that waits for a line buffer while all eight are held
 BANK_DIRECTED += lb-wait-self-snoop
+# Reads of a missing host line behind a RdCurr or a RdShared of the line
+BANK_DIRECTED += order-curr-alloc
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))
