@@ -1057,9 +1057,14 @@ Registers, maintenance and error log
 
 The register block takes the APB address in the setup phase, so the decode
 runs from a register in the access phase and the transfer still has no wait
-state. The device memory limit and the maintenance limit are registered
-sums of their base and size registers, which software writes at least one
-transfer ahead of their use.
+state. PREADY and the error log select are gated with the block's
+synchronized reset, so a transfer that starts while the block is still in
+reset waits in its access phase and completes in the first cycle after the
+reset is released.
+
+The device memory limit and the maintenance limit are registered sums of
+their base and size registers, which software writes at least one transfer
+ahead of their use.
 
 Each bank's range cursor keeps its next row in a register, made from the
 row in every cycle, so a step only selects it. The next row is current

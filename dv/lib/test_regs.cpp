@@ -125,6 +125,10 @@ class Bench {
     edge();
     dut_.rst_ni = 1;
     dut_.eval();
+    reset_model();
+  }
+
+  void reset_model() {
     for (const RwRegister& reg : kRw) model_[reg.offset] = reg.reset;
     fatal_seen_ = false;
     limit_pending_ = false;
@@ -132,6 +136,87 @@ class Bench {
     maint_cmd_ = 0;
     maint_done_ = false;
     flip_done_ = false;
+  }
+
+  // TRANSFERS ACROSS A RESET
+  // The bench drives the block's synchronized reset. Its synchronizer releases it after the
+  // second edge that follows the rise of the reset input, so a transfer whose setup phase is
+  // the first cycle after that rise sees the block in reset at both of its edges. The reset
+  // falls in the access phase of a write, the input stays low for `length` edges with the bus
+  // driven at random, and then the transfer runs. It must wait with PREADY low until the
+  // block is out of reset, and then complete.
+  Response transfer_across_reset(int length, bool write, uint32_t addr, uint32_t data) {
+    const RwRegister& victim = kRw[random_() % kRw.size()];
+    dut_.apb_psel_i = 1;
+    dut_.apb_penable_i = 0;
+    dut_.apb_pwrite_i = 1;
+    dut_.apb_paddr_i = victim.offset;
+    dut_.apb_pwdata_i = static_cast<uint32_t>(random_());
+    dut_.apb_pstrb_i = 0xF;
+    dut_.eval();
+    edge();
+    dut_.apb_penable_i = 1;
+    dut_.eval();
+    check_.expect(dut_.apb_pready_o, "pready low in an access phase before the reset");
+    dut_.rst_ni = 0;
+    dut_.eval();
+    check_.expect(!dut_.apb_pready_o && !dut_.apb_pslverr_o,
+                  "pready %d pslverr %d in the cycle the reset falls", dut_.apb_pready_o,
+                  dut_.apb_pslverr_o);
+    for (int cycle = 0; cycle < length; cycle++) {
+      dut_.apb_psel_i = random_() & 1;
+      dut_.apb_penable_i = dut_.apb_psel_i && (random_() & 1);
+      dut_.apb_pwrite_i = random_() & 1;
+      dut_.apb_paddr_i = (random_() & 1) ? 0x180u + 4u * static_cast<uint32_t>(random_() % 32)
+                                         : kRw[random_() % kRw.size()].offset;
+      dut_.apb_pwdata_i = static_cast<uint32_t>(random_());
+      dut_.apb_pstrb_i = 0xF;
+      dut_.eval();
+      check_.expect(!dut_.apb_pready_o && !dut_.apb_pslverr_o && !dut_.elog_sel_o,
+                    "reset of %d cycles, cycle %d: pready %d pslverr %d elog_sel %d with psel %d "
+                    "penable %d",
+                    length, cycle, dut_.apb_pready_o, dut_.apb_pslverr_o, dut_.elog_sel_o,
+                    dut_.apb_psel_i, dut_.apb_penable_i);
+      edge();
+    }
+
+    // The reset input rises here; setup phase, then access phase, both in the block's reset
+    dut_.apb_psel_i = 1;
+    dut_.apb_penable_i = 0;
+    dut_.apb_pwrite_i = write;
+    dut_.apb_paddr_i = addr;
+    dut_.apb_pwdata_i = write ? data : static_cast<uint32_t>(random_());
+    dut_.apb_pstrb_i = write ? 0xF : 0;
+    dut_.eval();
+    check_.expect(!dut_.apb_pready_o, "pready high in the setup phase of %#x", addr);
+    edge();
+    dut_.apb_penable_i = 1;
+    dut_.eval();
+    // The bench ends the transfer at the first edge that sees PREADY, as a master does
+    Response response{dut_.apb_prdata_o, bool(dut_.apb_pready_o), bool(dut_.apb_pslverr_o)};
+    check_.expect(!response.ready && !dut_.elog_sel_o,
+                  "reset of %d cycles: transfer of %#x completes while the block is in reset "
+                  "(pready %d elog_sel %d)",
+                  length, addr, response.ready, dut_.elog_sel_o);
+    edge();
+    dut_.rst_ni = 1;
+    if (!response.ready) {
+      dut_.eval();
+      bool window = in_error_window(addr & 0xFFFu);
+      check_.expect(bool(dut_.elog_sel_o) == window, "elog_sel %d for %#x after the reset",
+                    dut_.elog_sel_o, addr);
+      response = Response{dut_.apb_prdata_o, bool(dut_.apb_pready_o), bool(dut_.apb_pslverr_o)};
+      check_.expect(response.ready,
+                    "reset of %d cycles: pready low for %#x after the block left reset", length,
+                    addr);
+      edge();
+    }
+    idle_bus();
+    dut_.eval();
+    // The write takes effect, whenever the block let it complete
+    reset_model();
+    if (write) model_write(addr, data, 0xF);
+    return response;
   }
 
   // APB TRANSFER
@@ -193,8 +278,12 @@ class Bench {
     Response response = transfer(true, addr, data, strobe);
     check_.expect(response.error == expect_error, "write of %#x: pslverr %d, expected %d", addr,
                   response.error, expect_error);
+    if (!expect_error) model_write(addr, data, strobe);
+  }
+
+  void model_write(uint32_t addr, uint32_t data, uint32_t strobe) {
     auto found = model_.find(addr & ~3u);
-    if (!expect_error && found != model_.end()) {
+    if (found != model_.end()) {
       lagged_limit_ = limit_of_model();
       uint32_t lanes = 0;
       for (int lane = 0; lane < 4; lane++) lanes |= (strobe >> lane & 1) ? 0xFFu << (8 * lane) : 0;
@@ -653,6 +742,42 @@ int main(int argc, char** argv) {
   dut->eval();
   bench.check_outputs("after reset in mid-transfer");
   bench.check_all_registers("after reset in mid-transfer");
+
+  // A transfer held through the end of a reset, for several reset lengths: a write that must
+  // take effect, reads of a constant and of a reset value, and an error log read
+  dut->init_done_i = 1;
+  dut->eval();
+  for (int length : {1, 2, 3, 4, 7, 12}) {
+    uint32_t value = 0x1234u + static_cast<uint32_t>(length);
+    Response response = bench.transfer_across_reset(length, true, HDC_REG_SCRUB_INTERVAL, value);
+    check.expect(!response.error, "held write of SCRUB_INTERVAL ended with pslverr");
+    check.expect(bench.read(HDC_REG_SCRUB_INTERVAL) == value,
+                 "reset of %d cycles: SCRUB_INTERVAL reads %#x after a held write of %#x", length,
+                 bench.read(HDC_REG_SCRUB_INTERVAL), value);
+    bench.check_all_registers("after a held write");
+
+    uint32_t base = static_cast<uint32_t>(bench.random()()) & HDC_PAGE_LO_MASK;
+    response = bench.transfer_across_reset(length, true, HDC_REG_DEVMEM_BASE_LO, base);
+    check.expect(!response.error, "held write of DEVMEM_BASE_LO ended with pslverr");
+    bench.check_outputs("after a held write of the window");
+    bench.check_all_registers("after a held write of the window");
+
+    response = bench.transfer_across_reset(length, false, HDC_REG_ID, 0);
+    check.expect(!response.error && response.data == HDC_ID_VALUE,
+                 "held read of ID: %#x pslverr %d", response.data, response.error);
+    response = bench.transfer_across_reset(length, false, HDC_REG_SCRUB_INTERVAL, 0);
+    check.expect(!response.error && response.data == HDC_SCRUB_INTERVAL_RESET,
+                 "held read of SCRUB_INTERVAL: %#x pslverr %d", response.data, response.error);
+
+    uint32_t answer = static_cast<uint32_t>(bench.random()());
+    dut->elog_rdata_i = answer;
+    dut->elog_error_i = 0;
+    response = bench.transfer_across_reset(length, false, 0x184u, 0);
+    check.expect(!response.error && response.data == answer,
+                 "held read of the error log: %#x pslverr %d, expected %#x", response.data,
+                 response.error, answer);
+  }
+  bench.check_all_registers("after the held transfers");
 
   for (int b = 0; b < 2; b++) {
     // back-to-back transfers in both directions

@@ -145,7 +145,9 @@ module hdc_regs
   logic maint_busy;
   word_t read_data;
 
-  assign access = apb_psel_i && apb_penable_i;
+  // A transfer waits with PREADY low until the block's synchronized reset is released. The
+  // registers are cleared until then, so a write taken earlier would be lost.
+  assign access = apb_psel_i && apb_penable_i && rst_ni;
   assign write  = access && apb_pwrite_i;
 
   // The address is taken in the setup phase, so the decode runs from a register in the access
@@ -454,6 +456,7 @@ module hdc_regs
   `HDC_ASSERT(access_stable_a, (apb_psel_i && !apb_penable_i) |=> $stable
                                ({apb_pwrite_i, apb_paddr_i, apb_pwdata_i, apb_pstrb_i}))
   `HDC_ASSERT(error_in_access_a, apb_pslverr_o |-> apb_pready_o)
+  `HDC_ASSERT(no_ready_in_reset_a, !rst_ni |-> !apb_pready_o && !elog_sel_o, clk_i, 1'b1)
   `HDC_ASSERT(fatal_sticky_a, $past(fatal_q) |-> fatal_q)
   `HDC_ASSERT(contain_follows_fatal_a,
               contain_o == (fatal_q || fatal_i) && irq_fatal_o == contain_o)
