@@ -1040,7 +1040,8 @@ long paths:
   compared beside the held words, and the allocation only picks a result,
   so the miss decision from the cache RAM does not run through a compare.
 - The window and table-position sums use a parallel-prefix carry tree, and
-  the table write address is registered.
+  the table write address is registered. The limit's top bit, set for a
+  window that ends at 2^48, bypasses the compare with the limit.
 
 ===========================================  ==================================
 Event                                        Timing
@@ -1064,7 +1065,10 @@ reset is released.
 
 The device memory limit and the maintenance limit are registered sums of
 their base and size registers, which software writes at least one transfer
-ahead of their use.
+ahead of their use. Each limit is one bit wider than the address it bounds,
+so a window or range that ends at 2^48 keeps its limit. A sum past the top
+keeps only its low bits, which lie below the base, and such a window or
+range covers nothing.
 
 Each bank's range cursor keeps its next row in a register, made from the
 row in every cycle, so a step only selects it. The next row is current
@@ -1084,7 +1088,8 @@ the fourth. A range command therefore chooses its first pass four cycles
 later than a whole-cache command. The maintenance unit test runs ranges
 that each start below the cursors the last one left, so a pass chosen during
 the setup would repeat a line, and ranges across the wrap of the rows' low
-half at every alignment, so a wrong carry would skip or repeat lines. The range
+half at every alignment, so a wrong carry would skip or repeat lines. It
+also runs ranges that end at 2^48. The range
 compares of the cursors and of the victim view are made in two halves of
 the line address.
 

@@ -143,11 +143,11 @@ BIAS_TABLE_BASE    64-byte line  [31:6]            HBM address of the bias table
 An address belongs to device memory when its page number is at least the base
 page and below the limit page, where the limit is base plus size in pages.
 The limit is held in a register that is loaded from the stored base and size,
-so it changes one clock after they do. The sum
-is taken modulo 2^36 pages, so a window that runs past the top of the 48-bit
-address space wraps and matches nothing. Software must program the window
-while no accelerator or host traffic is in flight, because the four registers
-are written one at a time.
+so it changes one clock after they do. A window may end exactly at 2^48, and
+then covers every page from the base to the top of the 48-bit address space.
+Only a window that runs past the top wraps and matches nothing. Software must
+program the window while no accelerator or host traffic is in flight, because
+the four registers are written one at a time.
 
 SCRUB_INTERVAL
 
@@ -189,8 +189,8 @@ Bits     Field     Access  Reset  Meaning
 MAINT_BASE and MAINT_SIZE are address pairs of 64-byte granularity (LO bits
 [31:6] and HI bits [15:0] writable). The range is every line from MAINT_BASE
 up to, not including, MAINT_BASE + MAINT_SIZE. A size of 0 covers no line.
-The sum is taken modulo 2^42 lines, so a range that runs past the top of the
-address space covers no line.
+A range may end exactly at 2^48, and only a range that runs past the top of
+the address space covers no line.
 
 DONE_IRQ_ENABLE
 

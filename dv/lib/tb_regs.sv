@@ -20,15 +20,17 @@ module tb_regs
     output logic                  apb_pslverr_o,
 
     output logic [PAGE_ADDR_W-1:0] devmem_base_o,
-    output logic [PAGE_ADDR_W-1:0] devmem_limit_o,
+    output logic [  PAGE_ADDR_W:0] devmem_limit_o,
     output logic [LINE_ADDR_W-1:0] bias_table_base_o,
     output logic [           31:0] scrub_interval_o,
+    input  logic [LINE_ADDR_W-1:0] probe_line_i,    // a line the window is asked about
+    output logic                   probe_devmem_o,
 
     output logic                   maint_start_o,
     output logic                   maint_inval_o,
     output logic                   maint_whole_o,
     output logic [LINE_ADDR_W-1:0] maint_base_o,
-    output logic [LINE_ADDR_W-1:0] maint_limit_o,
+    output logic [  LINE_ADDR_W:0] maint_limit_o,
     input  logic                   maint_busy_i,
     input  logic                   maint_done_i,
 
@@ -110,6 +112,7 @@ module tb_regs
   assign devmem_limit_o = csr.devmem_limit;
   assign bias_table_base_o = csr.bias_table_base;
   assign scrub_interval_o = csr.scrub_interval;
+  assign probe_devmem_o = is_devmem(csr, probe_line_i);
   assign maint_inval_o = maint_cmd.inval;
   assign maint_whole_o = maint_cmd.whole;
   assign maint_base_o = maint_cmd.base;

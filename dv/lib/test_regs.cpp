@@ -359,16 +359,27 @@ class Bench {
            (flip_done_ && (enable & HDC_DONE_IRQ_FLIP));
   }
 
+  // A limit is base plus size. It may be the top of the address space itself, and a sum past
+  // the top keeps only the bits below it, so that the window or range covers nothing.
+  static uint64_t limit_of(uint64_t base, uint64_t size, int bits) {
+    uint64_t top = uint64_t{1} << bits;
+    uint64_t sum = base + size;
+    return sum > top ? sum - top : sum;
+  }
+
   // Line numbers of the maintenance range, 42 bits
   uint64_t maint_base_of_model() {
     return (uint64_t(model_[HDC_REG_MAINT_BASE_HI] & 0xFFFF) << 26) |
            (model_[HDC_REG_MAINT_BASE_LO] >> 6);
   }
 
+  uint64_t maint_size_of_model() {
+    return (uint64_t(model_[HDC_REG_MAINT_SIZE_HI] & 0xFFFF) << 26) |
+           (model_[HDC_REG_MAINT_SIZE_LO] >> 6);
+  }
+
   uint64_t maint_limit_of_model() {
-    uint64_t size = (uint64_t(model_[HDC_REG_MAINT_SIZE_HI] & 0xFFFF) << 26) |
-                    (model_[HDC_REG_MAINT_SIZE_LO] >> 6);
-    return (maint_base_of_model() + size) & ((uint64_t{1} << 42) - 1);
+    return limit_of(maint_base_of_model(), maint_size_of_model(), 42);
   }
 
   uint64_t flip_page_of_model() {
@@ -408,17 +419,35 @@ class Bench {
   bool elog_refuse_ = false;
 
   // CONFIGURATION OUTPUTS
-  // Base and size are 36-bit page numbers, the bias table base a 42-bit line
-  // number; the limit is their sum modulo 2^36, one clock after the registers.
+  // Base and size are 36-bit page numbers and the bias table base a 42-bit line number. The
+  // limit follows the registers by one clock.
   uint64_t base_of_model() {
     return (uint64_t(model_[HDC_REG_DEVMEM_BASE_HI] & 0xFFFF) << 20) |
            (model_[HDC_REG_DEVMEM_BASE_LO] >> 12);
   }
 
-  uint64_t limit_of_model() {
-    uint64_t size = (uint64_t(model_[HDC_REG_DEVMEM_SIZE_HI] & 0xFFFF) << 20) |
-                    (model_[HDC_REG_DEVMEM_SIZE_LO] >> 12);
-    return (base_of_model() + size) & ((uint64_t{1} << 36) - 1);
+  uint64_t size_of_model() {
+    return (uint64_t(model_[HDC_REG_DEVMEM_SIZE_HI] & 0xFFFF) << 20) |
+           (model_[HDC_REG_DEVMEM_SIZE_LO] >> 12);
+  }
+
+  uint64_t limit_of_model() { return limit_of(base_of_model(), size_of_model(), 36); }
+
+  // Device memory is every page from the base up to, not including, base plus size, and no
+  // page when that sum runs past the top of the 48-bit address space.
+  bool in_window_of_model(uint64_t page) {
+    uint64_t end = base_of_model() + size_of_model();
+    return end <= (uint64_t{1} << 36) && page >= base_of_model() && page < end;
+  }
+
+  void check_window(const char* when, uint64_t page) {
+    page &= (uint64_t{1} << 36) - 1;
+    dut_.probe_line_i = (page << 6) | (random_() & 63);
+    dut_.eval();
+    check_.expect(bool(dut_.probe_devmem_o) == in_window_of_model(page),
+                  "%s: page %#llx in the window %d, expected %d (base %#llx size %#llx)", when,
+                  (unsigned long long)page, dut_.probe_devmem_o, in_window_of_model(page),
+                  (unsigned long long)base_of_model(), (unsigned long long)size_of_model());
   }
 
   void check_outputs(const char* when) {
@@ -441,6 +470,11 @@ class Bench {
                   (unsigned long long)dut_.devmem_base_o, (unsigned long long)base);
     check_.expect(dut_.devmem_limit_o == limit, "%s: devmem_limit %#llx, expected %#llx", when,
                   (unsigned long long)dut_.devmem_limit_o, (unsigned long long)limit);
+    uint64_t end = base + size_of_model();
+    for (uint64_t page : {base - 1, base, base + 1, end - 1, end, uint64_t{0},
+                          (uint64_t{1} << 36) - 1, static_cast<uint64_t>(random_())}) {
+      check_window(when, page);
+    }
     check_.expect(dut_.bias_table_base_o == bias, "%s: bias_table_base %#llx, expected %#llx", when,
                   (unsigned long long)dut_.bias_table_base_o, (unsigned long long)bias);
     check_.expect(dut_.scrub_interval_o == interval, "%s: scrub_interval %#x, expected %#x", when,
@@ -553,7 +587,12 @@ int main(int argc, char** argv) {
     bench.check_outputs("window");
   };
   set_window(0x100000, 0x40000);      // 4 GiB at 4 GiB
-  set_window(0xFFFFFFFFFull, 1);      // last page, limit wraps to zero
+  set_window(0xFFFFFFFFFull, 1);      // last page, ends at the top
+  set_window(0xFFFFFFF00ull, 0x100);  // last 1 MiB
+  set_window(1, 0xFFFFFFFFFull);      // all but page 0, ends at the top
+  set_window(0, 0xFFFFFFFFFull);      // all but the last page
+  set_window(0xFFFFFFFFFull, 2);      // past the top, matches nothing
+  set_window(0xFFFFFFF00ull, 0x101);
   set_window(0x12345678Aull, 0xFEDCBA98ull);
   set_window(0, 0);
 
@@ -628,6 +667,22 @@ int main(int argc, char** argv) {
       check.expect(!dut->irq_done_o, "irq_done high after DONE cleared");
     }
     bench.check_all_registers("after the command");
+  }
+
+  // Ranges at the top of the address space: one that ends there keeps its limit, and one
+  // that runs past it wraps
+  const uint64_t kLineTop = uint64_t{1} << 42;
+  for (uint64_t size : {uint64_t{64}, uint64_t{1}, kLineTop - 1, uint64_t{65}, uint64_t{2}}) {
+    uint64_t base = kLineTop - (size == 65 || size == 2 ? size - 1 : size);
+    bench.write(HDC_REG_MAINT_BASE_LO, uint32_t(base << 6), 0xF, false);
+    bench.write(HDC_REG_MAINT_BASE_HI, uint32_t(base >> 26), 0xF, false);
+    bench.write(HDC_REG_MAINT_SIZE_LO, uint32_t(size << 6), 0xF, false);
+    bench.write(HDC_REG_MAINT_SIZE_HI, uint32_t(size >> 26), 0xF, false);
+    bench.check_outputs("maintenance range at the top");
+    maint_command(0, 0xF);
+    bench.pulse_maint_done();
+    bench.write(HDC_REG_MAINT_STATUS, HDC_MAINT_STATUS_DONE, 0xF, false);
+    bench.maint_done_ = false;
   }
 
   // A done pulse in the cycle of a clear leaves DONE set

@@ -172,9 +172,23 @@ module tb_bias;
     return bias_e'(word_at(longint'(index >> 6), cycle) [index[5:0]]);
   endfunction
 
+  // The window as the register description gives it: every page from the base up to, not
+  // including, base plus size, and no page when that sum runs past the top
+  typedef logic [PAGE_ADDR_W:0] page_end_t;  // a page number up to the top, inclusive
+  page_end_t window_end;
+
   function automatic logic in_window(page_addr_t page);
-    return (page >= csr.devmem_base) && (page < csr.devmem_limit);
+    return (window_end <= {1'b1, PAGE_ADDR_W'(0)}) && (page >= csr.devmem_base) &&
+        ({1'b0, page} < window_end);
   endfunction
+
+  // The registered limit: base plus size, kept at the top and wrapped past it
+  task automatic set_window(input page_addr_t base, input page_addr_t size);
+    csr.devmem_base = base;
+    window_end = {1'b0, base} + {1'b0, size};
+    csr.devmem_limit = (window_end > {1'b1, PAGE_ADDR_W'(0)}) ?
+        {1'b0, window_end[PAGE_ADDR_W-1:0]} : window_end;
+  endtask
 
   // A lookup in flight across a change may see either value, one accepted later only the new
   function automatic logic bias_allowed(page_addr_t page, longint unsigned accepted, bias_e bias);
@@ -410,7 +424,7 @@ module tb_bias;
             if (hm_directed.size() > 0) begin
               hm_req.page <= hm_directed.pop_front();
             end else if ($urandom_range(99) < 15) begin
-              hm_req.page <= ($urandom_range(1)) ? csr.devmem_limit + page_addr_t
+              hm_req.page <= ($urandom_range(1)) ? page_addr_t'(window_end) + page_addr_t
                   '($urandom_range(4095)) : csr.devmem_base - page_addr_t'($urandom_range(1, 4095));
             end else begin
               hm_req.page <= page_of_word(word_pool[$urandom_range(word_pool.size()-1)]);
@@ -897,8 +911,7 @@ module tb_bias;
     int first_flip;
 
     csr = '0;
-    csr.devmem_base = 36'h4_0000_0000 + 36'($urandom_range(1 << 16));
-    csr.devmem_limit = csr.devmem_base + 36'h100_0000;
+    set_window(36'h4_0000_0000 + 36'($urandom_range(1 << 16)), 36'h100_0000);
     csr.bias_table_base = 42'h000_1000_0000 + 42'($urandom_range(1 << 12));
     for (int pool = 0; pool < 48; pool++) word_pool.push_back($urandom_range(4 * ENTRIES));
     // Words that share a cache index with others of the pool
@@ -1022,7 +1035,7 @@ module tb_bias;
     reads_before = table_reads;
     word = 8 * ENTRIES + 11;
     for (int lookup = 0; lookup < 4; lookup++) hm_directed.push_back(page_of_word(word));
-    hm_directed.push_back(csr.devmem_limit);
+    hm_directed.push_back(page_addr_t'(window_end));
     hm_directed.push_back(csr.devmem_base - 1);
     wait_idle();
     check(hm_answered == 6, $sformatf("%0d of 6 host lookups answered", hm_answered));
@@ -1067,7 +1080,7 @@ module tb_bias;
       // Pages outside the window change nothing and finish in order with the others
       writes_before  = table_writes;
       flushes_before = flush_passes;
-      push_flip(csr.devmem_limit + 7, BIAS_DEVICE);
+      push_flip(page_addr_t'(window_end) + 7, BIAS_DEVICE);
       push_flip(csr.devmem_base - 1, BIAS_HOST);
       wait_flips(100);
       check(table_writes == writes_before && flush_passes == flushes_before,
@@ -1202,6 +1215,65 @@ module tb_bias;
       lookup_one(0, page);
       wait_idle();
       check(expected_bias(page) == to, "flip with a failed write did not finish");
+    end
+
+    // A WINDOW AT THE TOP OF THE ADDRESS SPACE
+    // The last 1 MiB: every page is looked up by a bank and by the host engine, and a flip of
+    // the last page runs its steps. Then a window that runs past the top matches no page.
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    set_window(36'hF_FFFF_FF00, 36'h100);
+    done_count_model = 0;
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    fatal_reports = 0;
+    begin
+      int answered_before;
+      int hm_before;
+      int writes_before;
+      int flushes_before;
+      page_addr_t last;
+      bias_e to;
+      answered_before = answered;
+      hm_before = hm_answered;
+      for (int page = 0; page < 256; page++) begin
+        lookup_one(page % BANKS, 36'hF_FFFF_FF00 + page_addr_t'(page));
+        hm_directed.push_back(36'hF_FFFF_FF00 + page_addr_t'(page));
+      end
+      hm_directed.push_back(36'hF_FFFF_FEFF);
+      wait_idle();
+      check(answered == answered_before + 256 && hm_answered == hm_before + 257, $sformatf(
+            "%0d bank and %0d host lookups of the top window answered",
+            answered - answered_before,
+            hm_answered - hm_before
+            ));
+      last = '1;
+      to = bias_e'(!expected_bias(last));
+      writes_before = table_writes;
+      flushes_before = flush_passes;
+      push_flip(last, to);
+      wait_flips(5000);
+      check(table_writes == writes_before + 1 && flush_passes == flushes_before + 1, $sformatf(
+            "flip of the last page: %0d table writes and %0d flush passes",
+            table_writes - writes_before,
+            flush_passes - flushes_before
+            ));
+      check(expected_bias(last) == to, "flip of the last page did not change its bit");
+      lookup_one(0, last);
+      hm_directed.push_back(last);
+      wait_idle();
+
+      // One page past the top: nothing is device memory
+      set_window(36'hF_FFFF_FF00, 36'h101);
+      hm_before = hm_answered;
+      writes_before = table_writes;
+      for (int page = 0; page < 256; page += 17) hm_directed.push_back(36'hF_FFFF_FF00 + page);
+      hm_directed.push_back(last);
+      wait_idle();
+      push_flip(last, bias_e'(!to));
+      wait_flips(1000);
+      check(hm_answered == hm_before + 17 && table_writes == writes_before,
+            "a window past the top matched a page");
     end
 
     $display(

@@ -16,6 +16,8 @@ module tb_maint;
   // First line whose row has an all-zero low half, where the cursor's registered carry is used
   localparam line_addr_t ROW_WRAP_LINE =
       line_addr_t'(1) << ((LINE_ADDR_W - CFG.bank_bits + 1) / 2 + CFG.bank_bits);
+  typedef logic [LINE_ADDR_W:0] line_end_t;  // a line number up to the top, inclusive
+  localparam line_end_t LINE_TOP = {1'b1, LINE_ADDR_W'(0)};  // top of the 48-bit address space
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -105,7 +107,7 @@ module tb_maint;
   maint_op_e command_op;
   maint_op_e flip_op;
   line_addr_t range_base;
-  line_addr_t range_limit;
+  line_end_t range_end;  // base plus size, not wrapped
   bit range_whole;
 
   // Flip precedence
@@ -130,7 +132,9 @@ module tb_maint;
   int unsigned flip_done_count = 0;
 
   function automatic bit in_range(line_addr_t addr);
-    return range_whole || (addr >= range_base && addr < range_limit);
+    // A range that runs past the top of the address space covers no line
+    return range_whole ||
+        (range_end <= LINE_TOP && addr >= range_base && {1'b0, addr} < range_end);
   endfunction
 
   function automatic int unsigned free_entry();
@@ -262,7 +266,7 @@ module tb_maint;
         check(int'(pass.addr % BANKS) == bank, $sformatf(
               "range line %h sent to bank %0d", pass.addr, bank));
         check(in_range(pass.addr), $sformatf(
-              "line %h outside [%h, %h)", pass.addr, range_base, range_limit));
+              "line %h outside [%h, %h)", pass.addr, range_base, range_end));
         range_seen[pass.addr]++;
         if (pass.op == MOP_FLUSH && $urandom_range(99) < victim_rate) begin
           int unsigned entry = free_entry();
@@ -319,6 +323,14 @@ module tb_maint;
     repeat (n) @(posedge clk);
   endtask
 
+  // The limit as the register block gives it: base plus size, kept at the top of the address
+  // space and wrapped past it
+  function automatic line_end_t limit_of(line_addr_t base, line_addr_t size);
+    line_end_t sum;
+    sum = {1'b0, base} + {1'b0, size};
+    return (sum > LINE_TOP) ? {1'b0, sum[LINE_ADDR_W-1:0]} : sum;
+  endfunction
+
   task automatic run_command(bit inval, bit whole, line_addr_t base, line_addr_t size);
     int unsigned waited = 0;
     int unsigned expected = 0;
@@ -329,7 +341,7 @@ module tb_maint;
     command_finished = 0;
     command_op = inval ? MOP_INVAL : MOP_FLUSH;
     range_base = base;
-    range_limit = base + size;
+    range_end = {1'b0, base} + {1'b0, size};
     range_whole = whole;
     // A victim entry of the range made before the command, which it must wait for
     if ($urandom_range(2) == 0 && size != 0 && !whole) begin
@@ -342,7 +354,7 @@ module tb_maint;
     @(posedge clk);
     check(!busy, "busy before the start");
     start <= 1'b1;
-    cmd   <= '{inval: inval, whole: whole, base: base, limit: base + size};
+    cmd   <= '{inval: inval, whole: whole, base: base, limit: limit_of(base, size)};
     @(posedge clk);
     start <= 1'b0;
     cmd   <= '0;
@@ -366,7 +378,7 @@ module tb_maint;
               ));
       end
     end else begin
-      expected = size;
+      expected = (range_end <= LINE_TOP) ? size : 0;
       check(range_seen.num() == expected, $sformatf(
             "range [%h, +%0d): %0d lines passed", base, size, range_seen.num()));
       foreach (range_seen[addr]) begin
@@ -444,14 +456,14 @@ module tb_maint;
 
     // Nothing is sent before the banks are initialized
     csr   <= '{scrub_en: 1'b1, scrub_interval: 32'd3, default: '0};
-    cmd   <= '{inval: 1'b0, whole: 1'b0, base: 42'h100, limit: 42'h140};
+    cmd   <= '{inval: 1'b0, whole: 1'b0, base: 42'h100, limit: 43'h140};
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
     wait_cycles(50);
     check(bank_valid == '0, "pass sent before enable_i");
     range_base  = 42'h100;
-    range_limit = 42'h140;
+    range_end   = 43'h140;
     range_whole = 0;
     command_op  = MOP_FLUSH;
     enable <= 1'b1;
@@ -518,6 +530,18 @@ module tb_maint;
       run_command(1'b1, 1'b0, ROW_WRAP_LINE - line_addr_t'(offset),
                   line_addr_t'(2 * BANKS + offset));
     end
+
+    // Ranges that end exactly at the top of the address space, at every alignment, cover
+    // their lines. One that runs past the top covers none.
+    for (int size = 1; size <= 2 * BANKS + 1; size++) begin
+      run_command(1'b0, 1'b0, line_addr_t'(LINE_TOP - line_end_t'(size)), line_addr_t'(size));
+    end
+    victim_rate = 50;
+    run_command(1'b0, 1'b0, line_addr_t'(LINE_TOP - 43'd64), 42'd64);
+    run_command(1'b1, 1'b0, line_addr_t'(LINE_TOP - 43'd300), 42'd300);
+    victim_rate = 0;
+    run_command(1'b0, 1'b0, line_addr_t'(LINE_TOP - 43'd5), 42'd10);
+    run_command(1'b0, 1'b0, line_addr_t'(LINE_TOP - 43'd1), line_addr_t'(BANKS));
 
     // Flip passes alone, then during a command
     ready_rate  = 70;

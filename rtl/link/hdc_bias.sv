@@ -214,9 +214,10 @@ module hdc_bias
   logic [PAGE_ADDR_W:0] s1_from_limit;
 
   assign s1_from_base = page_offset(s1_q.page, csr_i.devmem_base);
-  assign s1_from_limit = page_offset(s1_q.page, csr_i.devmem_limit);
+  assign s1_from_limit = page_offset(s1_q.page, csr_i.devmem_limit[PAGE_ADDR_W-1:0]);
   assign s1_page_index = s1_from_base[PAGE_ADDR_W-1:0];
-  assign s1_outside = !s1_from_base[PAGE_ADDR_W] || s1_from_limit[PAGE_ADDR_W];
+  assign s1_outside = !s1_from_base[PAGE_ADDR_W] ||
+      (!csr_i.devmem_limit[PAGE_ADDR_W] && s1_from_limit[PAGE_ADDR_W]);
   assign s1_word = s1_page_index[PAGE_ADDR_W-1:BIT_W];
   assign s1_index = s1_word[INDEX_W-1:0];
 
@@ -630,7 +631,7 @@ module hdc_bias
 
   `HDC_ASSERT(
       window_math_a,
-      s1_valid_q |-> ((s1_page_index == s1_q.page - csr_i.devmem_base) && (s1_outside == ((s1_q.page < csr_i.devmem_base) || (s1_q.page >= csr_i.devmem_limit)))))
+      s1_valid_q |-> ((s1_page_index == s1_q.page - csr_i.devmem_base) && (s1_outside == ((s1_q.page < csr_i.devmem_base) || ({1'b0, s1_q.page} >= csr_i.devmem_limit)))))
   `HDC_ASSERT_NEVER(park_no_room_a, park && !(|waiter_free))
   `HDC_ASSERT(lookup_limit_a, 32'(lookups_q) <= WAITERS)
   `HDC_ASSERT(answer_pick_a,
@@ -655,7 +656,7 @@ module hdc_bias
       (s2_hit && s2_pinned) |-> ((s2_outside_q ? BIAS_HOST : bias_e'(s2_word_value[s2_bit_q])) == bias_e'(flip_cache.word[s2_bit_q])))
   `HDC_ASSERT_NEVER(
       fetch_outside_a,
-      fetch_go && ((flip_cache.page < csr_i.devmem_base) || (flip_cache.page >= csr_i.devmem_limit)))
+      fetch_go && ((flip_cache.page < csr_i.devmem_base) || ({1'b0, flip_cache.page} >= csr_i.devmem_limit)))
 
   `HDC_COVER(replay_c, replay_go)
   `HDC_COVER(answer_with_hit_c, waiter_answer && s2_hit)

@@ -82,8 +82,9 @@ module hdc_flip_seq
   logic        [      PAGE_ADDR_W:0]               head_from_limit;
 
   assign head_from_base = page_offset(head_i.page, csr_i.devmem_base);
-  assign head_from_limit = page_offset(head_i.page, csr_i.devmem_limit);
-  assign in_window = head_from_base[PAGE_ADDR_W] && !head_from_limit[PAGE_ADDR_W];
+  assign head_from_limit = page_offset(head_i.page, csr_i.devmem_limit[PAGE_ADDR_W-1:0]);
+  assign in_window = head_from_base[PAGE_ADDR_W] &&
+      (csr_i.devmem_limit[PAGE_ADDR_W] || !head_from_limit[PAGE_ADDR_W]);
   assign head_index = head_from_base[PAGE_ADDR_W-1:0];
 
   // STEP CONDITIONS
@@ -331,7 +332,7 @@ module hdc_flip_seq
   `HDC_ASSERT(pin_span_a, pin_q |-> (state_q == FLIP_SWITCH_WAIT))
   `HDC_ASSERT(
       head_math_a,
-      head_valid_i |-> ((head_index == head_i.page - csr_i.devmem_base) && (in_window == ((head_i.page >= csr_i.devmem_base) && (head_i.page < csr_i.devmem_limit)))))
+      head_valid_i |-> ((head_index == head_i.page - csr_i.devmem_base) && (in_window == ((head_i.page >= csr_i.devmem_base) && ({1'b0, head_i.page} < csr_i.devmem_limit)))))
   `HDC_ASSERT(write_after_change_a, hbm_wr_valid_o |-> pin_q)
   `HDC_ASSERT(
       write_addr_a,

@@ -75,7 +75,7 @@ module hdc_maint
   logic whole_q;
   maint_op_e command_op_q;
   line_addr_t base_q;
-  line_addr_t limit_q;
+  line_limit_t limit_q;
 
   // FLIP STATE
   logic flip_active_q;
@@ -287,7 +287,7 @@ module hdc_maint
       if (!rst_ni) begin
         range_left_q <= 1'b0;
       end else begin
-        range_left_q <= cursor_below(cursor, {1'b0, limit_q});
+        range_left_q <= cursor_below(cursor, limit_q);
       end
     end
 
@@ -388,7 +388,7 @@ module hdc_maint
     `HDC_ASSERT(range_line_of_bank_a,
                 (valid_q && kind_q == PASS_COMMAND && !pass_q.by_way) |->
                 (pass_q.addr[BANK_BITS-1:0] == BANK_SEL && pass_q.addr >= base_q
-                 && pass_q.addr < limit_q))
+                 && {1'b0, pass_q.addr} < limit_q))
     `HDC_ASSERT(range_ascends_a, range_step_q |-> (row_q > row_before_q))
     `HDC_ASSERT(row_carry_current_a, row_carry_q == &row_q[ROW_LOW_W-1:0])
     `HDC_ASSERT(row_next_current_a, row_step |-> (row_next_q == row_q + row_t'(1)))
@@ -436,7 +436,7 @@ module hdc_maint
       for (int entry = 0; entry < int'(VB_ENTRIES); entry++) begin
         victim_hit_q[entry] <= vb_view_i[entry].valid &&
             (whole_q || (!cursor_below({1'b0, vb_view_i[entry].addr}, {1'b0, base_q}) &&
-                         cursor_below({1'b0, vb_view_i[entry].addr}, {1'b0, limit_q})));
+                         cursor_below({1'b0, vb_view_i[entry].addr}, limit_q)));
       end
     end
   end

@@ -52,6 +52,8 @@ package hdc_pkg;
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
   typedef logic [PAGE_ADDR_W-1:0] page_addr_t;
+  typedef logic [LINE_ADDR_W:0] line_limit_t;  // exclusive, up to the top of the address space
+  typedef logic [PAGE_ADDR_W:0] page_limit_t;
   typedef logic [LINE_BITS-1:0] line_data_t;
   typedef logic [LINE_BYTES-1:0] line_mask_t;
   typedef logic [LINE_CHECK_BITS-1:0] line_check_t;
@@ -425,7 +427,7 @@ package hdc_pkg;
     logic inval;  // invalidate, otherwise flush
     logic whole;  // whole cache, otherwise the range
     line_addr_t base;
-    line_addr_t limit;  // exclusive
+    line_limit_t limit;
   } maint_cmd_t;
 
   // Flip command queue
@@ -514,7 +516,7 @@ package hdc_pkg;
   // REGISTER OUTPUTS TO THE UNITS
   typedef struct packed {
     page_addr_t devmem_base;
-    page_addr_t devmem_limit;  // base plus size, exclusive
+    page_limit_t devmem_limit;  // base plus size
     line_addr_t bias_table_base;  // HBM address
     logic [31:0] scrub_interval;  // zero while scrub_en is clear
     logic scrub_en;
@@ -523,7 +525,7 @@ package hdc_pkg;
   function automatic logic is_devmem(csr_cfg_t csr, line_addr_t addr);
     page_addr_t page;
     page = addr[LINE_ADDR_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
-    return (page >= csr.devmem_base) && (page < csr.devmem_limit);
+    return (page >= csr.devmem_base) && ({1'b0, page} < csr.devmem_limit);
   endfunction
 
 endpackage

@@ -129,8 +129,8 @@ module hdc_regs
   logic flip_push_q;
   logic flip_to_q;
   logic fatal_q;
-  page_addr_t devmem_limit_q;
-  line_addr_t maint_limit_q;
+  page_limit_t devmem_limit_q;
+  line_limit_t maint_limit_q;
   word_addr_t word_addr_q;
 
   // ACCESS DECODE
@@ -303,8 +303,9 @@ module hdc_regs
   assign devmem_size = {devmem_size_hi_q[15:0], devmem_size_lo_q[31:PAGE_OFFSET_W]};
 
   // Both limits are registered sums through a parallel-prefix carry tree, since a plain sum of
-  // this width comes out of synthesis as one ripple chain
-  localparam int unsigned SUM_W = LINE_ADDR_W;
+  // this width comes out of synthesis as one ripple chain. The sum is one bit wider than a line
+  // address, so that a limit at the top of the address space is kept.
+  localparam int unsigned SUM_W = LINE_ADDR_W + 1;
 
   function automatic logic [SUM_W-1:0] lookahead_sum(logic [SUM_W-1:0] a, logic [SUM_W-1:0] b);
     logic [SUM_W-1:0] generate_bits;
@@ -328,15 +329,21 @@ module hdc_regs
     return (a ^ b) ^ {generate_bits[SUM_W-2:0], 1'b0};
   endfunction
 
+  // A window may end exactly at the top of the address space. A sum past the top keeps only
+  // its low bits, which lie below the base, so the window matches nothing.
   logic [SUM_W-1:0] devmem_sum;
+  page_limit_t devmem_limit;
 
   assign devmem_sum = lookahead_sum(SUM_W'(devmem_base), SUM_W'(devmem_size));
+  assign devmem_limit = {
+    devmem_sum[PAGE_ADDR_W] && devmem_sum[PAGE_ADDR_W-1:0] == '0, devmem_sum[PAGE_ADDR_W-1:0]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       devmem_limit_q <= '0;
     end else begin
-      devmem_limit_q <= devmem_sum[PAGE_ADDR_W-1:0];
+      devmem_limit_q <= devmem_limit;
     end
   end
 
@@ -371,16 +378,20 @@ module hdc_regs
   assign maint_cmd_o.limit = maint_limit_q;
 
   // The range registers are written at least one transfer ahead of the command, so the
-  // registered limit is current when the start leaves.
+  // registered limit is current when the start leaves. The top is kept as for the window.
   logic [SUM_W-1:0] maint_sum;
+  line_limit_t maint_limit;
 
   assign maint_sum = lookahead_sum(SUM_W'(maint_base), SUM_W'(maint_size));
+  assign maint_limit = {
+    maint_sum[LINE_ADDR_W] && maint_sum[LINE_ADDR_W-1:0] == '0, maint_sum[LINE_ADDR_W-1:0]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_limit_q <= '0;
     end else begin
-      maint_limit_q <= maint_sum[LINE_ADDR_W-1:0];
+      maint_limit_q <= maint_limit;
     end
   end
 
@@ -442,7 +453,7 @@ module hdc_regs
   assign irq_fatal_o = contain_o;
 
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0], devmem_sum[SUM_W-1:PAGE_ADDR_W], control_q[31:1], devmem_base_lo_q[11:0],
+  assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0], devmem_sum[SUM_W-1:PAGE_ADDR_W+1], control_q[31:1], devmem_base_lo_q[11:0],
                            devmem_size_lo_q[11:0], devmem_base_hi_q[31:16], devmem_size_hi_q[31:16],
                            bias_table_base_lo_q[5:0], bias_table_base_hi_q[31:16],
                            maint_cmd_q[31:2], maint_base_lo_q[5:0], maint_base_hi_q[31:16],
@@ -450,6 +461,21 @@ module hdc_regs
                            flip_addr_lo_q[11:0], flip_addr_hi_q[31:16]};
 
   // CHECKS
+`ifndef SYNTHESIS
+  // Sums with the plain adder, a sum past the top wrapped
+  localparam page_limit_t PAGE_TOP = {1'b1, PAGE_ADDR_W'(0)};
+  localparam line_limit_t LINE_TOP = {1'b1, LINE_ADDR_W'(0)};
+  page_limit_t devmem_expected;
+  line_limit_t maint_expected;
+
+  always_comb begin
+    devmem_expected = {1'b0, devmem_base} + {1'b0, devmem_size};
+    if (devmem_expected > PAGE_TOP) devmem_expected[PAGE_ADDR_W] = 1'b0;
+    maint_expected = {1'b0, maint_base} + {1'b0, maint_size};
+    if (maint_expected > LINE_TOP) maint_expected[LINE_ADDR_W] = 1'b0;
+  end
+`endif
+
   `HDC_ASSERT_KNOWN(select_known_a, apb_psel_i)
   `HDC_ASSERT(enable_selected_a, apb_penable_i |-> apb_psel_i)
   `HDC_ASSERT(setup_then_access_a, (apb_psel_i && !apb_penable_i) |=> (apb_psel_i && apb_penable_i))
@@ -464,10 +490,10 @@ module hdc_regs
   `HDC_ASSERT(push_when_room_a, flip_push_o |-> !flip_status_i.full)
   `HDC_ASSERT(elog_answer_known_a, elog_sel_o |-> !$isunknown({elog_rdata_i, elog_error_i}))
   `HDC_ASSERT(done_follows_finish_a, maint_done_i |=> maint_done_q)
-  `HDC_ASSERT(devmem_limit_sum_a, devmem_limit_q == $past(devmem_base + devmem_size))
+  `HDC_ASSERT(devmem_limit_sum_a, devmem_limit_q == $past(devmem_expected))
   `HDC_ASSERT(address_from_setup_a, access |-> (word_addr_q == apb_paddr_i[APB_ADDR_W-1:2]))
   `HDC_ASSERT(maint_limit_current_a,
-              maint_start_o |-> (maint_cmd_o.limit == maint_base + maint_size))
+              maint_start_o |-> (maint_cmd_o.limit == maint_expected))
   `HDC_ASSERT_INIT(
       build_fields_a,
       CFG.ways < 256 && CFG.banks < 16 && CFG.ports < 16 && CFG.sets < 65536 && CFG.host_trackers < 65536 && CFG.bias_entries < 65536)
