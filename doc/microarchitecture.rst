@@ -1078,7 +1078,9 @@ the next cycle. The increment is made in two halves, with the carry into the
 upper half kept in a register beside the row, because synthesis turns one
 increment of the whole row into a single ripple chain. The compare of the
 cursor with the limit is registered too and lags the cursor by a cycle,
-which is harmless for the same reason.
+which is harmless for the same reason. The range cursors hold still in a
+whole-cache command, which walks sets and ways and can pick a pass in the
+setup cycles, where the next row is not yet current.
 
 A range command is set up in the four cycles after the start, and no
 command pass is chosen in those cycles. Every cursor takes the base row in
@@ -1089,7 +1091,9 @@ later than a whole-cache command. The maintenance unit test runs ranges
 that each start below the cursors the last one left, so a pass chosen during
 the setup would repeat a line, and ranges across the wrap of the rows' low
 half at every alignment, so a wrong carry would skip or repeat lines. It
-also runs ranges that end at 2^48. The range
+also runs ranges that end at 2^48, and whole-cache commands right after a
+range that starts in the last bank, with the banks' first ready at each
+delay around the setup step. The range
 compares of the cursors and of the victim view are made in two halves of
 the line address.
 

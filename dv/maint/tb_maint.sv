@@ -18,6 +18,7 @@ module tb_maint;
       line_addr_t'(1) << ((LINE_ADDR_W - CFG.bank_bits + 1) / 2 + CFG.bank_bits);
   typedef logic [LINE_ADDR_W:0] line_end_t;  // a line number up to the top, inclusive
   localparam line_end_t LINE_TOP = {1'b1, LINE_ADDR_W'(0)};  // top of the 48-bit address space
+  localparam line_addr_t LAST_BANK_BASE = line_addr_t'(42'h5000 + BANKS - 1);  // last bank's line
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -82,6 +83,7 @@ module tb_maint;
   int unsigned max_latency = 6;
   int unsigned victim_rate = 0;  // percent of flush passes that leave a victim entry
   int unsigned victim_life = 40;
+  int unsigned ready_from = 0;  // no ready before this cycle
 
   // BANK MODEL STATE
   bit inflight[BANKS];
@@ -190,7 +192,8 @@ module tb_maint;
         begin
           automatic bit finishing = inflight[bank] && !bank_done[bank] && cycle >= done_at[bank];
           bank_done[bank]  <= finishing;
-          bank_ready[bank] <= (!inflight[bank] || finishing) && ($urandom_range(99) < ready_rate);
+          bank_ready[bank] <= (!inflight[bank] || finishing) && ($urandom_range(99) < ready_rate) &&
+              cycle >= ready_from;
         end
       end
 
@@ -331,7 +334,9 @@ module tb_maint;
     return (sum > LINE_TOP) ? {1'b0, sum[LINE_ADDR_W-1:0]} : sum;
   endfunction
 
-  task automatic run_command(bit inval, bit whole, line_addr_t base, line_addr_t size);
+  // ready_delay holds the banks' ready low for that many cycles after the start
+  task automatic run_command(bit inval, bit whole, line_addr_t base, line_addr_t size,
+                             int ready_delay = 0);
     int unsigned waited = 0;
     int unsigned expected = 0;
     int unsigned count_before = done_count;
@@ -355,6 +360,7 @@ module tb_maint;
     check(!busy, "busy before the start");
     start <= 1'b1;
     cmd   <= '{inval: inval, whole: whole, base: base, limit: limit_of(base, size)};
+    ready_from = cycle + ready_delay;
     @(posedge clk);
     start <= 1'b0;
     cmd   <= '0;
@@ -542,6 +548,14 @@ module tb_maint;
     victim_rate = 0;
     run_command(1'b0, 1'b0, line_addr_t'(LINE_TOP - 43'd5), 42'd10);
     run_command(1'b0, 1'b0, line_addr_t'(LINE_TOP - 43'd1), line_addr_t'(BANKS));
+
+    // Whole-cache commands after a range command, with the range left in place. The range
+    // starts in the last bank, so the setup steps every other bank's cursor, and the banks
+    // first take a pass at each delay around that step.
+    for (int delay = 0; delay <= 4; delay++) begin
+      run_command(1'b0, 1'b0, LAST_BANK_BASE, 42'd232);
+      run_command(1'($urandom), 1'b1, LAST_BANK_BASE, 42'd232, delay);
+    end
 
     // Flip passes alone, then during a command
     ready_rate  = 70;

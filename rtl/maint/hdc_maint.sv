@@ -254,9 +254,9 @@ module hdc_maint
     // because a step loads the pass register and the bank picks no pass in the next cycle.
     // The increment is made in two halves with the carry into the upper half kept in a
     // register, because synthesis builds a single increment of the whole row as one ripple
-    // chain.
-    assign row_step = (setup_third_q && int'(base_q[BANK_BITS-1:0]) > bank) ||
-        (load && pick_command);
+    // chain. The cursor holds still in a whole-cache command, which walks sets and ways instead.
+    assign row_step = !whole_q && ((setup_third_q && int'(base_q[BANK_BITS-1:0]) > bank) ||
+        (load && pick_command));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
