@@ -1085,7 +1085,8 @@ long paths:
   compared beside the held words, and the allocation only picks a result,
   so the miss decision from the cache RAM does not run through a compare.
 - The window and table-position sums use a parallel-prefix carry tree, and
-  the table write address is registered.
+  the table write address is registered. The limit's top bit, set for a
+  window that ends at 2^48, bypasses the compare with the limit.
 
 ===========================================  ==================================
 Event                                        Timing
@@ -1102,9 +1103,17 @@ Registers, maintenance and error log
 
 The register block takes the APB address in the setup phase, so the decode
 runs from a register in the access phase and the transfer still has no wait
-state. The device memory limit and the maintenance limit are registered
-sums of their base and size registers, which software writes at least one
-transfer ahead of their use.
+state. PREADY and the error log select are gated with the block's
+synchronized reset, so a transfer that starts while the block is still in
+reset waits in its access phase and completes in the first cycle after the
+reset is released.
+
+The device memory limit and the maintenance limit are registered sums of
+their base and size registers, which software writes at least one transfer
+ahead of their use. Each limit is one bit wider than the address it bounds,
+so a window or range that ends at 2^48 keeps its limit. A sum past the top
+keeps only its low bits, which lie below the base, and such a window or
+range covers nothing.
 
 Each bank's range cursor keeps its next row in a register, made from the
 row in every cycle, so a step only selects it. The next row is current
@@ -1114,7 +1123,9 @@ the next cycle. The increment is made in two halves, with the carry into the
 upper half kept in a register beside the row, because synthesis turns one
 increment of the whole row into a single ripple chain. The compare of the
 cursor with the limit is registered too and lags the cursor by a cycle,
-which is harmless for the same reason.
+which is harmless for the same reason. The range cursors hold still in a
+whole-cache command, which walks sets and ways and can pick a pass in the
+setup cycles, where the next row is not yet current.
 
 A range command is set up in the four cycles after the start, and no
 command pass is chosen in those cycles. Every cursor takes the base row in
@@ -1124,7 +1135,10 @@ the fourth. A range command therefore chooses its first pass four cycles
 later than a whole-cache command. The maintenance unit test runs ranges
 that each start below the cursors the last one left, so a pass chosen during
 the setup would repeat a line, and ranges across the wrap of the rows' low
-half at every alignment, so a wrong carry would skip or repeat lines. The range
+half at every alignment, so a wrong carry would skip or repeat lines. It
+also runs ranges that end at 2^48, and whole-cache commands right after a
+range that starts in the last bank, with the banks' first ready at each
+delay around the setup step. The range
 compares of the cursors and of the victim view are made in two halves of
 the line address.
 

@@ -125,6 +125,10 @@ class Bench {
     edge();
     dut_.rst_ni = 1;
     dut_.eval();
+    reset_model();
+  }
+
+  void reset_model() {
     for (const RwRegister& reg : kRw) model_[reg.offset] = reg.reset;
     fatal_seen_ = false;
     limit_pending_ = false;
@@ -132,6 +136,87 @@ class Bench {
     maint_cmd_ = 0;
     maint_done_ = false;
     flip_done_ = false;
+  }
+
+  // TRANSFERS ACROSS A RESET
+  // The bench drives the block's synchronized reset. Its synchronizer releases it after the
+  // second edge that follows the rise of the reset input, so a transfer whose setup phase is
+  // the first cycle after that rise sees the block in reset at both of its edges. The reset
+  // falls in the access phase of a write, the input stays low for `length` edges with the bus
+  // driven at random, and then the transfer runs. It must wait with PREADY low until the
+  // block is out of reset, and then complete.
+  Response transfer_across_reset(int length, bool write, uint32_t addr, uint32_t data) {
+    const RwRegister& victim = kRw[random_() % kRw.size()];
+    dut_.apb_psel_i = 1;
+    dut_.apb_penable_i = 0;
+    dut_.apb_pwrite_i = 1;
+    dut_.apb_paddr_i = victim.offset;
+    dut_.apb_pwdata_i = static_cast<uint32_t>(random_());
+    dut_.apb_pstrb_i = 0xF;
+    dut_.eval();
+    edge();
+    dut_.apb_penable_i = 1;
+    dut_.eval();
+    check_.expect(dut_.apb_pready_o, "pready low in an access phase before the reset");
+    dut_.rst_ni = 0;
+    dut_.eval();
+    check_.expect(!dut_.apb_pready_o && !dut_.apb_pslverr_o,
+                  "pready %d pslverr %d in the cycle the reset falls", dut_.apb_pready_o,
+                  dut_.apb_pslverr_o);
+    for (int cycle = 0; cycle < length; cycle++) {
+      dut_.apb_psel_i = random_() & 1;
+      dut_.apb_penable_i = dut_.apb_psel_i && (random_() & 1);
+      dut_.apb_pwrite_i = random_() & 1;
+      dut_.apb_paddr_i = (random_() & 1) ? 0x180u + 4u * static_cast<uint32_t>(random_() % 32)
+                                         : kRw[random_() % kRw.size()].offset;
+      dut_.apb_pwdata_i = static_cast<uint32_t>(random_());
+      dut_.apb_pstrb_i = 0xF;
+      dut_.eval();
+      check_.expect(!dut_.apb_pready_o && !dut_.apb_pslverr_o && !dut_.elog_sel_o,
+                    "reset of %d cycles, cycle %d: pready %d pslverr %d elog_sel %d with psel %d "
+                    "penable %d",
+                    length, cycle, dut_.apb_pready_o, dut_.apb_pslverr_o, dut_.elog_sel_o,
+                    dut_.apb_psel_i, dut_.apb_penable_i);
+      edge();
+    }
+
+    // The reset input rises here; setup phase, then access phase, both in the block's reset
+    dut_.apb_psel_i = 1;
+    dut_.apb_penable_i = 0;
+    dut_.apb_pwrite_i = write;
+    dut_.apb_paddr_i = addr;
+    dut_.apb_pwdata_i = write ? data : static_cast<uint32_t>(random_());
+    dut_.apb_pstrb_i = write ? 0xF : 0;
+    dut_.eval();
+    check_.expect(!dut_.apb_pready_o, "pready high in the setup phase of %#x", addr);
+    edge();
+    dut_.apb_penable_i = 1;
+    dut_.eval();
+    // The bench ends the transfer at the first edge that sees PREADY, as a master does
+    Response response{dut_.apb_prdata_o, bool(dut_.apb_pready_o), bool(dut_.apb_pslverr_o)};
+    check_.expect(!response.ready && !dut_.elog_sel_o,
+                  "reset of %d cycles: transfer of %#x completes while the block is in reset "
+                  "(pready %d elog_sel %d)",
+                  length, addr, response.ready, dut_.elog_sel_o);
+    edge();
+    dut_.rst_ni = 1;
+    if (!response.ready) {
+      dut_.eval();
+      bool window = in_error_window(addr & 0xFFFu);
+      check_.expect(bool(dut_.elog_sel_o) == window, "elog_sel %d for %#x after the reset",
+                    dut_.elog_sel_o, addr);
+      response = Response{dut_.apb_prdata_o, bool(dut_.apb_pready_o), bool(dut_.apb_pslverr_o)};
+      check_.expect(response.ready,
+                    "reset of %d cycles: pready low for %#x after the block left reset", length,
+                    addr);
+      edge();
+    }
+    idle_bus();
+    dut_.eval();
+    // The write takes effect, whenever the block let it complete
+    reset_model();
+    if (write) model_write(addr, data, 0xF);
+    return response;
   }
 
   // APB TRANSFER
@@ -193,8 +278,12 @@ class Bench {
     Response response = transfer(true, addr, data, strobe);
     check_.expect(response.error == expect_error, "write of %#x: pslverr %d, expected %d", addr,
                   response.error, expect_error);
+    if (!expect_error) model_write(addr, data, strobe);
+  }
+
+  void model_write(uint32_t addr, uint32_t data, uint32_t strobe) {
     auto found = model_.find(addr & ~3u);
-    if (!expect_error && found != model_.end()) {
+    if (found != model_.end()) {
       lagged_limit_ = limit_of_model();
       uint32_t lanes = 0;
       for (int lane = 0; lane < 4; lane++) lanes |= (strobe >> lane & 1) ? 0xFFu << (8 * lane) : 0;
@@ -270,16 +359,27 @@ class Bench {
            (flip_done_ && (enable & HDC_DONE_IRQ_FLIP));
   }
 
+  // A limit is base plus size. It may be the top of the address space itself, and a sum past
+  // the top keeps only the bits below it, so that the window or range covers nothing.
+  static uint64_t limit_of(uint64_t base, uint64_t size, int bits) {
+    uint64_t top = uint64_t{1} << bits;
+    uint64_t sum = base + size;
+    return sum > top ? sum - top : sum;
+  }
+
   // Line numbers of the maintenance range, 42 bits
   uint64_t maint_base_of_model() {
     return (uint64_t(model_[HDC_REG_MAINT_BASE_HI] & 0xFFFF) << 26) |
            (model_[HDC_REG_MAINT_BASE_LO] >> 6);
   }
 
+  uint64_t maint_size_of_model() {
+    return (uint64_t(model_[HDC_REG_MAINT_SIZE_HI] & 0xFFFF) << 26) |
+           (model_[HDC_REG_MAINT_SIZE_LO] >> 6);
+  }
+
   uint64_t maint_limit_of_model() {
-    uint64_t size = (uint64_t(model_[HDC_REG_MAINT_SIZE_HI] & 0xFFFF) << 26) |
-                    (model_[HDC_REG_MAINT_SIZE_LO] >> 6);
-    return (maint_base_of_model() + size) & ((uint64_t{1} << 42) - 1);
+    return limit_of(maint_base_of_model(), maint_size_of_model(), 42);
   }
 
   uint64_t flip_page_of_model() {
@@ -319,17 +419,35 @@ class Bench {
   bool elog_refuse_ = false;
 
   // CONFIGURATION OUTPUTS
-  // Base and size are 36-bit page numbers, the bias table base a 42-bit line
-  // number; the limit is their sum modulo 2^36, one clock after the registers.
+  // Base and size are 36-bit page numbers and the bias table base a 42-bit line number. The
+  // limit follows the registers by one clock.
   uint64_t base_of_model() {
     return (uint64_t(model_[HDC_REG_DEVMEM_BASE_HI] & 0xFFFF) << 20) |
            (model_[HDC_REG_DEVMEM_BASE_LO] >> 12);
   }
 
-  uint64_t limit_of_model() {
-    uint64_t size = (uint64_t(model_[HDC_REG_DEVMEM_SIZE_HI] & 0xFFFF) << 20) |
-                    (model_[HDC_REG_DEVMEM_SIZE_LO] >> 12);
-    return (base_of_model() + size) & ((uint64_t{1} << 36) - 1);
+  uint64_t size_of_model() {
+    return (uint64_t(model_[HDC_REG_DEVMEM_SIZE_HI] & 0xFFFF) << 20) |
+           (model_[HDC_REG_DEVMEM_SIZE_LO] >> 12);
+  }
+
+  uint64_t limit_of_model() { return limit_of(base_of_model(), size_of_model(), 36); }
+
+  // Device memory is every page from the base up to, not including, base plus size, and no
+  // page when that sum runs past the top of the 48-bit address space.
+  bool in_window_of_model(uint64_t page) {
+    uint64_t end = base_of_model() + size_of_model();
+    return end <= (uint64_t{1} << 36) && page >= base_of_model() && page < end;
+  }
+
+  void check_window(const char* when, uint64_t page) {
+    page &= (uint64_t{1} << 36) - 1;
+    dut_.probe_line_i = (page << 6) | (random_() & 63);
+    dut_.eval();
+    check_.expect(bool(dut_.probe_devmem_o) == in_window_of_model(page),
+                  "%s: page %#llx in the window %d, expected %d (base %#llx size %#llx)", when,
+                  (unsigned long long)page, dut_.probe_devmem_o, in_window_of_model(page),
+                  (unsigned long long)base_of_model(), (unsigned long long)size_of_model());
   }
 
   void check_outputs(const char* when) {
@@ -352,6 +470,11 @@ class Bench {
                   (unsigned long long)dut_.devmem_base_o, (unsigned long long)base);
     check_.expect(dut_.devmem_limit_o == limit, "%s: devmem_limit %#llx, expected %#llx", when,
                   (unsigned long long)dut_.devmem_limit_o, (unsigned long long)limit);
+    uint64_t end = base + size_of_model();
+    for (uint64_t page : {base - 1, base, base + 1, end - 1, end, uint64_t{0},
+                          (uint64_t{1} << 36) - 1, static_cast<uint64_t>(random_())}) {
+      check_window(when, page);
+    }
     check_.expect(dut_.bias_table_base_o == bias, "%s: bias_table_base %#llx, expected %#llx", when,
                   (unsigned long long)dut_.bias_table_base_o, (unsigned long long)bias);
     check_.expect(dut_.scrub_interval_o == interval, "%s: scrub_interval %#x, expected %#x", when,
@@ -464,7 +587,12 @@ int main(int argc, char** argv) {
     bench.check_outputs("window");
   };
   set_window(0x100000, 0x40000);      // 4 GiB at 4 GiB
-  set_window(0xFFFFFFFFFull, 1);      // last page, limit wraps to zero
+  set_window(0xFFFFFFFFFull, 1);      // last page, ends at the top
+  set_window(0xFFFFFFF00ull, 0x100);  // last 1 MiB
+  set_window(1, 0xFFFFFFFFFull);      // all but page 0, ends at the top
+  set_window(0, 0xFFFFFFFFFull);      // all but the last page
+  set_window(0xFFFFFFFFFull, 2);      // past the top, matches nothing
+  set_window(0xFFFFFFF00ull, 0x101);
   set_window(0x12345678Aull, 0xFEDCBA98ull);
   set_window(0, 0);
 
@@ -539,6 +667,22 @@ int main(int argc, char** argv) {
       check.expect(!dut->irq_done_o, "irq_done high after DONE cleared");
     }
     bench.check_all_registers("after the command");
+  }
+
+  // Ranges at the top of the address space: one that ends there keeps its limit, and one
+  // that runs past it wraps
+  const uint64_t kLineTop = uint64_t{1} << 42;
+  for (uint64_t size : {uint64_t{64}, uint64_t{1}, kLineTop - 1, uint64_t{65}, uint64_t{2}}) {
+    uint64_t base = kLineTop - (size == 65 || size == 2 ? size - 1 : size);
+    bench.write(HDC_REG_MAINT_BASE_LO, uint32_t(base << 6), 0xF, false);
+    bench.write(HDC_REG_MAINT_BASE_HI, uint32_t(base >> 26), 0xF, false);
+    bench.write(HDC_REG_MAINT_SIZE_LO, uint32_t(size << 6), 0xF, false);
+    bench.write(HDC_REG_MAINT_SIZE_HI, uint32_t(size >> 26), 0xF, false);
+    bench.check_outputs("maintenance range at the top");
+    maint_command(0, 0xF);
+    bench.pulse_maint_done();
+    bench.write(HDC_REG_MAINT_STATUS, HDC_MAINT_STATUS_DONE, 0xF, false);
+    bench.maint_done_ = false;
   }
 
   // A done pulse in the cycle of a clear leaves DONE set
@@ -653,6 +797,42 @@ int main(int argc, char** argv) {
   dut->eval();
   bench.check_outputs("after reset in mid-transfer");
   bench.check_all_registers("after reset in mid-transfer");
+
+  // A transfer held through the end of a reset, for several reset lengths: a write that must
+  // take effect, reads of a constant and of a reset value, and an error log read
+  dut->init_done_i = 1;
+  dut->eval();
+  for (int length : {1, 2, 3, 4, 7, 12}) {
+    uint32_t value = 0x1234u + static_cast<uint32_t>(length);
+    Response response = bench.transfer_across_reset(length, true, HDC_REG_SCRUB_INTERVAL, value);
+    check.expect(!response.error, "held write of SCRUB_INTERVAL ended with pslverr");
+    check.expect(bench.read(HDC_REG_SCRUB_INTERVAL) == value,
+                 "reset of %d cycles: SCRUB_INTERVAL reads %#x after a held write of %#x", length,
+                 bench.read(HDC_REG_SCRUB_INTERVAL), value);
+    bench.check_all_registers("after a held write");
+
+    uint32_t base = static_cast<uint32_t>(bench.random()()) & HDC_PAGE_LO_MASK;
+    response = bench.transfer_across_reset(length, true, HDC_REG_DEVMEM_BASE_LO, base);
+    check.expect(!response.error, "held write of DEVMEM_BASE_LO ended with pslverr");
+    bench.check_outputs("after a held write of the window");
+    bench.check_all_registers("after a held write of the window");
+
+    response = bench.transfer_across_reset(length, false, HDC_REG_ID, 0);
+    check.expect(!response.error && response.data == HDC_ID_VALUE,
+                 "held read of ID: %#x pslverr %d", response.data, response.error);
+    response = bench.transfer_across_reset(length, false, HDC_REG_SCRUB_INTERVAL, 0);
+    check.expect(!response.error && response.data == HDC_SCRUB_INTERVAL_RESET,
+                 "held read of SCRUB_INTERVAL: %#x pslverr %d", response.data, response.error);
+
+    uint32_t answer = static_cast<uint32_t>(bench.random()());
+    dut->elog_rdata_i = answer;
+    dut->elog_error_i = 0;
+    response = bench.transfer_across_reset(length, false, 0x184u, 0);
+    check.expect(!response.error && response.data == answer,
+                 "held read of the error log: %#x pslverr %d, expected %#x", response.data,
+                 response.error, answer);
+  }
+  bench.check_all_registers("after the held transfers");
 
   for (int b = 0; b < 2; b++) {
     // back-to-back transfers in both directions
