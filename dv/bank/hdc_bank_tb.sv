@@ -25,7 +25,7 @@ module hdc_bank_tb
 
     // CONFIGURATION
     input  logic [PAGE_ADDR_W-1:0] devmem_base_i,
-    input  logic [PAGE_ADDR_W-1:0] devmem_limit_i,
+    input  logic [PAGE_ADDR_W:0]   devmem_limit_i,   // up to the top of the address space
     input  logic [LINE_ADDR_W-1:0] bias_table_base_i,
     input  logic [31:0]            scrub_interval_i,
     input  logic                   contain_i,

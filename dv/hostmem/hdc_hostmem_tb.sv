@@ -18,7 +18,7 @@ module hdc_hostmem_tb
 
     // CONFIGURATION
     input logic [PAGE_ADDR_W-1:0] devmem_base_i,
-    input logic [PAGE_ADDR_W-1:0] devmem_limit_i,
+    input logic [PAGE_ADDR_W:0]   devmem_limit_i,  // up to the top of the address space
     input logic                   enable_i,
     input logic                   contain_i,
 
