@@ -64,9 +64,9 @@ include $(sort $(wildcard dv/*/rules.mk))
 include dv/tiers.mk
 
 # make test runs CI's tier, or the list given as TESTS on the command line, with
-# its unit tests on the coverage builds (dv/coverage/rules.mk), so that make
-# coverage takes their counts instead of running them again. make regress runs
-# every test in the simulator. The runner gets the whole list as well, so a
+# its unit tests and small top-level tests on the coverage builds
+# (dv/coverage/rules.mk), so that make coverage takes their counts instead of
+# running them again. make regress runs every test in the simulator. The runner gets the whole list as well, so a
 # known failure outside the tier being run is not taken for a stale entry.
 # SAVE_TIMES names a file for the seconds of each test of the run, such as
 # dv/test_times.txt, with TIMES_NOTE saying which run it was.

@@ -46,13 +46,14 @@ Back-pressure, poisoned lines and reset under traffic therefore run in both
 builds in CI. The idle read hit and idle snoop targets name no build, so CI
 measures them in the small build, and ``make regress`` in both.
 
-``make test`` runs the unit tests of its list on the coverage builds
-(Coverage), so that one run gives both the verdict of each test and its
-counts, and ``make coverage`` then takes those counts instead of running the
-tests again. The snoop engine's two tests are the exception and run in the
-simulator, because the engine's coverage build leaves out its protocol
-assertions. ``make regress`` and ``make test-NAME`` run every test in the
-simulator, so the simulator still runs every unit test outside CI.
+``make test`` runs the unit tests and the small top-level tests of its list
+on the coverage builds (Coverage), so that one run gives both the verdict of
+each test and its counts, and ``make coverage`` then takes those counts
+instead of running the tests again. The large top level runs in the
+simulator, and so do ``top_selftest`` and the small build's
+``random_hot_bank`` seed 51 (Coverage, Results). ``make regress`` and ``make
+test-NAME`` run every test in the simulator, so the simulator still runs
+every test outside CI.
 
 ``dv/tiers.mk`` holds the large-build tests kept in CI, each with its reason,
 and the small-build seeds left to ``make regress``. A new unit test, a new
@@ -111,55 +112,52 @@ cores and stops a run after 120 minutes, so the run must end within 100
 minutes on two cores, and we aim at 30 minutes on eight.
 
 The simulator spends nearly all of a top-level test's time evaluating the
-design (Simulation speed), so CI's time is cut by running fewer cycles, never
-by taking checks out of a test. Three things do that:
+design (Simulation speed), so CI's time is cut by running fewer cycles or
+running them faster, never by taking checks out of a test:
 
 - The tiers above keep large-build cycles in CI only where a rule needs them.
-- Each unit test of CI runs once, on its coverage build, and gives both its
-  verdict and its counts.
+- Each unit test and each small top-level test of CI runs once, on its
+  coverage build, and gives both its verdict and its counts (Coverage). The
+  coverage builds keep every assertion of the simulator's builds, the snoop
+  engine's protocol assertions included.
+- The coverage builds of the C++ benches compile the model's evaluation at
+  ``-O1``, which runs the small top level about four times as fast as at
+  ``-O0`` for about the same build time (Coverage, Build options).
 - A mutant row with an equivalence proof is decided by the proof, and its
   tests run only when the proof fails (Mutants).
 
-The last ``.ci/run`` on eight cores was made on the tree before these
-changes. The CPU seconds of its targets, and our estimate for this tree from
-the CPU seconds of each of its tests, are below. The mutants' figure is from
-the run on two cores described under Mutants.
+The large top level runs in the simulator, and so do two tests of the small
+build. ``top_selftest`` holds no design, and ``random_hot_bank`` seed 51
+stops in its first cycle under Verilator (Coverage, Results).
 
-========  =============  ==============  =========================
-Target    Wall, 8 cores  CPU             CPU, this tree (estimate)
-========  =============  ==============  =========================
-lint      138 s          about 180 s     about 180 s
-test      1,455 s        9,033 s         about 9,430 s
-elab      6 s            about 10 s      about 10 s
-formal    65 s           about 180 s     about 180 s
-mutants   376 s          about 2,340 s   about 1,900 s
-coverage  546 s          3,635 s         about 700 s
-all       2,586 s        about 15,380 s  about 12,400 s
-========  =============  ==============  =========================
+The last ``.ci/run`` on eight cores was made on the tree before the small
+top level moved to its coverage build. Its CPU seconds and our figures for
+this tree are below. For this tree we ran every test whose build changed,
+that is the 352 tests that ``make test`` runs on the coverage builds, with
+``make test JOBS=2`` on the shared 8-core machine at a load average of 4 to
+15, and then ``make coverage``. The SystemVerilog benches were run again
+after their build settings were last changed. The other figures are taken
+from the last run.
 
-The changes account for the difference as follows:
+==============================  ===========  ===========  ==================
+Part                            Last run     This tree    Source, this tree
+==============================  ===========  ===========  ==================
+lint, elab, formal              465 s        465 s        last run
+test, large top level           2,270 s      2,270 s      last run
+test, other tests               6,525 s      2,410 s      measured
+mutants                         2,134 s      2,134 s      last run
+coverage                        708 s        5 s          measured
+all                             12,102 s     7,280 s
+==============================  ===========  ===========  ==================
 
-- The 208 unit tests that ``make test`` now runs on the coverage builds took
-  1,956 s in the simulator, and 2,935 s in the coverage run, which moves to
-  ``make test``. ``make coverage`` keeps the snoop engine's two tests
-  (122 s) and the small top-level tests with their build (578 s for the 17
-  of that run).
-- The small build's seeds 31 of the light mix with snoops, 5 of the harsh
-  mix with snoops and 33 of the harsh flip mix, now in ``make regress``
-  only, took 508 s. The large build's idle read hit and idle snoop tests took
-  70 s.
-- The tests of the seven rows with a proof took about 450 s.
-
-At two jobs the estimate comes to about 104 minutes, which is still over the
-100-minute bound. In it the small top level in the simulator takes about
-4,200 s, the large top level about 2,270 s, the unit tests on their coverage
-builds about 2,900 s (about two thirds of it compiling their 32 coverage builds)
-and the mutants about 1,900 s. The small top level stays in the simulator
-because its coverage build leaves out the snoop engine's protocol assertions
-(Coverage). Once those assertions run under Verilator as they do in the
-simulator, the small top level can run on its coverage build as well, at
-about twice the rate, which would take about 2,500 s more off the run and
-give coverage over every small top-level test of CI.
+The 6,525 s of the last run are its 8,795 s of ``make test`` less the large
+top level. In this tree that part is the 352 tests on the coverage builds
+(2,310 s, builds included, 15 minutes of wall time on two jobs) and the two
+tests in the simulator (about 100 s, the simulator's small build included).
+``make coverage`` then finds a result for every test of its list and only
+merges the counts and writes the report. At two jobs the run comes to about
+61 minutes before any loss to scheduling. No ``.ci/run`` of this tree has
+been made.
 
 Unit testbenches
 ----------------
@@ -3074,13 +3072,12 @@ shorter run ended first, and the longer one then ran on a lighter machine.
 Coverage
 --------
 
-Coverage is counted over the unit tests of both builds and a set of small
-top-level tests, run on Verilator builds with line and user coverage
-(``--coverage-line --coverage-user``), because the simulator counts no line
-or branch coverage. ``make test`` runs its unit tests on these builds (Running
-the tests), and ``make coverage`` runs the tests of its list that have no
-result yet from the same sources, which in CI are the snoop engine's two
-tests and the small top-level tests. The counts of every run are merged with
+Coverage is counted over the unit tests of both builds and the small
+top-level tests of CI's tier, run on Verilator builds with line and user
+coverage (``--coverage-line --coverage-user``), because the simulator counts
+no line or branch coverage. ``make test`` runs these tests on these builds
+(Running the tests), and ``make coverage`` runs the tests of its list that
+have no result yet from the same sources, which in CI are none. The counts of every run are merged with
 ``verilator_coverage --write`` and read by ``dv/coverage/cov_report.py``,
 which prints the figures of each ``rtl/`` folder, the cover points and the
 state of each goal. CI runs it after the mutants.
@@ -3101,22 +3098,18 @@ What runs
    * - Part
      - Tests
    * - Unit tests
-     - every unit test of CI's tier, in both builds (210 tests), all but the
-       snoop engine's two run by ``make test``
+     - every unit test of CI's tier, in both builds (220 tests)
    * - Small top level
-     - the 18 tests of ``COV_TOP_SMALL`` in ``dv/coverage/rules.mk``
+     - every small top-level test of CI's tier but ``random_hot_bank`` seed
+       51 (132 tests)
    * - Large top level
      - none
 
-The small top-level tests were picked for the cover points that need the
-whole block (host link credits, snoops of victims, flips, line RAM upsets,
-containment, a GO and a snoop of one line in the same cycle), and for the plain read path, a range flush, a data patrol,
-the resets of the units and the error log. The rest of the small top level
-is left out because it does not fit CI's time (see Run time), and the large
-top level because its coverage build is the longest of all (at ``-O1`` it did
-not finish in 40 minutes). ``make coverage COV_SET=regress`` takes every test of ``make
-regress``, and ``COV_TESTS`` names a list of its own, whose figures judge no
-goal. No run over all of ``make regress`` has been made.
+The large top level is left out because its coverage build is the longest
+of all, and its tests run in the simulator. ``make coverage COV_SET=regress``
+takes every test of ``make regress``, and ``COV_TESTS`` names a list of its
+own, whose figures judge no goal. No run over all of ``make regress`` has
+been made.
 
 How the builds are made:
 
@@ -3130,18 +3123,23 @@ How the builds are made:
   ``verilator --binary --timing --assert``, with ``--x-assign unique
   --x-initial unique``, and run with ``+verilator+rand+reset+2
   +verilator+seed+N`` on the seed of the test, so the start state stays
-  random.
+  random. Each testbench gets one build for each set of parameters, shared
+  under a lock by the tests that differ only in their seed, and each test
+  keeps its own log and counts.
 - The cover modules of ``dv/coverage`` are bound into the units, so the
   shipped RTL is unchanged. A writer bound into the top of every bench
   writes the counts of each run from a final block, or from Verilator's exit
   callback when an assertion stops the run.
-- The generated models are compiled at ``-O0`` with Verilator's default
-  output splitting (see Build options below). Verilator's runtime is
+- The models of the C++ benches are compiled at ``-O1`` for their
+  evaluation and at ``-O0`` for their initial values and constructors, and
+  the benches' own C++ at ``-O2``. The SystemVerilog benches are compiled at
+  ``-O0`` (see Build options below). Verilator's runtime is
   compiled once for the benches with the timing scheduler and once for the
   others, and copied into every later build by ``dv/coverage/cov_verilate.sh``.
   This took ``errlog_small`` from 62 s to 38 s of CPU time.
 - The small top level and the snoop engine's bench keep the snoop engine's
-  protocol assertions. Those of each slot read the previous cycle from
+  protocol assertions, so that their coverage builds check what the
+  simulator's builds check. Those of each slot read the previous cycle from
   registers rather than through ``$past`` or ``|=>``, which Verilator checks
   against one copy for every pass of a generate loop (see Verilator and the
   simulator below). Before that change ``hp_t_07_bank_exit_a`` of slot 1
@@ -3211,21 +3209,11 @@ coverage, so none of them is excluded on that ground.
 Results
 ~~~~~~~
 
-``make coverage`` ran once over all 217 tests on 3 jobs. The snoop engine's
-two tests and the two of ``tb_victim_err_wait`` were then run again with
-``make coverage-run COV_TESTS=...``, after the snoop bench lost its protocol
-assertions and the coverage writer was bound into ``tb_victim_err_wait``,
-and the report was made again over the same data. Of the 217 tests, 207
-passed, the eight known failures of ``dv/known_failures.txt`` failed, and
-two failed that pass in the simulator:
-
-- ``link_dmi_ecc_large`` and ``link_dmi_ecc_small`` stop at 261 ns at the
-  device memory interface's ``w_stable_a`` (the W payload changed while
-  ``WVALID`` was held without ``WREADY``). The cause is not yet found, and
-  ``make coverage`` fails on them until it is.
-
-The line and branch goals are met, and are listed in
-``dv/coverage/goals.txt``. The cover-point goal is not: five points were not
+``make test JOBS=2`` ran the 352 tests of the coverage list on the coverage
+builds, and ``make coverage`` then merged their counts. Of the 352 tests,
+346 passed and the six known failures of ``dv/known_failures.txt`` among
+them failed as listed. The line and branch goals are met, and are listed in
+``dv/coverage/goals.txt``. The cover-point goal is not: one point was not
 hit.
 
 .. list-table::
@@ -3236,38 +3224,38 @@ hit.
      - Lines
      - Branches
    * - ``bank``
-     - 1,000 of 1,013 (98.7%)
-     - 654 of 669 (97.8%)
+     - 1,050 of 1,063 (98.8%)
+     - 688 of 701 (98.1%)
    * - ``errlog``
      - 80 of 80 (100.0%)
      - 53 of 53 (100.0%)
    * - ``hostmem``
-     - 315 of 318 (99.1%)
-     - 232 of 234 (99.1%)
+     - 318 of 321 (99.1%)
+     - 227 of 228 (99.6%)
    * - ``ingress``
-     - 395 of 395 (100.0%)
-     - 351 of 354 (99.2%)
+     - 392 of 392 (100.0%)
+     - 357 of 360 (99.2%)
    * - ``lib``
-     - 82 of 84 (97.6%)
-     - 82 of 83 (98.8%)
+     - 93 of 95 (97.9%)
+     - 84 of 85 (98.8%)
    * - ``link``
      - 436 of 454 (96.0%)
-     - 496 of 518 (95.8%)
+     - 498 of 518 (96.1%)
    * - ``maint``
-     - 94 of 94 (100.0%)
-     - 76 of 76 (100.0%)
+     - 87 of 87 (100.0%)
+     - 77 of 77 (100.0%)
    * - ``regs``
      - 114 of 114 (100.0%)
      - 70 of 70 (100.0%)
    * - ``snoop``
-     - 82 of 85 (96.5%)
-     - 88 of 89 (98.9%)
+     - 101 of 104 (97.1%)
+     - 102 of 103 (99.0%)
    * - ``top``
      - 2 of 2 (100.0%)
      - 6 of 6 (100.0%)
    * - Whole RTL
-     - 2,600 of 2,639 (98.5%)
-     - 2,108 of 2,152 (98.0%)
+     - 2,673 of 2,712 (98.6%)
+     - 2,162 of 2,201 (98.2%)
 
 .. list-table::
    :header-rows: 1
@@ -3276,65 +3264,65 @@ hit.
    * - Cover point
      - Count
    * - ``cp_data_before_go``
-     - 61,682
+     - 72,990
    * - ``cp_receive_pool_full``
-     - 8,993
+     - 28,444
    * - ``cp_d2h_credit_stall``
-     - 30,026
+     - 31,393
    * - ``cp_all_trackers_busy``
-     - 60
+     - 229
    * - ``cp_wait_buffer_full``
-     - 0
+     - 2,598
    * - ``cp_three_merged_reads``
-     - 6,663
+     - 11,589
    * - ``cp_lookup_after_install``
-     - 38
+     - 42
    * - ``cp_same_set_replay``
-     - 21,966
+     - 26,463
    * - ``cp_tag_single_with_younger``
-     - 48
+     - 50
    * - ``cp_data_error_clean_replay``
-     - 2,400
+     - 2,544
    * - ``cp_data_error_dirty_mark``
-     - 96
+     - 112
    * - ``cp_partial_write_over_error``
-     - 208
+     - 213
    * - ``cp_released_read_replay``
      - 1,984
    * - ``cp_victim_buffer_full``
-     - 12,988
+     - 23,581
    * - ``cp_pull_before_data``
      - 0
    * - ``cp_line_ram_double_error``
-     - 1,543
+     - 1,981
    * - ``cp_containment_waiting_beat``
-     - 0
+     - 1
    * - ``cp_snoop_after_go``
-     - 40
+     - 108
    * - ``cp_snoop_on_write_lock``
-     - 50
+     - 148
    * - ``cp_snoop_dropped_lock``
      - 0
    * - ``cp_snoop_go_same_cycle``
-     - 0
+     - 64
    * - ``cp_snoop_dirty_victim``
-     - 465
+     - 476
    * - ``cp_snoop_clean_notice``
      - 881
    * - ``cp_snoop_device_bias``
-     - 937
+     - 811
    * - ``cp_self_snoop_passes``
-     - 98
+     - 205
    * - ``cp_self_snoop_fill_in_flight``
-     - 4
+     - 148
    * - ``cp_host_memory_reads_limited``
-     - 34,567
+     - 40,887
    * - ``cp_bias_reads_outstanding``
      - 130,133
    * - ``cp_flip_hold_in_burst``
-     - 2,422
+     - 16,430
    * - ``cp_flip_host_read_keep0``
-     - 247
+     - 515
    * - ``cp_flip_switch_waits_write``
      - 72,509
    * - ``cp_flip_prior_victim``
@@ -3342,47 +3330,32 @@ hit.
    * - ``cp_flip_pinned_lookup``
      - 280
    * - ``cp_scrub_correct``
-     - 2
+     - 261
    * - ``cp_maintenance_dirty``
-     - 763
+     - 5,518
 
 ``cp_snoop_dropped_lock`` stays at zero, because ``lockdrop-prove`` shows
 its case unreachable, and it is listed as excluded (Goals and failures).
-``cp_wait_buffer_full``, ``cp_pull_before_data``,
-``cp_containment_waiting_beat`` and ``cp_snoop_go_same_cycle`` were not hit
-by any test of the run. We then ran 15 more small top-level tests on the
-coverage build, chosen for these points (the containment, tag-error and
-fatal-error tests, the snoop-after-GO tests, ``snoop_overtakes_go_flagged``,
-the stalled mix with snoops, the harsh mix, the dirty-victim and eviction
-tests, and the tests that pile misses on one bank).
-``snoop_overtakes_go_flagged`` hit ``cp_snoop_go_same_cycle`` once and joined
-``COV_TOP_SMALL``. The other three points stayed at zero:
-
-- A port request may take a wait-buffer entry only while the kept entries
-  stay free, and a self-snoop only while the maintenance entries stay free
-  (``port_room_o``, ``ss_room_o``). The last entry is therefore reached only
-  by a maintenance pass parked while ports and self-snoops hold their
-  shares, which needs a bank test that holds the trackers and then sends
-  port misses, self-snoops and maintenance passes to one set.
-- A WritePull before the victim's data needs the host to answer an eviction
-  within a few cycles while the bank's data is still on its way, which
-  neither the victim bench nor the host model does.
-- Containment rising while an R beat waits for RREADY needs an R stall at
-  the port in the cycle the tag error is found, which no containment test
-  arranges.
+``cp_pull_before_data`` is the one point not hit. A WritePull before the
+victim's data needs the host to answer an eviction within a few cycles while
+the bank's data is still on its way, which neither the victim bench nor the
+host model does, and ``dirty_evictions_pulled_at_once`` did not reach it.
 
 ``random_hot_bank`` seed 51 of the small build, which passes in the
-simulator, stopped on the coverage build in its first cycle at
-``reset_quiet_a`` (``rtl/top/hdc_top.sv``). It is not in the coverage list,
-and the cause is not analysed.
+simulator, stops on the coverage build in its first cycle at
+``reset_quiet_a`` (``rtl/top/hdc_top.sv``). It runs in the simulator in
+``make test`` and is not in the coverage list. The cause is not analysed.
 
 Run time
 ~~~~~~~~
 
-The run of all 217 tests took 3,813 s of wall time on 3 jobs, at a load
-average of 14 to 39 on 8 cores, and 4,059 s of CPU time (``make
-coverage`` as a whole, builds and report included). The CPU time of each
-part, builds included, is below.
+``make test`` leaves a result for every test of the coverage list, so in CI
+``make coverage`` only merges the counts and writes the report, in about
+5 s. We ran the 352 tests with ``make test JOBS=2`` at a load average of 4
+to 15 on 8 cores. They took 901 s of wall time and 2,340 s of CPU time, and
+the SystemVerilog benches, run again at their present build settings, took
+733 s where they had taken 765 s. The CPU time of each part, builds
+included, is below.
 
 .. list-table::
    :header-rows: 1
@@ -3392,90 +3365,88 @@ part, builds included, is below.
      - Tests
      - CPU time
    * - Bank
-     - 114
-     - 1,241 s
+     - 132
+     - 429 s
    * - Host link area (8 benches, 16 builds)
      - 16
-     - 762 s
+     - 551 s
    * - Ingress and crossbar
      - 26
-     - 434 s
+     - 245 s
    * - Library and registers
      - 6
-     - 176 s
+     - 56 s
    * - Host memory engine
-     - 32
-     - 158 s
+     - 34
+     - 104 s
    * - Snoop engine, maintenance engine, error log
      - 6
-     - 335 s
-   * - Small top level (build about 480 s)
-     - 17
-     - 945 s
+     - 182 s
+   * - Small top level (build about 370 s)
+     - 132
+     - 742 s
 
-The unit tests alone take about 3,100 s of CPU time, so on 2 cores the run
-needs at least 34 minutes, against its share of about 20 minutes of CI's
-100. The builds take more than half of it: the 22 builds of the
-SystemVerilog benches about 50 s each, the top level about 480 s, the
-ingress and bank benches 100 s to 210 s each and the host memory engine
-about 60 s, in each build.
-``make test`` now runs the unit tests on these builds, so this cost is paid
-once, in ``make test``, and no longer twice (Continuous integration).
+The builds take most of it. The 22 builds of the SystemVerilog benches take
+25 s to 45 s each and run for a few seconds, and the host link area is now
+the largest part. The small top level's 131 tests after its build take
+about 370 s together, where the simulator took about 4,200 s for the small
+top level with its build in the last CI run.
 
 Build options
 ~~~~~~~~~~~~~
 
-We built the top level with coverage at several optimization levels, with
-Verilator's default output splitting and with files and functions split at
-5,000 statements (``--output-split 5000 --output-split-cfuncs 5000``). Each
-build ran on one job beside one other job, at a load average of 10 to 19 on
-8 cores, so wall times are loose and CPU times are the better guide. Rates
-are simulated cycles per second of CPU time on ``random_light`` seed 11, and
-of wall time in parentheses.
+Verilator's generated makefile compiles three kinds of file: the model's
+evaluation, its initial values and constructors (the ``__Slow`` files) and
+the bench's own C++. A whole model at ``-O1`` or ``-O2`` did not finish in
+half an hour, because each of the largest ``__Slow`` files took several
+minutes. The evaluation alone at ``-O1`` builds in about the time of the
+whole model at ``-O0`` and runs several times as fast.
+
+We built the small top level with coverage at three settings, each from an
+empty compiler cache with ``-j 2`` at a load average of 4 to 11 on 8 cores,
+and ran ``random_light`` seed 20 (18,775 cycles) on each.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 14 8 14 27 27
+   :widths: 14 14 14 30 28
 
-   * - Build
-     - Splitting
-     - Level
-     - Verilation
-     - C++ compile, CPU (wall)
-     - Rate
-   * - small
-     - default
+   * - Evaluation
+     - ``__Slow``
+     - Bench C++
+     - Build and ``read_miss_hit``, CPU
+     - ``random_light`` seed 20, CPU
+   * - ``-O0``
      - ``-O0``
-     - 97 s
-     - 328 s (373 s)
-     - 394 (336)
-   * - small
-     - 5,000
+     - ``-O0``
+     - 234 s
+     - 21.3 s and 24.5 s (two runs)
+   * - ``-O0``
+     - ``-O0``
      - ``-O2``
-     - 65 s
-     - unfinished after 1,824 s wall
-     - not run
-   * - large
-     - default
+     - 200 s
+     - 23.4 s
+   * - ``-O1``
      - ``-O0``
-     - 195 s
-     - not measured
-     - 156 (wall, an earlier directed test)
-   * - large
-     - 5,000
-     - ``-O1``
-     - 137 s
-     - unfinished after 40 min wall
-     - not run
+     - ``-O2``
+     - about 290 s (build alone, from its parts)
+     - 6.0 s
 
-The small ``-O2`` build was stopped with 258 of its 290 objects done, because
-each of its two largest initial-value files took several minutes alone. The
-large ``-O1`` build was stopped with 649 objects done and four left. Its time
-went mostly to eight initial-value files (``__Slow``) of about 2 MB each, at
-several minutes each. ``-O1`` of the small build was not measured. The
-coverage build stays at ``-O0`` with the default splitting, the one setting
-whose top-level build was seen to finish (``COV_OPT`` and ``COV_SPLIT`` in
-``dv/coverage/rules.mk`` select others).
+The model's evaluation sets the rate, and the bench's C++ hardly counts. The
+C++ benches are built at the third setting. In the run of all 352 tests the
+bank's 66 small-build tests took 176 s against 352 s at ``-O0`` on the tree
+before, and the ingress's small build 75 s against 104 s.
+The host memory engine's small build took 44 s against 38 s, because its
+tests are short and its build is the larger part.
+
+The SystemVerilog benches run for a few seconds, so their build is nearly
+all of their cost. At the third setting their 22 tests took 765 s, and
+``errlog_large`` 60 s against 31 s at ``-O0``, so they stay at ``-O0``
+throughout. Their builds at ``-O0`` take the same CPU time as on the tree
+before (``errlog_large`` 48.8 s against 48.3 s, ``link_dmi_large`` 34.6 s
+against 34.8 s, run side by side).
+
+``COV_OPT``, ``COV_SV_OPT``, ``COV_SLOW_OPT``, ``COV_BENCH_OPT`` and
+``COV_SPLIT`` in ``dv/coverage/rules.mk`` select other settings.
 
 Coverage builds against the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3506,14 +3477,17 @@ simulated cycles per second of CPU time.
      - 187
      - 268
 
-The coverage build takes two to three times as long to build and then runs
-1.4 to 2.5 times as fast. Since every unit test runs on it for coverage
-anyway, ``make test`` now takes the unit tests' verdicts from those runs and
-no longer runs them in the simulator, which takes about 1,970 s of CPU time
-out of CI. ``link_dmi_ecc`` passed on the coverage build in the last CI run.
-The small top level stays in the simulator in ``make test``, because its
-coverage build leaves out the snoop engine's protocol assertions, which
-would take checks out of CI, and so does the snoop engine's own bench.
+At ``-O0`` the coverage build took two to three times as long to build and
+then ran 1.4 to 2.5 times as fast, and with the evaluation at ``-O1`` the
+small top level runs about four times as fast again (Build options). Every
+test of the coverage list runs on these builds for coverage anyway, so
+``make test`` takes the verdicts of the unit tests and of the small top
+level from those runs and no longer runs them in the simulator. The coverage
+builds keep the snoop engine's protocol assertions and every other assertion
+of the simulator's builds. All 352 tests passed on the coverage builds
+but the six known failures among them, which also failed in the last CI
+run. ``random_hot_bank`` seed 51 of the small build, which stops there
+in its first cycle (Results), stays in the simulator.
 
 Verilator and the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2,12 +2,15 @@
 set -eu
 cache=$1
 verilator=$2
-shift 2
+model_opt=$3
+slow_opt=$4
+bench_opt=$5
+shift 5
 
 # RUNTIME KIND
 # The runtime is compiled with the timing scheduler or without it. Every other
 # setting that reaches it (coverage, optimization level) is the same for every
-# coverage build.
+# coverage build of one kind.
 mdir=obj_dir
 kind=plain
 previous=
@@ -30,7 +33,20 @@ if [ -f "$store/done" ]; then
   done
 fi
 
-"$verilator" "$@" $old_files
+# OPTIMIZATION
+# The generated makefile puts the standard flag variable after the benches'
+# own -CFLAGS, so it sets the level of the model's evaluation. The bench's C++
+# takes OPT_FAST, which comes last in its rule. The initial values and
+# constructors (the __Slow files) can take a level of their own only through
+# the last word of their rule, the precompiled header's, which is then
+# replaced by the plain header, because at -O1 the largest of them take
+# minutes each.
+slow_flags=
+if [ "$slow_opt" != "$model_opt" ]; then
+  slow_flags="'VK_PCH_I_SLOW=$slow_opt -include \$(VM_PREFIX)__pch.h'"
+fi
+"$verilator" "$@" $old_files -MAKEFLAGS "CFG_CXXFLAGS_STD=$model_opt" -MAKEFLAGS "OPT_FAST=$bench_opt" \
+  ${slow_flags:+-MAKEFLAGS "$slow_flags"}
 
 # STORE
 if [ ! -f "$store/done" ]; then

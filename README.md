@@ -103,7 +103,7 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | worst setup slack after placement with an ideal clock, small build, unit by unit, slow corner | 0 ps | 10 of 12 placed units meet; crossbar -1.3 ps, bank -32.5 ps | make place-unit |
 | proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, and of one bank's lock drop, and the bounded replay check of one bank | every run proved | 5 of 5 proofs closed by induction; the replay check held to depth 12 | make formal |
 | protocol models, states explored | no error, every cover | message model 1,874,713 states (97 s), bank model 1,533,779 states (106 s) | make model |
-| line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | lines 98.6%, branches 98.1%, 33 of 34 points (`cp_pull_before_data` not hit; `cp_snoop_dropped_lock` excluded as proved unreachable), over every unit test of CI's tier in both builds and 21 small top-level tests | make coverage |
+| line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | lines 98.6%, branches 98.2%, 33 of 34 points (`cp_pull_before_data` not hit; `cp_snoop_dropped_lock` excluded as proved unreachable), over every unit test of CI's tier in both builds and 132 of its 133 small top-level tests | make coverage |
 | mutant rows killed or proved equivalent | every row, at most two waived | 84 rows: 76 killed, 7 proved, 1 waived | make mutants |
 
 The synthesis figures are the synthesis tool's estimate before layout, with
@@ -111,9 +111,10 @@ The synthesis figures are the synthesis tool's estimate before layout, with
 build's figures are from the final RTL. The large build's are from the tree
 that still had the delayed tag write and not yet the snoop engine's woken
 priority. The placement figures are from the RTL of the previous landing
-(`syn/README.rst`, Placement). The latency, bandwidth, coverage, proof and
-mutant figures are from the `.ci/run` described under Running, on the final
-RTL, and the large build's idle figures from the same build of that run,
+(`syn/README.rst`, Placement). The coverage figures are from `make test` and `make coverage` on the
+coverage list of this tree (`doc/verification.rst`, Coverage). The latency,
+bandwidth, proof and mutant figures are from the `.ci/run` described under
+Running, on the final RTL, and the large build's idle figures from the same build of that run,
 run alone.
 
 ## Running
@@ -121,12 +122,12 @@ run alone.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/waivers.vlt` |
-| `make test` | CI's tier (`TESTS_CI`, 371 tests): every unit test in both builds, every directed top-level test in the small build, one seed of each of the six random mixes in each build, and the large-build tests named in `dv/tiers.mk`, each with the reason it needs the large build. The unit tests run on the coverage builds, except the snoop engine's two, and the top-level tests in the simulator. Summary line at the end |
+| `make test` | CI's tier (`TESTS_CI`, 371 tests): every unit test in both builds, every directed top-level test in the small build, one seed of each of the six random mixes in each build, and the large-build tests named in `dv/tiers.mk`, each with the reason it needs the large build. The unit tests and the small top-level tests run on the coverage builds, the large top-level tests in the simulator. Summary line at the end |
 | `make regress` | every unit and top-level test of both builds with every seed (`TESTS`, 516 tests), in the simulator, outside CI |
 | `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, the lock-drop proof of one bank, and the bounded replay check of one bank (`dv/formal`) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree; a row with an equivalence proof runs its proof first, and its tests only when the proof fails |
-| `make coverage` | line, branch and cover-point coverage over the unit tests of CI's tier (their results from `make test` when the sources are unchanged) and a stated set of small top-level tests on Verilator builds, report in `build/coverage` |
+| `make coverage` | line, branch and cover-point coverage over the unit tests and the small top-level tests of CI's tier on Verilator builds (their results from `make test` when the sources are unchanged), report in `build/coverage` |
 | `make synth` | both builds through synthesis at the slow corner, reports in `build/synth/<build>/report.md` (outside CI) |
 | `make synth-unit UNIT=<module> BUILD_NAME=<build>` | one unit of one build through the same synthesis script and constraints (outside CI) |
 | `make place-unit UNIT=<module> BUILD_NAME=<build>` | one unit through synthesis and the layout flow up to placement and its timing repair, report in `build/pnr/unit/<build>/<module>/report.md` (outside CI) |
@@ -137,8 +138,10 @@ CI runs `.ci/run`, which calls `make lint elab formal` in one make, then
 `make test`, `make mutants` and `make coverage`, with one job a core, and
 prints the wall and CPU time of each target. On a clean clone with an
 empty HOME on an 8-core machine it took 33 minutes and 12,102 s of CPU: lint, elab and formal 143 s (465 s of CPU), the 371 tests 1,147 s (8,795 s), the 84 mutant rows 291 s (2,134 s) and coverage 400 s (708 s).
-That run is described in the test plan (What has been run). A two-core run
-is described under Known issues.
+That run, on the tree before the small top level moved to its coverage
+build, is described in the test plan (What has been run). For this tree we
+measured the tests that moved and estimate about 7,300 s of CPU, about 61
+minutes on two cores (test plan, Continuous integration).
 The tools and their versions are listed in `tools/README.rst`.
 
 ## Documents
@@ -213,15 +216,14 @@ Targets missed and features not complete:
   (`make place-unit`, `syn/README.rst`), layout follows the layout
   estimate rather than the netlist slack once the clock tree is built. The
   small build was not placed or routed as one block.
-- CI time on two cores. `.ci/run` took 33 minutes on 8 cores with 12,102 s of CPU, which is about 101 minutes on two cores before any loss to scheduling. A
-  two-core run of an earlier tree of this round (`taskset -c 0,1`, empty
-  HOME) finished lint in 135 s and had run 300 of its 355 tests after
-  86 minutes of the test phase, on a machine short of memory, when it was
-  stopped, so `.ci/run` does not finish in 100 minutes on two cores. The
-  tests take about 9,400 s of CPU, of which the small top level takes about
-  4,200 s and the large top level about 2,300 s in the simulator; the unit
-  tests now run once, on the coverage builds. Running the small top level
-  on its coverage build too is the next step.
+- CI time on two cores. `.ci/run` took 33 minutes on 8 cores with 12,102 s
+  of CPU on the tree before the small top level moved to its coverage
+  build, which is about 101 minutes on two cores before any loss to
+  scheduling. A two-core run of an earlier tree was stopped past the bound.
+  For this tree the 352 tests on the coverage builds took 2,310 s of CPU
+  and `make coverage` 5 s, and with the other targets' CPU time from the
+  last run we estimate about 7,300 s, about 61 minutes on two cores. No
+  `.ci/run` of this tree, on two cores or eight, has been made.
 - Read hits to a bank still wait behind that bank's misses. With one port
   piling device-memory misses on one bank, another port's hits to the same
   bank run at the bank's fill rate (42.7 lines per 1,000 cycles against
@@ -236,8 +238,8 @@ Targets missed and features not complete:
   still waits at the head of the port's read split, so a write held by a
   congested bank still holds that port's later reads to other banks.
 - Coverage. `make coverage` collects over every unit test of both builds
-  and 21 small top-level tests, not the whole small top level, because the
-  whole list does not fit CI's time. `cp_pull_before_data` is not hit (the
+  and every small top-level test of CI's tier but one, not over the large
+  top level, whose tests run in the simulator. `cp_pull_before_data` is not hit (the
   host's WritePull comes the cycle after the DirtyEvict, and three
   stimuli in `top_dirty_evictions_pulled_at_once_small` did not reach it),
   and `cp_snoop_dropped_lock` is excluded as proved unreachable. The line
@@ -290,7 +292,8 @@ Weaknesses found and not yet mended:
   (`doc/protocol_models.rst`, `make model`).
 - `top_random_hot_bank_seed51_small` stops at cycle 1 on `reset_quiet_a`
   when built for coverage under Verilator, and passes in the simulator.
-  It is not in the coverage list, and the cause is not known.
+  It runs in the simulator in `make test` and is not in the coverage list,
+  and the cause is not known.
 - The host memory unit test `land` catches a stale registered bank decode
   of a self-snoop when the copy lags about 10 cycles, not 3, because
   self-snoop asks come later than that.
