@@ -135,15 +135,16 @@ top level moved to its coverage build. Its CPU seconds and our figures for
 this tree are below. For this tree we ran every test whose build changed,
 that is the 352 tests that ``make test`` runs on the coverage builds, with
 ``make test JOBS=2`` on the shared 8-core machine at a load average of 4 to
-15, and then ``make coverage``. The SystemVerilog benches were run again
-after their build settings were last changed. The other figures are taken
-from the last run.
+15, and then ``make coverage``. The SystemVerilog benches went back to
+``-O0`` after that run, and their share is from a second run of their 22
+tests. The other figures are taken from the last run, the large top level's
+from its breakdown by test.
 
 ==============================  ===========  ===========  ==================
 Part                            Last run     This tree    Source, this tree
 ==============================  ===========  ===========  ==================
 lint, elab, formal              465 s        465 s        last run
-test, large top level           2,270 s      2,270 s      last run
+test, large top level           2,270 s      2,270 s      last run, estimate
 test, other tests               6,525 s      2,410 s      measured
 mutants                         2,134 s      2,134 s      last run
 coverage                        708 s        5 s          measured
