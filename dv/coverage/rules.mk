@@ -132,6 +132,11 @@ COV_LIST = $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_SELECTED))
 # make test-NAME run every test in the simulator.
 # The testbench models' self-test holds no design.
 COV_TEST_SIMULATOR := top_selftest
+# The protocol properties bound into the snoop engine, the trackers and stage 5
+# also run in the simulator in CI: the snoop engine's bench, and a small-build
+# random mix with snoops and host memory traffic and one with flips.
+COV_TEST_SIMULATOR += snoop_engine_large snoop_engine_small top_random_stall_mixed_seed41_small \
+  top_random_stall_flips_seed31_small
 # Stops at cycle 1 on reset_quiet_a when built for coverage under Verilator and
 # passes in the simulator, for a reason not yet known
 COV_TEST_SIMULATOR += top_random_hot_bank_seed51_small
