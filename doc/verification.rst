@@ -2047,24 +2047,21 @@ flush after a range flush.
        output high before INIT_DONE, the ID value, then every access against
        the model
      - Reset and initialization, steps 1, 2 and 4
-     - Known failure, PREADY follows PSEL and PENABLE while ``rst_ni`` is
-       low
+     - Passes
    * - ``top_reset_edge_apb_write_{large,small}``
      - A write of SCRUB_INTERVAL whose setup phase is the first cycle after
        the release, after resets of 1 to 12 cycles
      - The write ends OKAY by the fourth edge, and SCRUB_INTERVAL reads the
        written value after INIT_DONE
      - Reset and initialization, step 2
-     - Known failure, the write completes while the registers are still in
-       reset and is lost
+     - Passes
    * - ``top_reset_edge_apb_read_{large,small}``
      - SCRUB_INTERVAL written, a reset, a read of it in the first cycle
        after the release, and at once a write and a read of it
      - The reset value 0 by the fourth edge, then the written value before
        and after INIT_DONE
      - Reset and initialization, step 2
-     - Known failure, the block's own reset assertion fires at the first
-       read's access edge, while the values at the ports are right
+     - Passes
    * - ``top_reset_edge_devmem_window_{large,small}``
      - DEVMEM_SIZE_LO written in the first cycle after resets of 1, 3, 6
        and 12 cycles, the rest of the window after INIT_DONE, then a port
@@ -2072,8 +2069,7 @@ flush after a range flush.
      - DEVMEM_SIZE_LO reads back, the port read is filled from HBM with no
        host request, and both reads return the model's data
      - Reset and initialization, Device memory window and bias
-     - Known failure, the size is lost, so device memory is taken as host
-       memory
+     - Passes
    * - ``top_devmem_window_at_top_{large,small}``
      - A host-bias window of the last MiB below 2^48. Port reads of its
        first line and of the first line of its last page, host memory port
@@ -2083,7 +2079,7 @@ flush after a range flush.
        from its HBM address (0 for the first line). The host memory port
        reads reach HBM at their offsets. Data and keep against the model
      - Device memory window and bias
-     - Known failure, the window matches no address
+     - Passes
    * - ``top_maint_range_at_top_{large,small}``
      - Two E lines and one M line of host memory in the last 4 KiB below
        2^48 and one E line just below it, then a range flush of that 4 KiB
@@ -2091,7 +2087,7 @@ flush after a range flush.
        DONE, no eviction of the line below, memory and host records after
        the flush, and a miss on the next read
      - Maintenance, the range of a command
-     - Known failure, the range covers no line
+     - Passes
    * - ``top_rdcurr_then_allocating_read_{large,small}``
      - A no-allocate read of a missing host memory line, answered 120
        cycles after its RdCurr, and an allocating read of the line from
@@ -2101,8 +2097,7 @@ flush after a range flush.
        follows the RdShared, and later allocating and no-allocate reads hit
        without a request
      - Ordering and races, a no-allocate and an allocating read of one line
-     - Known failure, the allocating read is merged into the RdCurr and the
-       line is not installed
+     - Passes
    * - ``top_maint_whole_after_range_seed7_{large,small}``
      - Random traffic with host snoops, a range flush of 232 host memory
        lines that finishes, then a whole-cache flush started under traffic
@@ -2110,8 +2105,7 @@ flush after a range flush.
      - Both commands end with DONE, the block's assertions stay quiet, and
        the drain
      - Maintenance
-     - Known failure, the maintenance unit's row assertion fires in the
-       whole-cache flush
+     - Passes
 
 Protocol models
 ---------------
