@@ -572,6 +572,7 @@ void HostLink::edge(const LinkIn& in) {
     HostLine& r = rec(q.line);
     if (channel == kChanResponse && on_response) on_response(m.op, m.tag, q.line);
     if (channel == kChanData) {
+      if (on_data) on_data(m.tag, q.line);
       q.data_sent = true;
       data_sent++;
       data_cycles.push_back(chk_.cycle);
@@ -689,7 +690,16 @@ void HostLink::drive() {
   };
   out.rsp_valid = false;
   out.data_valid = false;
-  if (knobs.one_h2d_queue) {
+
+  // A host with ordered queues answers no device request or eviction while its own host memory accesses are
+  // open, which the host's duties allow
+  bool held_for_host = knobs.hold_for_host_accesses && host_accesses_open && host_accesses_open();
+  if (held_for_host) {
+    bool due = false;
+    for (const Message& m : rsp_queue_) due |= m.due <= now && !held_by_home(m);
+    for (const Message& m : data_queue_) due |= m.due <= now;
+    host_hold_cycles += due;
+  } else if (knobs.one_h2d_queue) {
     send_in_order();
   } else {
     int i = pick(rsp_queue_, true);

@@ -79,6 +79,7 @@ struct LinkKnobs {
   bool hold_go = false;  // the home sends no GO of a device read until this is cleared
   bool one_h2d_queue = false;  // responses and data leave from one queue in order, against HP-E-24
   bool fault_snoop_passes = false;  // testbench fault: a snoop passes earlier responses of its line, against HP-E-26
+  bool hold_for_host_accesses = false;  // no H2D response or data while a host memory access of the host is open
 };
 
 // One breach of a host duty that the link model flagged
@@ -154,6 +155,8 @@ class HostLink {
   std::function<void(unsigned op, unsigned tag, uint64_t line)> on_response;  // H2D response seen by the device
   std::function<void(const SnoopRecord&)> on_snoop_done;  // response and any data received
   std::function<bool(uint64_t line)> in_flip;  // the line's page is in a flip, so an E record may be stale (HP-E-25)
+  std::function<void(unsigned tag, uint64_t line)> on_data;  // H2D data seen by the device
+  std::function<bool()> host_accesses_open;  // a host memory port access of the host is queued or open
 
   // HOST MEMORY PORT ACCESSES OF THE HOST
   // Every access counts as a transaction of its line from its queueing to its completion (HP-E-22).
@@ -186,6 +189,7 @@ class HostLink {
   uint64_t handshakes = 0;
   uint64_t data_sent = 0, requests = 0, snoops_sent = 0;
   uint64_t snoops_held = 0;  // snoops that waited for an earlier response to their line
+  uint64_t host_hold_cycles = 0;  // cycles with H2D responses or data held for open host memory accesses
   std::vector<uint64_t> data_cycles;  // cycle of every H2D data message
   std::array<uint64_t, 8> request_count{};
   std::array<uint64_t, 3> h2d_credit_pulses{};  // snoop, response and data credits returned by the device

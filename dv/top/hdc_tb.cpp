@@ -70,6 +70,7 @@ Env::Env(const Options& options)
   host.write_back = [this](uint64_t line, const Line& data, bool poison) {
     hm.write(line, data, kFullMask, poison, kHmWriteBack);
   };
+  host.host_accesses_open = [this] { return !hm.idle(); };
   hbm.on_read = [this](unsigned id, uint64_t addr) { model.hbm_read(id, addr); };
   hbm.on_write = [this](unsigned id, uint64_t addr, const Line& data, uint64_t strb, bool poison) {
     hbm_writes_by_client[(id >> 8) & 3]++;
@@ -354,7 +355,8 @@ void Env::step() {
     host.describe();
     chk.debug("HBM: %zu transactions in flight", hbm.in_flight());
     last_progress_cycle_ = chk.cycle;
-    chk.errors = std::max(chk.errors, chk.max_errors);
+    watchdog_fired = true;
+    if (watchdog_stops) chk.errors = std::max(chk.errors, chk.max_errors);
   }
 }
 

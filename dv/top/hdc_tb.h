@@ -124,6 +124,8 @@ class Env {
   bool containment_seen = false;
   uint64_t containment_cycle = 0;
   uint64_t watchdog = 20000;  // cycles without a handshake while work is outstanding
+  bool watchdog_stops = true;  // a watchdog error ends the run; when false the test sees watchdog_fired and goes on
+  bool watchdog_fired = false;
   std::vector<uint64_t> read_latency;  // AR handshake to first R beat
   std::vector<uint64_t> hm_latency;  // host memory read request to completion
   std::array<uint64_t, 4> hbm_writes_by_client{};  // bank fill, victim, bias, host memory engine

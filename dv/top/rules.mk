@@ -87,6 +87,13 @@ TOP_TESTS += $(TOP_TESTS_SELF_SNOOP_OPEN)
 TOP_TESTS_COVER_REACH := snoop_with_go_same_cycle:1 dirty_evictions_pulled_at_once:1 containment_under_held_read_beat:1 \
   wait_buffer_full_behind_fills:1
 TOP_TESTS += $(TOP_TESTS_COVER_REACH)
+# Host memory accesses and port requests with a host that holds its answers while its host memory accesses are
+# open, both builds
+TOP_TESTS_HOLD_HOST := hold_host_write_at_12:1 hold_host_write_at_18:1 hold_host_sweep:1
+TOP_TESTS += $(TOP_TESTS_HOLD_HOST)
+# Snoops woken by an install in a set kept busy by port traffic, both builds
+TOP_TESTS_SNOOP_WAKE := snoop_wake_busy_set:1
+TOP_TESTS += $(TOP_TESTS_SNOOP_WAKE)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 
 # Tests that end with the eviction drain instead of the whole-cache flush, in both builds, so that the write-back
