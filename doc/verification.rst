@@ -1270,7 +1270,9 @@ write, and the host holds its GO-E for a RdOwnNoData until that write has
 completed (HP-E-21). A test can make the host keep such dirty lines until the
 device asks for them again. At the end of a drain the host writes back what
 it holds, and the model checks that no line has two writers and that the
-host keeps no copy of a device-bias line.
+host keeps no copy of a device-bias line. A test can also make the host
+hold every H2D response and data while any of its host memory accesses is
+queued or open, as a link controller with ordered queues does.
 
 The host memory driver keeps a valid request stable until its handshake,
 reuses a tag only after its completion, and checks that a completion stays
@@ -1527,6 +1529,52 @@ response, for snoops of lines that no tracker holds.
      - Every read and host read done, the flush done, and the final images
      - Shared resources, ``cp_wait_buffer_full``
      - Passes in the small build, the large build not run
+   * - ``top_hold_host_write_at_12_{large,small}``
+     - The host holds its H2D answers while its host memory accesses are
+       open. A full host write of a cached device-bias line of bank 0 and
+       40 port read misses of bank 0, then 12 cycles later a full port
+       write and three port reads of the line and three host reads of it,
+       at HBM write latencies 12 to 28, each run from reset
+     - Every host access completes while the host holds its answers and
+       every port request once it answers, a hang being 2,000 cycles
+       without a handshake, and the data of every read
+     - BI-E-10, The host's duties
+     - Known failure in both builds, two latencies hang in each
+   * - ``top_hold_host_write_at_18_{large,small}``
+     - As above with the port write 18 cycles after the host write and
+       the host reads 12 cycles after the port write
+     - As above
+     - BI-E-10, The host's duties
+     - Known failure in both builds, two latencies hang in each
+   * - ``top_hold_host_sweep_{large,small}``
+     - As above at HBM write latency 24, with the port write 6 to 30 cycles
+       after the host write in steps of 2 and the host reads 0, 6 or 12
+       cycles after it, 39 pairs each from reset
+     - No pair hangs, the data of every read, and the hanging pairs named
+     - BI-E-10, The host's duties
+     - Known failure in both builds
+   * - ``top_hold_host_random_seed3_{large,small}``
+     - The host holds its answers while its host memory accesses are open.
+       Random port bursts of three device-bias lines of bank 0 and port read
+       misses of host memory lines of bank 0 for 6,000 cycles, with host
+       reads and writes of the three lines in the first 60 cycles of every
+       300, host and port writes of a line in flight together
+     - Every port request and host access completes, at least 20 host
+       accesses, the data of every read against every order of the line's
+       writes that the specification allows, and the final images
+     - BI-E-10, The host's duties
+     - Known failure in the small build
+   * - ``top_snoop_wake_busy_set_{large,small}``
+     - Random port bursts of host memory and device-bias lines of one set
+       of bank 0, six in flight per port, HBM and the host answering in 5
+       to 60 cycles and D2H credits every cycle. 40 times a port reads a
+       new host memory line of the set and the host sends SnpData of it as
+       the GO arrives, ahead of the data
+     - Each snoop that reached the block before its line's data is
+       answered, with any data, within 64 cycles of the later of the GO
+       and the data, at least 40 such snoops, and the worst count named
+     - HP-T-08 (woken snoops)
+     - Known failure in both builds
 
 The reference model keeps, for a device-bias line with host writes and port
 writes open at once, one list of versions for every order of those writes
@@ -1536,6 +1584,12 @@ write, and a port write likewise against open host writes. A host read, an
 HBM write and the final image must each fit at least one order, and the
 orders they do not fit are dropped. A port read is checked against the
 values that any order still allows, but does not drop orders itself.
+
+The install of a line is not visible at the ports either, so
+``top_snoop_wake_busy_set`` counts from the later of the GO and the H2D data
+of the line's request, as the block sees them. The install cannot come
+earlier, so the count is never shorter than the count from the install, but
+it can hold time that the line waited for its install.
 
 The row layout of the host memory line buffer and of the snoop data buffer
 is not visible at the ports. The double-bit round of

@@ -98,7 +98,9 @@ bool recover(Env& env, const Traffic& traffic) {
   env.watchdog_fired = false;
   while (!traffic.done() && !env.watchdog_fired && !env.chk.stop()) env.step();
   env.chk.check(traffic.done(), "the traffic did not complete once the host answered again, the run cannot go on");
-  if (traffic.done()) env.chk.info("traffic complete at cycle %llu once the host answered again", (unsigned long long)(env.cycle() - traffic.start));
+  if (traffic.done())
+    env.chk.info("traffic complete at cycle %llu of the run once the host answered again",
+                 (unsigned long long)(env.cycle() - traffic.start));
   return traffic.done() && env.quiesce();
 }
 
@@ -146,9 +148,9 @@ bool run_form(Env& env, unsigned round, unsigned write_delay, unsigned read_dela
   return recover(env, traffic);
 }
 
-// One form over a range of HBM write latencies, each from reset with the
-// cache flushed empty, so that every run starts from one state. The latency moves the end of the host write's lock against the port
-// write, which is where the hang lies.
+// One form over a range of HBM write latencies, each run from reset with the
+// cache flushed empty, so that every run starts from one state. The latency
+// moves the end of the host write's lock against the port write.
 bool one_form(Env& env, unsigned write_delay, unsigned read_delay) {
   setup(env);
   if (!env.start()) return false;
@@ -194,6 +196,8 @@ HDC_TEST(hold_host_sweep) {
   for (unsigned write_delay = 6; write_delay <= 30; write_delay += 2)
     for (unsigned read_delay : {0u, 6u, 12u}) pairs.push_back({write_delay, read_delay});
 
+  // Every pair may take one watchdog error
+  env.chk.max_errors += unsigned(pairs.size());
   std::string hangs;
   unsigned hung_pairs = 0, run = 0;
   for (auto [write_delay, read_delay] : pairs) {
@@ -211,6 +215,72 @@ HDC_TEST(hold_host_sweep) {
   env.chk.check(hung_pairs == 0, "%u of %u pairs (port write, host reads) hung while the host held its answers:%s", hung_pairs, run,
                 hangs.c_str());
   return !env.chk.stop() && env.drain();
+}
+
+
+// RANDOM FORM
+// Three device-bias lines of bank 0 take random port bursts and random host
+// reads and writes, beside port read misses of host memory lines of bank 0
+// that keep its trackers waiting for the host, which holds its answers while
+// its host memory accesses are open. The host accesses come in bursts, so
+// that the host also answers. Everything must complete.
+
+HDC_TEST(hold_host_random) {
+  env.host.knobs.latency = 40;
+  env.host.knobs.jitter = 40;
+  env.host.knobs.hold_for_host_accesses = true;
+  env.hold_writes_behind_host_writes = false;
+  env.watchdog = kWatchdog;
+  if (!env.start()) return false;
+
+  std::vector<uint64_t> devices;
+  for (unsigned n = 0; n < 3; n++) devices.push_back(device_line(env, n));
+  Traffic traffic;
+  traffic.start = env.cycle();
+  std::vector<std::vector<AxiTxnPtr>> open(kPorts);
+  unsigned round = 0, next_miss = 0, host_reads = 0, host_writes = 0;
+  const uint64_t end = env.cycle() + 6000;
+  while (env.cycle() < end && !env.chk.stop()) {
+    for (unsigned p = 0; p < kPorts; p++) {
+      std::vector<AxiTxnPtr>& mine = open[p];
+      mine.erase(std::remove_if(mine.begin(), mine.end(), [](const AxiTxnPtr& t) { return t->done; }), mine.end());
+      if (mine.size() >= 8 || !env.rng.chance(0.3)) continue;
+      uint64_t offset = env.cycle() - traffic.start;
+      if (env.rng.chance(0.5)) {
+        uint64_t line = miss_line(env, round, next_miss++ % 128);
+        if (next_miss % 128 == 0) round++;
+        mine.push_back(read_line(env, line, p, unsigned(env.rng.below(16))));
+        traffic.port.push_back({mine.back(), at("port read miss", line, offset)});
+      } else {
+        bool write = env.rng.chance(0.5);
+        mine.push_back(env.random_burst(p, write, devices, 0.0));
+        traffic.port.push_back({mine.back(), at(write ? "port write" : "port read", mine.back()->addr >> kLineShift, offset)});
+      }
+    }
+    // Host accesses in the first 60 cycles of every 300, so that the host also answers
+    bool host_window = (env.cycle() - traffic.start) % 300 < 60;
+    if (host_window && env.hm.reads_outstanding() + env.hm.writes_outstanding() < 4 && env.rng.chance(0.15)) {
+      uint64_t line = devices[env.rng.below(devices.size())];
+      uint64_t offset = env.cycle() - traffic.start;
+      if (env.rng.chance(0.5) && env.host.may_access(line)) {
+        traffic.host.push_back({env.hm.write(line, env.rng.line(), env.rng.chance(0.5) ? kFullMask : env.rng.next(), false),
+                                at("host write", line, offset)});
+        host_writes++;
+      } else if (env.host_read_allowed(line)) {
+        traffic.host.push_back({env.hm.read(line), at("host read", line, offset)});
+        host_reads++;
+      }
+    }
+    env.step();
+  }
+  bool done = env.wait_for([&] { return traffic.done(); }, 40000, "every port request and host access");
+  if (!done)
+    for (const std::string& name : traffic.open()) env.chk.info("%s never completed", name.c_str());
+  env.chk.info("%zu port requests, %u host reads and %u host writes, H2D answers held in %llu cycles", traffic.port.size(), host_reads,
+               host_writes, (unsigned long long)env.host.host_hold_cycles);
+  env.chk.check(host_reads + host_writes >= 20, "only %u host accesses issued", host_reads + host_writes);
+  env.host.knobs.hold_for_host_accesses = false;
+  return done && !env.chk.stop() && env.drain();
 }
 
 }  // namespace hdc
