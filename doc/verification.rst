@@ -1553,7 +1553,7 @@ response, for snoops of lines that no tracker holds.
      - No pair hangs, the data of every read, and the hanging pairs named
      - BI-E-10, The host's duties
      - Known failure in both builds
-   * - ``top_hold_host_random_seed3_{large,small}``
+   * - ``top_hold_host_random_{large,small}``, seeds 3 and 7
      - The host holds its answers while its host memory accesses are open.
        Random port bursts of three device-bias lines of bank 0 and port read
        misses of host memory lines of bank 0 for 6,000 cycles, with host
@@ -1563,7 +1563,8 @@ response, for snoops of lines that no tracker holds.
        accesses, the data of every read against every order of the line's
        writes that the specification allows, and the final images
      - BI-E-10, The host's duties
-     - Known failure in the small build
+     - Known failure with seed 3 in the small build and seed 7 in the large
+       build, the other two pass
    * - ``top_snoop_wake_busy_set_{large,small}``
      - Random port bursts of host memory and device-bias lines of one set
        of bank 0, six in flight per port, HBM and the host answering in 5

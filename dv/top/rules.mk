@@ -89,7 +89,7 @@ TOP_TESTS_COVER_REACH := snoop_with_go_same_cycle:1 dirty_evictions_pulled_at_on
 TOP_TESTS += $(TOP_TESTS_COVER_REACH)
 # Host memory accesses and port requests with a host that holds its answers while its host memory accesses are
 # open, both builds
-TOP_TESTS_HOLD_HOST := hold_host_write_at_12:1 hold_host_write_at_18:1 hold_host_sweep:1 hold_host_random:3
+TOP_TESTS_HOLD_HOST := hold_host_write_at_12:1 hold_host_write_at_18:1 hold_host_sweep:1 hold_host_random:3 hold_host_random:7
 TOP_TESTS += $(TOP_TESTS_HOLD_HOST)
 # Snoops woken by an install in a set kept busy by port traffic, both builds
 TOP_TESTS_SNOOP_WAKE := snoop_wake_busy_set:1
