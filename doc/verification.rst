@@ -1567,8 +1567,8 @@ response, for snoops of lines that no tracker holds.
        build, the other two pass
    * - ``top_snoop_wake_busy_set_{large,small}``
      - Random port bursts of host memory and device-bias lines of one set
-       of bank 0, six in flight per port, HBM and the host answering in 5
-       to 60 cycles and D2H credits every cycle. 40 times a port reads a
+       of bank 0, six in flight per port, the host answering in 2 to 60
+       cycles, HBM in 5 to 60, and D2H credits every cycle. 40 times a port reads a
        new host memory line of the set and the host sends SnpData of it as
        the GO arrives, ahead of the data
      - Each snoop that reached the block before its line's data is
