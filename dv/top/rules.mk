@@ -94,6 +94,13 @@ TOP_TESTS += $(TOP_TESTS_RESET_EDGES)
 # whole-cache command after a range flush, both builds
 TOP_TESTS_SMALL_DEFECTS := devmem_window_at_top:1 maint_range_at_top:1 rdcurr_then_allocating_read:1 maint_whole_after_range:7
 TOP_TESTS += $(TOP_TESTS_SMALL_DEFECTS)
+# Host memory accesses and port requests with a host that holds its answers while its host memory accesses are
+# open, both builds
+TOP_TESTS_HOLD_HOST := hold_host_write_at_12:1 hold_host_write_at_18:1 hold_host_sweep:1 hold_host_random:3 hold_host_random:7
+TOP_TESTS += $(TOP_TESTS_HOLD_HOST)
+# Snoops woken by an install in a set kept busy by port traffic, both builds
+TOP_TESTS_SNOOP_WAKE := snoop_wake_busy_set:1
+TOP_TESTS += $(TOP_TESTS_SNOOP_WAKE)
 TOP_TESTS_LARGE += $(TOP_TESTS_SNOOP_HM_LARGE) $(TOP_TESTS_FLIP_MAINT_LARGE)
 
 # Tests that end with the eviction drain instead of the whole-cache flush, in both builds, so that the write-back
