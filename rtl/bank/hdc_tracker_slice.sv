@@ -278,6 +278,10 @@ module hdc_tracker_slice
   // waiting, and not leaving, keeps that pulse's kind. Urgent and other pulses each have a
   // round-robin pick, because a fixed order let a tracker wait without bound
   // while others kept freeing, and the two kinds take turns while both wait.
+  // Installs free one tracker a cycle in bursts, and a plain turn in a burst
+  // leaves an urgent pulse behind the next install's. Urgent pulses passed
+  // over once, then twice, therefore go ahead of newer ones, which keeps them
+  // in order through two plain turns of a burst.
   trk_mask_t holds_snoop;
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bank's protocol checks
@@ -285,6 +289,9 @@ module hdc_tracker_slice
   // verilator lint_on UNUSEDSIGNAL
   trk_mask_t release_pending_q;
   trk_mask_t release_urgent_q;
+  trk_mask_t urgent_passed_q;  // passed over by a pick
+  trk_mask_t urgent_late_q;    // passed over by two picks
+  trk_mask_t urgent_want;
   trk_mask_t release_plain;
   trk_mask_t urgent_grant;
   trk_mask_t plain_grant;
@@ -303,12 +310,21 @@ module hdc_tracker_slice
   assign release_plain = release_pending_q & ~release_urgent_q;
   assign urgent_turn = (|release_urgent_q) && !plain_turn_q;
 
+  always_comb begin
+    urgent_want = release_urgent_q;
+    if (|(release_urgent_q & urgent_late_q)) begin
+      urgent_want = release_urgent_q & urgent_late_q;
+    end else if (|(release_urgent_q & urgent_passed_q)) begin
+      urgent_want = release_urgent_q & urgent_passed_q;
+    end
+  end
+
   hdc_rr_arb #(
       .N(TRACKER_COUNT)
   ) u_urgent_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (release_urgent_q),
+      .req_i    (urgent_want),
       .gnt_o    (urgent_grant),
       .advance_i(urgent_turn)
   );
@@ -336,6 +352,8 @@ module hdc_tracker_slice
     if (!rst_ni) begin
       release_pending_q <= '0;
       release_urgent_q <= '0;
+      urgent_passed_q <= '0;
+      urgent_late_q <= '0;
       plain_turn_q <= 1'b0;
       release_valid_o <= 1'b0;
       release_o <= '0;
@@ -343,6 +361,8 @@ module hdc_tracker_slice
       release_pending_q <= (release_pending_q & ~release_grant) | freeing;
       release_urgent_q <= (release_urgent_q & ~release_grant) |
                           (freeing & holds_snoop & ~(release_pending_q & ~release_grant));
+      urgent_passed_q <= release_urgent_q & ~release_grant;
+      urgent_late_q <= release_urgent_q & ~release_grant & urgent_passed_q;
       plain_turn_q <= urgent_turn && (|release_plain);
       release_valid_o <= |release_pending_q;
       if (|release_pending_q) begin
@@ -575,6 +595,7 @@ module hdc_tracker_slice
 
   `HDC_ASSERT(urgent_pending_a, (release_urgent_q & ~release_pending_q) == '0)
   `HDC_ASSERT(plain_turn_a, !plain_turn_q || (|release_plain))
+  `HDC_ASSERT(urgent_late_a, (urgent_late_q & ~urgent_passed_q) == '0)
   `HDC_ASSERT(release_grant_a, $onehot0(release_grant)
               && ((release_grant & ~release_pending_q) == '0))
 

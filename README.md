@@ -170,12 +170,6 @@ Every test of `make test` passes except those listed in
   insert linked to a wait-buffer entry that frees at stage 5 in the insert
   cycle was reached. Every order, data and assertion check of the test
   passes.
-- `bank-random-mix-large-s1`. The new check `urgent_lag_a` fires: the
-  release pulse of a freed tracker that held snoops leaves 5 cycles after
-  its install, past the 4 cycles that the snoop engine's wake count takes
-  for it, so the HP-T-08 count from the install can be one cycle short
-  there. The test passed before the urgent pulses were added. The cause of
-  the lag is not analysed.
 - `top_random_stall_mixed_open_writes_seed43_small` (new). A port read of a
   device-bias line with host and port writes of the line open returns bytes
   that no order of those writes followed by the reference model gives. The
