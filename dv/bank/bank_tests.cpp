@@ -731,6 +731,9 @@ bool test_review2_line_buffer_last(Env& env);
 // WAIT BUFFER FREE TESTS
 bool test_park_free_next(Env& env);
 
+// WOKEN SNOOP TESTS
+bool test_snoop_wake_busy_set(Env& env);
+
 int main(int argc, char** argv) {
   std::string name;
   uint64_t seed = 1;
@@ -791,6 +794,7 @@ int main(int argc, char** argv) {
       {"review2-wait-reuse", test_review2_wait_reuse},
       {"review2-line-buffer-last", test_review2_line_buffer_last},
       {"park-free-next", test_park_free_next},
+      {"snoop-wake-busy-set", test_snoop_wake_busy_set},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

@@ -13,6 +13,7 @@ BANK_TB_CPP := dv/bank/bank_tests.cpp dv/bank/bank_ecc.cpp dv/bank/bank_pass_tes
 BANK_TB_CPP += dv/bank/bank_park_tests.cpp dv/bank/bank_timing_tests.cpp dv/bank/bank_model_tests.cpp dv/bank/bank_hold_tests.cpp
 BANK_TB_CPP += dv/bank/bank_review2_tests.cpp
 BANK_TB_CPP += dv/bank/bank_free_tests.cpp
+BANK_TB_CPP += dv/bank/bank_snoop_wake_tests.cpp
 # Protocol assertions bound into the bank, its tracker slice and trackers
 BANK_TB_SVA := -f dv/formal/sva_bank.f
 BANK_TB_DEPS := $(BANK_TB_RTL) $(wildcard rtl/lib/*.svh) rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
@@ -75,6 +76,8 @@ BANK_DIRECTED += hold-set-full hold-notice-full hold-dirty-full
 BANK_DIRECTED += review2-error-younger review2-wait-reuse review2-line-buffer-last
 # A stage-5 free registered by the wait buffer, with lookups, parks and inserts in the cycle after
 BANK_DIRECTED += park-free-next
+# A woken snoop whose set the ports keep busy
+BANK_DIRECTED += snoop-wake-busy-set
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))

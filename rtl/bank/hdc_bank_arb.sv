@@ -5,7 +5,9 @@
 module hdc_bank_arb
   import hdc_pkg::*;
   import hdc_bank_pkg::*;
-(
+#(
+    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic enable_i,  // tag initialization done
@@ -34,6 +36,7 @@ module hdc_bank_arb
     // Passes from the engines around the bank
     input  logic     snp_valid_i,
     input  bank_op_t snp_op_i,
+    input  logic     snp_line_busy_i,  // a read or poison mark of the snoop's line in flight
     output logic     snp_take_o,
     input  logic     ss_valid_i,
     input  bank_op_t ss_op_i,
@@ -44,6 +47,10 @@ module hdc_bank_arb
     input  logic     maint_room_i,
     output logic     maint_take_o,
 
+    // Stage 5, seen by the snoop's set check
+    input logic st5_valid_i,
+    input set_t st5_set_i,
+
     // Stage 1
     output logic     s1_valid_o,
     output bank_op_t s1_op_o,
@@ -53,6 +60,9 @@ module hdc_bank_arb
 
   localparam int unsigned QUEUE = 2;
   localparam int unsigned AGE_LIMIT = 15;
+  localparam int unsigned BANK_BITS = CFG.bank_bits;
+  localparam int unsigned SET_BITS = CFG.set_bits;
+  localparam int unsigned EARLY_STAGES = 4;  // stages 1 to 4, ahead of stage 5
 
   localparam int unsigned CLASSES = 6;
 
@@ -104,10 +114,18 @@ module hdc_bank_arb
     end
   end
 
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the set bits of the line are read
+  function automatic set_t set_of(line_addr_t addr);
+    return set_t'(addr[BANK_BITS+:SET_BITS]);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // CANDIDATES
   bank_op_t port_op;
   logic [CLASSES-1:0] ready;
   logic [CLASSES-1:0] aged;
+  logic [CLASSES-1:0] open;
   logic [CLASSES-1:0] grant;
   logic [$clog2(AGE_LIMIT+1)-1:0] age_q[CLASSES];
 
@@ -133,17 +151,85 @@ module hdc_bank_arb
     end
   end
 
+  // SNOOP SET DRAIN
+  // An older operation of its set that changes the tag row or a tracker at
+  // stage 5 would replay a snoop behind it, and the snoop would go back to
+  // the engine with no bound on how often. A snoop therefore enters stage 1
+  // only when no operation of its set is in stages 1 to 5 and no read or
+  // poison mark of its line is in flight. Until it enters, new operations of
+  // its set are held back. Fix-ups are not, because a poison mark of the
+  // line clears only at its fix-up's pass. A held class kept waiting too long
+  // still goes while the set drains, until the snoop has itself waited that
+  // long, but never in the cycle the set is clear, which would start the
+  // drain again.
+  logic [EARLY_STAGES-1:0] stage_valid_q;  // copies of stages 1 to 4
+  set_t [EARLY_STAGES-1:0] stage_set_q;
+  set_t                    snp_set;
+  logic                    snp_set_busy;
+  logic                    snp_clear;
+  logic                    snp_waits;
+  logic [     CLASSES-1:0] same_set;
+  logic [     CLASSES-1:0] held;
+
+  // Stage 1 holds its operation while the arbiter is blocked
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_set_q   <= '0;
+    end else begin
+      if (!block_i) begin
+        stage_valid_q[0] <= |grant;
+        stage_set_q[0]   <= set_of(s1_op_o.req.addr);
+      end
+      stage_valid_q[1] <= stage_valid_q[0] && !block_i;
+      stage_set_q[1]   <= stage_set_q[0];
+      for (int stage = 2; stage < EARLY_STAGES; stage++) begin
+        stage_valid_q[stage] <= stage_valid_q[stage-1];
+        stage_set_q[stage]   <= stage_set_q[stage-1];
+      end
+    end
+  end
+
+  assign snp_set = set_of(snp_op_i.req.addr);
+
+  always_comb begin
+    snp_set_busy = st5_valid_i && st5_set_i == snp_set;
+    for (int stage = 0; stage < EARLY_STAGES; stage++) begin
+      if (stage_valid_q[stage] && stage_set_q[stage] == snp_set) snp_set_busy = 1'b1;
+    end
+  end
+
+  assign snp_clear = !snp_set_busy && !snp_line_busy_i;
+  assign snp_waits = snp_valid_i && !snp_clear;
+
+  assign same_set[CLASS_SNOOP] = 1'b0;
+  assign same_set[CLASS_TRACKER] = !fix_valid_i && set_of(pass_op_i.req.addr) == snp_set;
+  assign same_set[CLASS_WAIT] = set_of(release_op_i.req.addr) == snp_set;
+  assign same_set[CLASS_SELF_SNOOP] = set_of(ss_op_i.req.addr) == snp_set;
+  assign same_set[CLASS_PORT] = set_of(head.addr) == snp_set;
+  assign same_set[CLASS_MAINT] = set_of(maint_op_i.req.addr) == snp_set;
+
+  always_comb begin
+    held = snp_valid_i ? same_set : '0;
+    if (!snp_clear && !aged[CLASS_SNOOP]) held = held & ~aged;
+  end
+
+  always_comb begin
+    open = ready & ~held;
+    open[CLASS_SNOOP] = ready[CLASS_SNOOP] && snp_clear;
+  end
+
   // Classes in priority order, except that one kept waiting too long goes first
   always_comb begin
     grant = '0;
     if (enable_i && !block_i) begin
-      if (|aged) begin
+      if (|(aged & open)) begin
         for (int cls = CLASSES - 1; cls >= 0; cls--) begin
-          if (aged[cls]) grant = CLASSES'(1) << cls;
+          if (aged[cls] && open[cls]) grant = CLASSES'(1) << cls;
         end
       end else begin
         for (int cls = CLASSES - 1; cls >= 0; cls--) begin
-          if (ready[cls]) grant = CLASSES'(1) << cls;
+          if (open[cls]) grant = CLASSES'(1) << cls;
         end
       end
     end
@@ -192,6 +278,27 @@ module hdc_bank_arb
   end
 
   // CHECKS
+`ifndef SYNTHESIS
+  // The copy of stage 4 reaches stage 5 a cycle later
+  logic copy_valid_q;
+  set_t copy_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= 1'b0;
+      copy_set_q   <= '0;
+    end else begin
+      copy_valid_q <= stage_valid_q[EARLY_STAGES-1];
+      copy_set_q   <= stage_set_q[EARLY_STAGES-1];
+    end
+  end
+
+  `HDC_ASSERT(stage_copy_a, copy_valid_q == st5_valid_i && (!copy_valid_q || copy_set_q == st5_set_i))
+  `HDC_ASSERT_NEVER(snoop_into_busy_set_a, snp_take_o && !snp_clear)
+  `HDC_ASSERT_NEVER(held_class_taken_a, (|(grant & held)))
+  `HDC_COVER(snoop_waits_c, snp_waits && (|(ready & same_set)))
+  `HDC_COVER(held_aged_class_taken_c, snp_waits && (|(grant & same_set)))
+`endif
   `HDC_ASSERT(one_grant_a, $onehot0(grant))
   `HDC_ASSERT_NEVER(port_takes_kept_entry_a, pop && !port_room_i)
   `HDC_ASSERT_NEVER(ss_takes_maint_entry_a, ss_take_o && !ss_room_i)

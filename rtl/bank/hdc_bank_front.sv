@@ -98,7 +98,22 @@ module hdc_bank_front
   logic                  release_take;
   logic     [USED_W-1:0] wait_used;
 
-  hdc_bank_arb u_arb (
+  // A read or poison mark of the snoop's line would replay it at stage 4
+  logic snp_line_busy;
+
+  always_comb begin
+    snp_line_busy = 1'b0;
+    for (int stage = 0; stage < DATA_STAGES; stage++) begin
+      if (data_read_i[stage] && data_line_i[stage] == snp_op_i.req.addr) snp_line_busy = 1'b1;
+    end
+    for (int entry = 0; entry < FIXUPS; entry++) begin
+      if (mark_valid_i[entry] && mark_line_i[entry] == snp_op_i.req.addr) snp_line_busy = 1'b1;
+    end
+  end
+
+  hdc_bank_arb #(
+      .CFG(CFG)
+  ) u_arb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .enable_i         (init_done_o),
@@ -119,6 +134,7 @@ module hdc_bank_front
       .release_take_o   (release_take),
       .snp_valid_i      (snp_valid_i),
       .snp_op_i         (snp_op_i),
+      .snp_line_busy_i  (snp_line_busy),
       .snp_take_o       (snp_take_o),
       .ss_valid_i       (ss_valid_i),
       .ss_op_i          (ss_op_i),
@@ -128,6 +144,8 @@ module hdc_bank_front
       .maint_op_i       (maint_op_i),
       .maint_room_i     (maint_room),
       .maint_take_o     (maint_take_o),
+      .st5_valid_i      (st5_o.valid),
+      .st5_set_i        (st5_o.set),
       .s1_valid_o       (s1_valid),
       .s1_op_o          (s1_op),
       .s1_wait_reserve_o(s1_wait_reserve),
@@ -262,6 +280,8 @@ module hdc_bank_front
   );
 
   // CHECKS
+  // A snoop goes back to the engine only for an error in its own tag row
+  `HDC_ASSERT_NEVER(snoop_set_replay_a, st5_o.valid && st5_o.op.kind == BOP_SNOOP && st5_o.replay)
   `HDC_ASSERT(wait_never_overflows_a, int'(wait_used) <= WAIT_ENTRIES)
   `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !init_done_o)
 
