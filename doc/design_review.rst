@@ -1150,3 +1150,59 @@ again. Rows 1 to 4 below describe the withdrawn change. Their finding
        ``line-buffer-offer`` counts two takes in one cycle. In
        ``review2-line-buffer-last`` 14 takes came beside a release and 53
        with two or fewer buffers free, but no two takes came in one cycle.
+
+Failing cases of the snoop wake bound
+-------------------------------------
+
+Two failing cases came from the 64-cycle bound of HP-T-08 on a snoop that
+waits for an install or a write. The first came from random port traffic at
+the top level, the second from ``urgent_lag_a`` in the bank test
+``random-mix`` of the large build (seed 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A snoop woken by the install of its line, in a set that port writes
+       and fills keep busy, is issued to its bank seven times about 8
+       cycles apart. Six times an older operation of its set acts at stage
+       5 after the snoop's lookup, stage 5 answers RETRY and the engine
+       issues it again behind newer work of the set. Its last message
+       leaves more than 64 counted cycles after the install
+       (``hp_t_08_wake_bound_a``), within 1,000 to 6,000 cycles in most
+       seeds of both builds.
+     - High
+     - The bank arbiter picks a snoop only when no operation of its set is
+       in stages 1 to 5 and no read or poison mark of its line is in
+       flight, and holds back new operations of the set until then,
+       fix-ups excepted. An aged class may still go while the set drains,
+       until the snoop has aged too. Stage 5 then sends a snoop back only
+       for an error in its own tag row or for want of fix-up room
+       (``snoop_set_replay_a``, ``snoop_into_busy_set_a``,
+       ``stage_copy_a``).
+     - Bank test ``snoop-wake-busy-set`` of both builds, which failed
+       before the fix (up to six RETRY answers to one woken snoop) and
+       passes with none.
+   * - 2
+     - Four trackers that held snoops are freed by installs in four
+       consecutive cycles while the plain pulse of a self-snoop lock
+       waits. After the first urgent pulse the plain pulse takes its turn,
+       and the urgent round robin, whose pointer has moved past the first
+       tracker, picks the two newer urgent pulses ahead of the older one.
+       That pulse leaves 5 cycles after its install, one more than the
+       snoop engine's wake count takes, so the HP-T-08 count from the
+       install can be one cycle short.
+     - Medium
+     - An urgent pulse passed over by a pick goes ahead of newer urgent
+       pulses, and one passed over twice ahead of those. Urgent and plain
+       pulses still take turns, so every pulse leaves within twice the
+       tracker count (the tracker-release proof).
+     - Bank test ``random-mix-large-s1``, which leaves the known-failure
+       list (longest install to urgent pulse 3 cycles), and
+       ``urgent_lag_a`` in every bank and top-level test.

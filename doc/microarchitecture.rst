@@ -454,6 +454,23 @@ Pipeline rules
   wait-buffer releases, host self-snoops, port requests in round-robin, and
   last maintenance, flip steps and scrub. An age counter lets any waiting class
   through after 16 cycles.
+- A snoop is picked only when no operation of its set is in stages 1 to 5
+  and no read or poison mark of its line is in the data stages or the
+  fix-up queue. Nothing older of its set can then replay it, so a woken
+  snoop is not sent back to the engine again and again while port traffic
+  keeps its set busy. The arbiter keeps a copy of the set in each of stages
+  1 to 4 (stage 1's copy holds while stage 1 holds) and reads stage 5.
+- While a snoop waits for its set, new operations of the set are held back,
+  so the set drains in at most five cycles plus the cycles stage 1 holds
+  for tag writes. Fix-ups are never held, because a poison mark of the
+  snoop's line clears only at its fix-up's pass. A held class whose age
+  counter has run out still goes while the set drains, so a stream of
+  snoops to one set cannot starve it, but not once the snoop's own counter
+  has run out, and never in the cycle the set is clear. A snoop therefore
+  waits at most about 16 cycles plus one drain. Two snoops of one set
+  enter about six cycles apart. A snoop whose line's tracker is
+  mid-install holds the install pass back for the drain, then parks on the
+  tracker, and the pass goes on.
 - Each bank reserves a response slot for every operation that will return
   data to a port, so read data always has somewhere to go.
 
@@ -1492,7 +1509,7 @@ accepted request exactly once. Answers carry no ready, because every engine
 keeps room for the answers of the requests it has in flight.
 
 Snoops (snoop engine, ``snp_*``) enter the arbiter at the highest priority
-and need no wait-buffer entry. Each accepted snoop gets one ``snp_rsp_o``
+once their set has drained (Pipeline rules), and need no wait-buffer entry. Each accepted snoop gets one ``snp_rsp_o``
 when it leaves stage 5, or later when its data is read:
 
 - ``SNR_ANSWER`` with the response of the snoop table. The bank has changed
@@ -1509,8 +1526,10 @@ when it leaves stage 5, or later when its data is read:
   answered RspIHitI at once. The snoop engine issues the snoop again after a
   ``release_valid_o`` pulse for that tracker in the same cycle as the answer
   or later.
-- ``SNR_RETRY`` means an older action on the set replayed the snoop. It is
-  issued again.
+- ``SNR_RETRY`` is answered when the snoop's tag row had an error, which
+  stage 5 rewrites, or when a SnpCur keeps an M line that may owe a poison
+  mark and the fix-up queue has no room. The snoop is issued again. An
+  older action on the set never replays a snoop (``snoop_set_replay_a``).
 
 ``release_valid_o`` pulses with a tracker index when that tracker installs
 its line, gives up a lock or frees. The free is registered from its cause,
@@ -1518,8 +1537,15 @@ so the pulse leaves two cycles after the install pass or the lock drop
 unless other pulses wait. The pulse of a tracker that held snoops (GO for
 an install, or a write lock) is urgent, since the wake bound of a parked
 snoop runs from the install. Urgent and other pulses each have a round-robin
-pick and take turns while both wait, so an urgent pulse normally leaves on
-time and every pulse leaves within twice the tracker count of cycles. A GO given to the bank in cycle c is seen
+pick and take turns while both wait, so every pulse leaves within twice the
+tracker count of cycles. Installs can free a tracker every cycle, and a
+plain turn in such a burst leaves an urgent pulse waiting beside the next
+install's. An urgent pulse that a pick has passed over therefore goes ahead
+of newer urgent pulses, and one passed over twice ahead of those, so the
+burst's pulses leave in order and each plain turn delays them by one cycle.
+The snoop engine's wake count takes 4 cycles from the install to the pulse,
+which holds while at most two plain turns fall in one burst
+(``urgent_lag_a``). A GO given to the bank in cycle c is seen
 by every snoop that the bank accepts in cycle c + 1 or later.
 
 Self-snoops (host memory engine, ``ss_*``) are host memory accesses of
@@ -1593,9 +1619,9 @@ Snoop response, idle          Snoop in 0, snoop table 1, issue register 2,      
                               response register 10, D2H register 11
 ============================  ================================================  ========
 
-Snoops win the arbiter, the pipeline never stalls after stage 1, and the
-response channel carries only snoop responses, which is what the 48-cycle
-99th-percentile figure rests on. For bandwidth, 400 ns of host latency is
+Snoops win the arbiter once their set has drained, the pipeline never
+stalls after stage 1, and the response channel carries only snoop
+responses, which is what the 48-cycle 99th-percentile figure rests on. For bandwidth, 400 ns of host latency is
 213 cycles and a tracker lives about 235 cycles from allocation to install,
 so 256 trackers and 256 port read slots keep about one line per cycle in
 flight. The 32-entry receive pool covers a credit loop of about 9 cycles plus

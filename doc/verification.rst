@@ -679,6 +679,16 @@ Every bank test checks, besides its own checks:
        cycle was reached (small build 318 frees, 313 dropped links, 5
        lookups, 27 reuses; the large build ran the rounds without the
        offset sweep), and every other check passes
+   * - ``bank-snoop-wake-busy-set-{large,small}``
+     - A snoop parks on the tracker of its line, which holds its GO with the
+       data held back, while port hits, write locks and reads that
+       allocate no way keep the set busy. The data then comes and the
+       install wakes the snoop, in twelve rounds of all three snoop kinds
+     - Every woken snoop answered without a RETRY, and its bank answer
+       within 55 cycles of the release (the 64 cycles of HP-T-08 less the
+       pulse's lag and the engine's issue, response and link cycles)
+     - HP-T-08, Pipeline rules (the snoop's set drain)
+     - Passes
 
 Host link area
 ~~~~~~~~~~~~~~
