@@ -36,8 +36,9 @@ bool final_answer(unsigned result) { return result == kSnrAnswer || result == kS
 // A snoop parks on the tracker of its line, which holds its GO and waits for
 // data, while the ports keep the line's set busy with hits, write locks and
 // reads that allocate no way. When the data arrives the install wakes the
-// snoop. It must be answered without being sent back for a replay of its set,
-// and within the bank's share of the 64 cycles from the install. Half the
+// snoop. A replay of its set may send it back once, after which its set is
+// drained for it, and it must be answered within the bank's share of the 64
+// cycles from the install. Half the
 // ways hold lines for the hits, so the snoop's line mostly stays in the
 // cache, and a victim-buffer answer counts too.
 bool test_snoop_wake_busy_set(Env& env) {
@@ -128,7 +129,7 @@ bool test_snoop_wake_busy_set(Env& env) {
     uint64_t wait = answer_cycle - wake_cycle;
     if (wait > longest) longest = wait;
     sent_back += snp->retries;
-    env.chk.check(snp->retries == 0, "round %u: woken %s of line %llx was sent back %u times in a busy set", round,
+    env.chk.check(snp->retries <= 1, "round %u: woken %s of line %llx was sent back %u times in a busy set", round,
                   snp_name(op), (unsigned long long)line, snp->retries);
     env.chk.check(wait <= kWakeAnswerLimit, "round %u: woken %s of line %llx answered %llu cycles after its release, "
                   "limit %llu", round, snp_name(op), (unsigned long long)line, (unsigned long long)wait,

@@ -36,6 +36,7 @@ module hdc_bank_arb
     // Passes from the engines around the bank
     input  logic     snp_valid_i,
     input  bank_op_t snp_op_i,
+    input  logic     snp_marked_i,     // sent back by a replay, waits for its set to drain
     input  logic     snp_line_busy_i,  // a read or poison mark of the snoop's line in flight
     output logic     snp_take_o,
     input  logic     ss_valid_i,
@@ -153,15 +154,15 @@ module hdc_bank_arb
 
   // SNOOP SET DRAIN
   // An older operation of its set that changes the tag row or a tracker at
-  // stage 5 would replay a snoop behind it, and the snoop would go back to
-  // the engine with no bound on how often. A snoop therefore enters stage 1
-  // only when no operation of its set is in stages 1 to 5 and no read or
-  // poison mark of its line is in flight. Until it enters, new operations of
-  // its set are held back. Fix-ups are not, because a poison mark of the
-  // line clears only at its fix-up's pass. A held class kept waiting too long
-  // still goes while the set drains, until the snoop has itself waited that
-  // long, but never in the cycle the set is clear, which would start the
-  // drain again.
+  // stage 5 replays a snoop behind it, and the snoop goes back to the engine,
+  // which issues it again behind newer work of the set. A snoop sent back
+  // once (marked) therefore enters stage 1 only when no operation of its set
+  // is in stages 1 to 5 and no read or poison mark of its line is in flight.
+  // Until it enters, new operations of its set are held back. Fix-ups are
+  // not, because a poison mark of the line clears only at its fix-up's pass.
+  // A held class kept waiting too long still goes while the set drains,
+  // until the snoop has itself waited that long, but never in the cycle the
+  // set is clear, which would start the drain again.
   logic [EARLY_STAGES-1:0] stage_valid_q;  // copies of stages 1 to 4
   set_t [EARLY_STAGES-1:0] stage_set_q;
   set_t                    snp_set;
@@ -199,7 +200,7 @@ module hdc_bank_arb
     end
   end
 
-  assign snp_clear = !snp_set_busy && !snp_line_busy_i;
+  assign snp_clear = !snp_marked_i || (!snp_set_busy && !snp_line_busy_i);
   assign snp_waits = snp_valid_i && !snp_clear;
 
   assign same_set[CLASS_SNOOP] = 1'b0;
@@ -210,7 +211,7 @@ module hdc_bank_arb
   assign same_set[CLASS_MAINT] = set_of(maint_op_i.req.addr) == snp_set;
 
   always_comb begin
-    held = snp_valid_i ? same_set : '0;
+    held = (snp_valid_i && snp_marked_i) ? same_set : '0;
     if (!snp_clear && !aged[CLASS_SNOOP]) held = held & ~aged;
   end
 

@@ -98,9 +98,28 @@ module hdc_bank_front
   logic                  release_take;
   logic     [USED_W-1:0] wait_used;
 
-  // A read or poison mark of the snoop's line would replay it at stage 4
-  logic snp_line_busy;
+  // SNOOPS SENT BACK
+  // A snoop that stage 5 sends back for a replay is marked by its engine
+  // slot until it next leaves stage 5 without one. The arbiter lets a marked
+  // snoop in only behind no operation of its set, so a snoop that wakes into
+  // a busy set is sent back at most once for it.
+  localparam int unsigned SNOOP_SLOTS = 1 << SNP_SLOT_W;
 
+  logic [SNOOP_SLOTS-1:0] snp_marked_q;
+  logic                   snp_back;
+  logic                   snp_line_busy;
+
+  assign snp_back = st5_o.replay || st5_o.row_fixed || (|st5_o.row_bad);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_marked_q <= '0;
+    end else if (st5_o.valid && st5_o.op.kind == BOP_SNOOP) begin
+      snp_marked_q[st5_o.op.pass.slot] <= snp_back;
+    end
+  end
+
+  // A read or poison mark of the snoop's line would replay it at stage 4
   always_comb begin
     snp_line_busy = 1'b0;
     for (int stage = 0; stage < DATA_STAGES; stage++) begin
@@ -134,6 +153,7 @@ module hdc_bank_front
       .release_take_o   (release_take),
       .snp_valid_i      (snp_valid_i),
       .snp_op_i         (snp_op_i),
+      .snp_marked_i     (snp_marked_q[snp_op_i.pass.slot]),
       .snp_line_busy_i  (snp_line_busy),
       .snp_take_o       (snp_take_o),
       .ss_valid_i       (ss_valid_i),
@@ -280,8 +300,10 @@ module hdc_bank_front
   );
 
   // CHECKS
-  // A snoop goes back to the engine only for an error in its own tag row
-  `HDC_ASSERT_NEVER(snoop_set_replay_a, st5_o.valid && st5_o.op.kind == BOP_SNOOP && st5_o.replay)
+  // A marked snoop goes back again only for an error in its own tag row
+  `HDC_ASSERT_NEVER(snoop_set_replay_a, st5_o.valid && st5_o.op.kind == BOP_SNOOP && st5_o.replay &&
+                                        snp_marked_q[st5_o.op.pass.slot])
+  `HDC_COVER(snoop_marked_c, snp_valid_i && snp_marked_q[snp_op_i.pass.slot])
   `HDC_ASSERT(wait_never_overflows_a, int'(wait_used) <= WAIT_ENTRIES)
   `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !init_done_o)
 
