@@ -1178,17 +1178,19 @@ the top level, the second from ``urgent_lag_a`` in the bank test
        (``hp_t_08_wake_bound_a``), within 1,000 to 6,000 cycles in most
        seeds of both builds.
      - High
-     - The bank arbiter picks a snoop only when no operation of its set is
-       in stages 1 to 5 and no read or poison mark of its line is in
-       flight, and holds back new operations of the set until then,
-       fix-ups excepted. An aged class may still go while the set drains,
-       until the snoop has aged too. Stage 5 then sends a snoop back only
+     - A snoop sent back for a replay is marked by its engine slot, and the
+       bank arbiter picks a marked snoop only when no operation of its set
+       is in stages 1 to 5 and no read or poison mark of its line is in
+       flight, holding back new operations of the set until then, fix-ups
+       excepted. An aged class may still go while the set drains, until
+       the snoop has aged too. A marked snoop is then sent back again only
        for an error in its own tag row or for want of fix-up room
        (``snoop_set_replay_a``, ``snoop_into_busy_set_a``,
-       ``stage_copy_a``).
+       ``stage_copy_a``). Unmarked snoops enter at once.
      - Bank test ``snoop-wake-busy-set`` of both builds, which failed
        before the fix (up to six RETRY answers to one woken snoop) and
-       passes with none.
+       passes with at most one. ``snoop-parked-lock-drop``, whose snoops
+       must enter in the cycle they are presented.
    * - 2
      - Four trackers that held snoops are freed by installs in four
        consecutive cycles while the plain pulse of a self-snoop lock

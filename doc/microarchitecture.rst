@@ -454,21 +454,24 @@ Pipeline rules
   wait-buffer releases, host self-snoops, port requests in round-robin, and
   last maintenance, flip steps and scrub. An age counter lets any waiting class
   through after 16 cycles.
-- A snoop is picked only when no operation of its set is in stages 1 to 5
-  and no read or poison mark of its line is in the data stages or the
-  fix-up queue. Nothing older of its set can then replay it, so a woken
-  snoop is not sent back to the engine again and again while port traffic
-  keeps its set busy. The arbiter keeps a copy of the set in each of stages
-  1 to 4 (stage 1's copy holds while stage 1 holds) and reads stage 5.
-- While a snoop waits for its set, new operations of the set are held back,
-  so the set drains in at most five cycles plus the cycles stage 1 holds
-  for tag writes. Fix-ups are never held, because a poison mark of the
+- A snoop that stage 5 sends back for a replay is marked by its engine
+  slot until it next leaves stage 5 without one. A marked snoop is picked
+  only when no operation of its set is in stages 1 to 5 and no read or
+  poison mark of its line is in the data stages or the fix-up queue.
+  Nothing older of its set can then replay it, so a woken snoop is sent
+  back at most once while port traffic keeps its set busy, rather than
+  again and again. The arbiter keeps a copy of the set in each of stages 1
+  to 4 (stage 1's copy holds while stage 1 holds) and reads stage 5. A
+  snoop that is not marked enters at once.
+- While a marked snoop waits for its set, new operations of the set are held
+  back, so the set drains in at most five cycles plus the cycles stage 1
+  holds for tag writes. Fix-ups are never held, because a poison mark of the
   snoop's line clears only at its fix-up's pass. A held class whose age
-  counter has run out still goes while the set drains, so a stream of
-  snoops to one set cannot starve it, but not once the snoop's own counter
-  has run out, and never in the cycle the set is clear. A snoop therefore
-  waits at most about 16 cycles plus one drain. Two snoops of one set
-  enter about six cycles apart. A snoop whose line's tracker is
+  counter has run out still goes while the set drains, so a stream of snoops
+  to one set cannot starve it, but not once the snoop's own counter has run
+  out, and never in the cycle the set is clear. A marked snoop therefore
+  waits at most about 16 cycles plus one drain. Two marked snoops of one set
+  enter about six cycles apart. A marked snoop whose line's tracker is
   mid-install holds the install pass back for the drain, then parks on the
   tracker, and the pass goes on.
 - Each bank reserves a response slot for every operation that will return
@@ -1509,8 +1512,9 @@ accepted request exactly once. Answers carry no ready, because every engine
 keeps room for the answers of the requests it has in flight.
 
 Snoops (snoop engine, ``snp_*``) enter the arbiter at the highest priority
-once their set has drained (Pipeline rules), and need no wait-buffer entry. Each accepted snoop gets one ``snp_rsp_o``
-when it leaves stage 5, or later when its data is read:
+and need no wait-buffer entry. A snoop sent back for a replay waits for its
+set to drain first (Pipeline rules). Each accepted snoop gets one
+``snp_rsp_o`` when it leaves stage 5, or later when its data is read:
 
 - ``SNR_ANSWER`` with the response of the snoop table. The bank has changed
   the line's state, and when ``data`` is set one ``snp_data_o`` with the same
@@ -1526,10 +1530,12 @@ when it leaves stage 5, or later when its data is read:
   answered RspIHitI at once. The snoop engine issues the snoop again after a
   ``release_valid_o`` pulse for that tracker in the same cycle as the answer
   or later.
-- ``SNR_RETRY`` is answered when the snoop's tag row had an error, which
-  stage 5 rewrites, or when a SnpCur keeps an M line that may owe a poison
-  mark and the fix-up queue has no room. The snoop is issued again. An
-  older action on the set never replays a snoop (``snoop_set_replay_a``).
+- ``SNR_RETRY`` is answered when an older action on the set replayed the
+  snoop, when its tag row had an error, which stage 5 rewrites, or when a
+  SnpCur keeps an M line that may owe a poison mark and the fix-up queue
+  has no room. The snoop is issued again. After a replay its next pass
+  finds its set drained, so an older action does not replay it twice in a
+  row (``snoop_set_replay_a``).
 
 ``release_valid_o`` pulses with a tracker index when that tracker installs
 its line, gives up a lock or frees. The free is registered from its cause,
@@ -1619,9 +1625,9 @@ Snoop response, idle          Snoop in 0, snoop table 1, issue register 2,      
                               response register 10, D2H register 11
 ============================  ================================================  ========
 
-Snoops win the arbiter once their set has drained, the pipeline never
-stalls after stage 1, and the response channel carries only snoop
-responses, which is what the 48-cycle 99th-percentile figure rests on. For bandwidth, 400 ns of host latency is
+Snoops win the arbiter, the pipeline never stalls after stage 1, and the
+response channel carries only snoop responses, which is what the 48-cycle
+99th-percentile figure rests on. For bandwidth, 400 ns of host latency is
 213 cycles and a tracker lives about 235 cycles from allocation to install,
 so 256 trackers and 256 port read slots keep about one line per cycle in
 flight. The 32-entry receive pool covers a credit loop of about 9 cycles plus

@@ -684,10 +684,10 @@ Every bank test checks, besides its own checks:
        data held back, while port hits, write locks and reads that
        allocate no way keep the set busy. The data then comes and the
        install wakes the snoop, in twelve rounds of all three snoop kinds
-     - Every woken snoop answered without a RETRY, and its bank answer
+     - Every woken snoop sent back at most once, and its bank answer
        within 55 cycles of the release (the 64 cycles of HP-T-08 less the
        pulse's lag and the engine's issue, response and link cycles)
-     - HP-T-08, Pipeline rules (the snoop's set drain)
+     - HP-T-08, Pipeline rules (the marked snoop's set drain)
      - Passes
 
 Host link area

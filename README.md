@@ -92,7 +92,7 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | idle read hit, AR handshake to first R beat | 12 cycles | 12 cycles, both builds | make test (top_idle_read_hit_latency_small), make regress (_large) |
 | host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | 99.5% | make test (top_host_bandwidth_large) |
 | snoop response with no conflicting tracker, idle | 16 cycles | 12 cycles, both builds | make test (top_snoop_latency_idle_small), make regress (_large) |
-| snoop response, 99th percentile, all ports saturated, large build | 48 cycles | 16 cycles (median 12, worst 25) | make test (top_snoop_latency_loaded_large) |
+| snoop response, 99th percentile, all ports saturated, large build | 48 cycles | 20 cycles (median 12, worst 24) | make test (top_snoop_latency_loaded_large) |
 | flip time, large build, idle page, to device and to host bias | reported | 836 and 132 cycles | make test (top_flip_time_large) |
 | flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,014 and 388 cycles | make test (top_flip_time_large) |
 | device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 24.9 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
@@ -249,11 +249,11 @@ Targets missed and features not complete:
   self-snoop read lock.
 - The 64-cycle bound of HP-T-08 on a snoop that waits for an install or a
   write is asserted from the install in every top-level test of both
-  builds (`hp_t_08_wake_bound_a` with `urgent_lag_a`). A snoop enters its
-  bank's pipeline only once its set has drained, so an older operation of
-  the set never sends it back. The largest count of the top-level snoop
-  tests that were run on that design is 40 cycles
-  (`top_snoops_behind_delayed_responses_small`, 66 snoops woken). It is not proved, and many snoops woken on one bank at
+  builds (`hp_t_08_wake_bound_a` with `urgent_lag_a`). A snoop sent back
+  by a replay of its set enters its bank's pipeline again only once the set
+  has drained, so it is sent back at most once for it. The largest count of the top-level snoop
+  tests that were run on that design is 42 cycles
+  (`top_snoops_behind_delayed_responses_small`, 50 snoops woken). It is not proved, and many snoops woken on one bank at
   once could exceed it, because a bank has two staging places for snoop
   data. `top_snoop_latency_loaded_large` wakes no snoop.
 - A younger entry freeing at stage 5 in the cycle a reader replays is
