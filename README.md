@@ -170,6 +170,13 @@ Every test of `make test` passes except those listed in
   insert linked to a wait-buffer entry that frees at stage 5 in the insert
   cycle was reached. Every order, data and assertion check of the test
   passes.
+- `bank-random-mix-small-s1` fails and is not listed. A RdCurr read of
+  host line 0xffcb1 (port 1, accepted at cycle 28,704) returns poison 0
+  where the bank reference model expects 1, after its tracker was taken
+  again by a RdOwn of the same line for a write accepted 15 cycles after
+  the read. It passed before snoops sent back by a replay were made to
+  wait for their set to drain, which changes the arbiter's timing there.
+  The cause is not analysed.
 - `top_random_stall_mixed_open_writes_seed43_small` (new). A port read of a
   device-bias line with host and port writes of the line open returns bytes
   that no order of those writes followed by the reference model gives. The
@@ -250,12 +257,13 @@ Targets missed and features not complete:
 - The 64-cycle bound of HP-T-08 on a snoop that waits for an install or a
   write is asserted from the install in every top-level test of both
   builds (`hp_t_08_wake_bound_a` with `urgent_lag_a`). A snoop sent back
-  by a replay of its set enters its bank's pipeline again only once the set
-  has drained, so it is sent back at most once for it. The largest count of the top-level snoop
-  tests that were run on that design is 42 cycles
-  (`top_snoops_behind_delayed_responses_small`, 50 snoops woken). It is not proved, and many snoops woken on one bank at
-  once could exceed it, because a bank has two staging places for snoop
-  data. `top_snoop_latency_loaded_large` wakes no snoop.
+  by a replay of its set enters its bank's pipeline again only once the
+  set has drained, so it is sent back at most once for it. The largest
+  count of the top-level snoop tests that were run on that design is 42
+  cycles (`top_snoops_behind_delayed_responses_small`, 50 snoops woken).
+  It is not proved, and many snoops woken on one bank at once could exceed
+  it, because a bank has two staging places for snoop data.
+  `top_snoop_latency_loaded_large` wakes no snoop.
 - A younger entry freeing at stage 5 in the cycle a reader replays is
   argued unreachable (`doc/microarchitecture.rst`), checked by the
   assertion `replay_beside_younger_free_a`, the bank test
