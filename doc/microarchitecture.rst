@@ -457,6 +457,26 @@ Pipeline rules
   wait-buffer releases, host self-snoops, port requests in round-robin, and
   last maintenance, flip steps and scrub. An age counter lets any waiting class
   through after 16 cycles.
+- A snoop that stage 5 sends back for a replay is marked by its engine
+  slot until it next leaves stage 5 without one. A marked snoop is picked
+  only when no operation of its set is in stages 1 to 5 and no read or
+  poison mark of its line is in the data stages or the fix-up queue.
+  Nothing older of its set can then replay it, so a woken snoop is sent
+  back at most once while port traffic keeps its set busy, rather than
+  again and again. The arbiter keeps a copy of the set in each of stages 1
+  to 4 (stage 1's copy holds while stage 1 holds) and reads stage 5. A
+  snoop that is not marked enters at once.
+- While a marked snoop waits for its set, new operations of the set are held
+  back, so the set drains in at most five cycles plus the cycles stage 1
+  holds for tag writes. Fix-ups are never held, because a poison mark of the
+  snoop's line clears only at its fix-up's pass. A held class whose age
+  counter has run out still goes while the set drains, so a stream of snoops
+  to one set cannot starve it, but not once the snoop's own counter has run
+  out, and never in the cycle the set is clear. A marked snoop therefore
+  waits at most about 16 cycles plus one drain. Two marked snoops of one set
+  enter about six cycles apart. A marked snoop whose line's tracker is
+  mid-install holds the install pass back for the drain, then parks on the
+  tracker, and the pass goes on.
 - Each bank reserves a response slot for every operation that will return
   data to a port, so read data always has somewhere to go.
 
@@ -1551,8 +1571,9 @@ accepted request exactly once. Answers carry no ready, because every engine
 keeps room for the answers of the requests it has in flight.
 
 Snoops (snoop engine, ``snp_*``) enter the arbiter at the highest priority
-and need no wait-buffer entry. Each accepted snoop gets one ``snp_rsp_o``
-when it leaves stage 5, or later when its data is read:
+and need no wait-buffer entry. A snoop sent back for a replay waits for its
+set to drain first (Pipeline rules). Each accepted snoop gets one
+``snp_rsp_o`` when it leaves stage 5, or later when its data is read:
 
 - ``SNR_ANSWER`` with the response of the snoop table. The bank has changed
   the line's state, and when ``data`` is set one ``snp_data_o`` with the same
@@ -1568,8 +1589,12 @@ when it leaves stage 5, or later when its data is read:
   answered RspIHitI at once. The snoop engine issues the snoop again after a
   ``release_valid_o`` pulse for that tracker in the same cycle as the answer
   or later.
-- ``SNR_RETRY`` means an older action on the set replayed the snoop. It is
-  issued again.
+- ``SNR_RETRY`` is answered when an older action on the set replayed the
+  snoop, when its tag row had an error, which stage 5 rewrites, or when a
+  SnpCur keeps an M line that may owe a poison mark and the fix-up queue
+  has no room. The snoop is issued again. After a replay its next pass
+  finds its set drained, so an older action does not replay it twice in a
+  row (``snoop_set_replay_a``).
 
 ``release_valid_o`` pulses with a tracker index when that tracker installs
 its line, gives up a lock or frees. The free is registered from its cause,
@@ -1577,8 +1602,15 @@ so the pulse leaves two cycles after the install pass or the lock drop
 unless other pulses wait. The pulse of a tracker that held snoops (GO for
 an install, or a write lock) is urgent, since the wake bound of a parked
 snoop runs from the install. Urgent and other pulses each have a round-robin
-pick and take turns while both wait, so an urgent pulse normally leaves on
-time and every pulse leaves within twice the tracker count of cycles. A GO given to the bank in cycle c is seen
+pick and take turns while both wait, so every pulse leaves within twice the
+tracker count of cycles. Installs can free a tracker every cycle, and a
+plain turn in such a burst leaves an urgent pulse waiting beside the next
+install's. An urgent pulse that a pick has passed over therefore goes ahead
+of newer urgent pulses, and one passed over twice ahead of those, so the
+burst's pulses leave in order and each plain turn delays them by one cycle.
+The snoop engine's wake count takes 4 cycles from the install to the pulse,
+which holds while at most two plain turns fall in one burst
+(``urgent_lag_a``). A GO given to the bank in cycle c is seen
 by every snoop that the bank accepts in cycle c + 1 or later.
 
 Self-snoops (host memory engine, ``ss_*``) are host memory accesses of

@@ -740,6 +740,9 @@ bool test_lb_wait_self_snoop(Env& env);
 // ORDER OF READS OF ONE LINE
 bool test_order_curr_alloc(Env& env);
 
+// WOKEN SNOOP TESTS
+bool test_snoop_wake_busy_set(Env& env);
+
 int main(int argc, char** argv) {
   std::string name;
   uint64_t seed = 1;
@@ -805,6 +808,7 @@ int main(int argc, char** argv) {
       {"model-point", test_model_point},
       {"lb-wait-self-snoop", test_lb_wait_self_snoop},
       {"order-curr-alloc", test_order_curr_alloc},
+      {"snoop-wake-busy-set", test_snoop_wake_busy_set},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

@@ -16,6 +16,7 @@ BANK_TB_CPP += dv/bank/bank_free_tests.cpp
 BANK_TB_CPP += dv/bank/bank_wait_key_tests.cpp
 BANK_TB_CPP += dv/bank/bank_lb_wait_tests.cpp
 BANK_TB_CPP += dv/bank/bank_order_tests.cpp
+BANK_TB_CPP += dv/bank/bank_snoop_wake_tests.cpp
 # Protocol assertions bound into the bank, its tracker slice and trackers
 BANK_TB_SVA := -f dv/formal/sva_bank.f
 BANK_TB_DEPS := $(BANK_TB_RTL) $(wildcard rtl/lib/*.svh) rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
@@ -86,6 +87,8 @@ BANK_DIRECTED += model-point
 BANK_DIRECTED += lb-wait-self-snoop
 # Reads of a missing host line behind a RdCurr or a RdShared of the line
 BANK_DIRECTED += order-curr-alloc
+# A woken snoop whose set the ports keep busy
+BANK_DIRECTED += snoop-wake-busy-set
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))

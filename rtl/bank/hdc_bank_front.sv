@@ -98,7 +98,41 @@ module hdc_bank_front
   logic                  release_take;
   logic     [USED_W-1:0] wait_used;
 
-  hdc_bank_arb u_arb (
+  // SNOOPS SENT BACK
+  // A snoop that stage 5 sends back for a replay is marked by its engine
+  // slot until it next leaves stage 5 without one. The arbiter lets a marked
+  // snoop in only behind no operation of its set, so a snoop that wakes into
+  // a busy set is sent back at most once for it.
+  localparam int unsigned SNOOP_SLOTS = 1 << SNP_SLOT_W;
+
+  logic [SNOOP_SLOTS-1:0] snp_marked_q;
+  logic                   snp_back;
+  logic                   snp_line_busy;
+
+  assign snp_back = st5_o.replay || st5_o.row_fixed || (|st5_o.row_bad);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_marked_q <= '0;
+    end else if (st5_o.valid && st5_o.op.kind == BOP_SNOOP) begin
+      snp_marked_q[st5_o.op.pass.slot] <= snp_back;
+    end
+  end
+
+  // A read or poison mark of the snoop's line would replay it at stage 4
+  always_comb begin
+    snp_line_busy = 1'b0;
+    for (int stage = 0; stage < DATA_STAGES; stage++) begin
+      if (data_read_i[stage] && data_line_i[stage] == snp_op_i.req.addr) snp_line_busy = 1'b1;
+    end
+    for (int entry = 0; entry < FIXUPS; entry++) begin
+      if (mark_valid_i[entry] && mark_line_i[entry] == snp_op_i.req.addr) snp_line_busy = 1'b1;
+    end
+  end
+
+  hdc_bank_arb #(
+      .CFG(CFG)
+  ) u_arb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .enable_i         (init_done_o),
@@ -119,6 +153,8 @@ module hdc_bank_front
       .release_take_o   (release_take),
       .snp_valid_i      (snp_valid_i),
       .snp_op_i         (snp_op_i),
+      .snp_marked_i     (snp_marked_q[snp_op_i.pass.slot]),
+      .snp_line_busy_i  (snp_line_busy),
       .snp_take_o       (snp_take_o),
       .ss_valid_i       (ss_valid_i),
       .ss_op_i          (ss_op_i),
@@ -128,6 +164,8 @@ module hdc_bank_front
       .maint_op_i       (maint_op_i),
       .maint_room_i     (maint_room),
       .maint_take_o     (maint_take_o),
+      .st5_valid_i      (st5_o.valid),
+      .st5_set_i        (st5_o.set),
       .s1_valid_o       (s1_valid),
       .s1_op_o          (s1_op),
       .s1_wait_reserve_o(s1_wait_reserve),
@@ -262,6 +300,10 @@ module hdc_bank_front
   );
 
   // CHECKS
+  // A marked snoop goes back again only for an error in its own tag row
+  `HDC_ASSERT_NEVER(snoop_set_replay_a, st5_o.valid && st5_o.op.kind == BOP_SNOOP && st5_o.replay &&
+                                        snp_marked_q[st5_o.op.pass.slot])
+  `HDC_COVER(snoop_marked_c, snp_valid_i && snp_marked_q[snp_op_i.pass.slot])
   `HDC_ASSERT(wait_never_overflows_a, int'(wait_used) <= WAIT_ENTRIES)
   `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !init_done_o)
 

@@ -160,12 +160,6 @@ Every test of `make test` passes except those listed in
 `dv/known_failures.txt`, which run, are reported, and do not fail
 `make test`:
 
-- `bank-random-mix-large-s1`. The new check `urgent_lag_a` fires: the
-  release pulse of a freed tracker that held snoops leaves 5 cycles after
-  its install, past the 4 cycles that the snoop engine's wake count takes
-  for it, so the HP-T-08 count from the install can be one cycle short
-  there. The test passed before the urgent pulses were added. The cause of
-  the lag is not analysed.
 
 `make formal` has no known failure.
 
@@ -238,11 +232,14 @@ Targets missed and features not complete:
   self-snoop read lock.
 - The 64-cycle bound of HP-T-08 on a snoop that waits for an install or a
   write is asserted from the install in every top-level test of both
-  builds (`hp_t_08_wake_bound_a` with `urgent_lag_a`), with a largest
-  count of 48 cycles (`top_snoops_behind_delayed_responses_large`, 20
-  snoops woken). It is not proved, and many snoops woken on one bank at
-  once could exceed it, because a bank has two staging places for snoop
-  data. `top_snoop_latency_loaded_large` wakes no snoop.
+  builds (`hp_t_08_wake_bound_a` with `urgent_lag_a`). A snoop sent back
+  by a replay of its set enters its bank's pipeline again only once the
+  set has drained, so it is sent back at most once for it. The largest
+  count of the top-level snoop tests that were run on that design is 42
+  cycles (`top_snoops_behind_delayed_responses_small`, 50 snoops woken).
+  It is not proved, and many snoops woken on one bank at once could exceed
+  it, because a bank has two staging places for snoop data.
+  `top_snoop_latency_loaded_large` wakes no snoop.
 - A younger entry freeing at stage 5 in the cycle a reader replays is
   argued unreachable (`doc/microarchitecture.rst`), checked by the
   assertion `replay_beside_younger_free_a`, the bank test
