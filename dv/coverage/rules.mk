@@ -137,9 +137,6 @@ COV_TEST_SIMULATOR := top_selftest
 # random mix with snoops and host memory traffic and one with flips.
 COV_TEST_SIMULATOR += snoop_engine_large snoop_engine_small top_random_stall_mixed_seed41_small \
   top_random_stall_flips_seed31_small
-# Stops at cycle 1 on reset_quiet_a when built for coverage under Verilator and
-# passes in the simulator, for a reason not yet known
-COV_TEST_SIMULATOR += top_random_hot_bank_seed51_small
 cov_test_list = $(filter-out top_%_large $(COV_TEST_SIMULATOR),$(1))
 
 # Results are kept only for the sources they were made from. A change to any

@@ -1009,8 +1009,16 @@ module hdc_top
       !containment_o;
 
   // Checked from the second edge of a reset, since a simulation that starts in reset sees
-  // the flops' start values at the first.
-  `HDC_ASSERT(reset_quiet_a, (!rst_n && $past(!rst_n)) |-> outputs_quiet, clk_i, 1'b1)
+  // the flops' start values at the first. The run's first edge has no edge before it, but
+  // $past there returns a random start value in Verilator rather than an unknown one, so
+  // that edge is left out by a flag with a start value.
+  logic past_edge_q;
+
+  initial past_edge_q = 1'b0;
+  always @(posedge clk_i) past_edge_q <= 1'b1;
+
+  `HDC_ASSERT(reset_quiet_a, (past_edge_q && !rst_n && $past(!rst_n)) |-> outputs_quiet, clk_i,
+              1'b1)
 
   // Readies and credits wait for STATUS.INIT_DONE, which reads the banks' flags as they are
   assign ready_or_credit = (|acc_awready_o) || (|acc_wready_o) || (|acc_arready_o) ||

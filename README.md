@@ -269,10 +269,6 @@ Weaknesses found and not yet mended:
   performs a self-snoop read in one step, leaves out the wait-buffer
   links, and never runs a self-snoop together with a snoop or a data error
   (`doc/protocol_models.rst`, `make model`).
-- `top_random_hot_bank_seed51_small` stops at cycle 1 on `reset_quiet_a`
-  when built for coverage under Verilator, and passes in the simulator.
-  It runs in the simulator in `make test` and is not in the coverage list,
-  and the cause is not known.
 - The host memory unit test `land` catches a stale registered bank decode
   of a self-snoop when the copy lags about 10 cycles, not 3, because
   self-snoop asks come later than that.
