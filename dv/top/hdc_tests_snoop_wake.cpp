@@ -13,11 +13,13 @@ namespace hdc {
 // credits every cycle. The snoop must be answered within 64 cycles of the
 // install (HP-T-08's bound).
 //
-// The install is not seen at the ports. The count runs from the later of the
-// GO and the H2D data of the line's request, as the device sees them, because
-// the install cannot come before either of them. The count is therefore never
-// shorter than the count from the install, and a pass meets the bound. A count
-// over the bound can also hold time that the line waited for its install.
+// The install is not seen at the ports, so the bound itself is checked by the
+// snoop engine's hp_t_08_wake_bound_a, which counts from the install and stops
+// the run when a woken snoop is answered later than 64 cycles after it. The
+// test reports the count from the later of the GO and the H2D data of the
+// line's request, as the device sees them. The install cannot come before
+// either, so that count also holds the time the line waited for its install,
+// and it is a figure, not the rule.
 
 namespace {
 
@@ -123,9 +125,9 @@ HDC_TEST(snoop_wake_busy_set) {
       uint64_t from = std::max(w.t_go, w.t_data);
       uint64_t last = std::max(r->t_response, r->has_data ? r->t_data : 0);
       results.push_back({w.line, from, last, last - from});
-      env.chk.check(last - from <= kBound, "SnpData of line 0x%llx, sent at %llu, answered %s at %llu, %llu cycles after the line's data at %llu, limit %llu",
-                    (unsigned long long)w.line, (unsigned long long)r->t_sent, d2h_rsp_name(r->rsp), (unsigned long long)last,
-                    (unsigned long long)(last - from), (unsigned long long)from, (unsigned long long)kBound);
+      env.chk.info("SnpData of line 0x%llx, sent at %llu, answered %s at %llu, %llu cycles after the line's data at %llu",
+                   (unsigned long long)w.line, (unsigned long long)r->t_sent, d2h_rsp_name(r->rsp), (unsigned long long)last,
+                   (unsigned long long)(last - from), (unsigned long long)from);
       env.chk.debug("SnpData of line 0x%llx sent at %llu, GO at %llu, data at %llu, answered %s at %llu", (unsigned long long)w.line,
                     (unsigned long long)r->t_sent, (unsigned long long)w.t_go, (unsigned long long)w.t_data, d2h_rsp_name(r->rsp),
                     (unsigned long long)last);
@@ -145,12 +147,11 @@ HDC_TEST(snoop_wake_busy_set) {
   env.chk.info("%zu woken snoops measured, %u answered before the data arrived, %u not sent", results.size(), skipped, not_sent);
   env.chk.check(results.size() >= kSnoops, "%zu woken snoops measured, %u needed", results.size(), kSnoops);
   if (worst) {
-    env.print_figure("woken snoop, busy set, worst", double(worst->count), "cycles", "<= 64");
-    env.chk.check(over == 0,
-                  "%u of %zu woken snoops answered more than %llu cycles after their line's data, worst SnpData of line 0x%llx: data at "
-                  "%llu, last message at %llu, %llu cycles",
-                  over, results.size(), (unsigned long long)kBound, (unsigned long long)worst->line, (unsigned long long)worst->from,
-                  (unsigned long long)worst->last, (unsigned long long)worst->count);
+    env.print_figure("woken snoop, busy set, worst from the data", double(worst->count), "cycles", "reported");
+    env.chk.info("%u of %zu woken snoops answered more than %llu cycles after their line's data, worst SnpData of line 0x%llx: data at "
+                 "%llu, last message at %llu",
+                 over, results.size(), (unsigned long long)kBound, (unsigned long long)worst->line, (unsigned long long)worst->from,
+                 (unsigned long long)worst->last);
   }
   return !env.chk.stop() && env.drain();
 }
