@@ -109,13 +109,14 @@ cov_command = $(if $(call cov_sv_area,$(1)),$(call cov_sv_command,$(1)),\
 
 # TEST LIST
 # CI's run takes every unit test of both builds and every small top-level test
-# of CI's tier, all of which make test runs on the coverage builds. The large
+# of CI's tier, which make test runs on the coverage builds but for the few it
+# runs in the simulator (below), which make coverage then runs itself. The large
 # top level is left out, because its coverage build is the longest of all, and
 # code that only it reaches is excluded. COV_SET=regress takes every test of
 # make regress, and COV_TESTS names a list of its own.
 COV_SET ?= ci
 COV_TIER = $(if $(TESTS_CI),$(TESTS_CI),$(filter-out top_%_large,$(TESTS)))
-COV_CI_LIST = $(filter-out top_%_large $(COV_TEST_SIMULATOR),$(COV_TIER))
+COV_CI_LIST = $(filter-out top_%_large top_selftest,$(COV_TIER))
 COV_SELECTED = $(if $(COV_TESTS),$(COV_TESTS),$(if $(filter regress,$(COV_SET)),$(TESTS),$(COV_CI_LIST)))
 
 # The first test of each shared build starts first, the small top level's
@@ -134,7 +135,8 @@ COV_LIST = $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_SELECTED))
 COV_TEST_SIMULATOR := top_selftest
 # The protocol properties bound into the snoop engine, the trackers and stage 5
 # also run in the simulator in CI: the snoop engine's bench, and a small-build
-# random mix with snoops and host memory traffic and one with flips.
+# random mix with snoops and host memory traffic and one with flips. make
+# coverage runs these again on their coverage builds for their counts.
 COV_TEST_SIMULATOR += snoop_engine_large snoop_engine_small top_random_stall_mixed_seed41_small \
   top_random_stall_flips_seed31_small
 cov_test_list = $(filter-out top_%_large $(COV_TEST_SIMULATOR),$(1))

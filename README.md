@@ -158,10 +158,7 @@ The tools and their versions are listed in `tools/README.rst`.
 
 Every test of `make test` passes except those listed in
 `dv/known_failures.txt`, which run, are reported, and do not fail
-`make test`:
-
-
-`make formal` has no known failure.
+`make test`. The list is empty, and `make formal` has no known failure.
 
 Targets missed and features not complete:
 
@@ -213,8 +210,8 @@ Targets missed and features not complete:
   still waits at the head of the port's read split, so a write held by a
   congested bank still holds that port's later reads to other banks.
 - Coverage. `make coverage` collects over every unit test of both builds
-  and every small top-level test of CI's tier but one, not over the large
-  top level, whose tests run in the simulator. `cp_pull_before_data` is not hit (the
+  and every small top-level test of CI's tier, not over the large top level,
+  whose tests run in the simulator. `cp_pull_before_data` is not hit (the
   host's WritePull comes the cycle after the DirtyEvict, and three
   stimuli in `top_dirty_evictions_pulled_at_once_small` did not reach it),
   and `cp_snoop_dropped_lock` is excluded as proved unreachable. The line
@@ -241,12 +238,13 @@ Targets missed and features not complete:
   it, because a bank has two staging places for snoop data.
   `top_snoop_latency_loaded_large` wakes no snoop.
 - A younger entry freeing at stage 5 in the cycle a reader replays is
-  argued unreachable (`doc/microarchitecture.rst`), checked by the
-  assertion `replay_beside_younger_free_a`, the bank test
-  `park-replay-younger` and a bounded check of one bank to depth 12
-  (`replay-bmc` in `make formal`). Its induction did not finish, and the
-  case's own cover was reached only at step 16, so the bounded check does
-  not reach the case.
+  proved unreachable by induction over the whole wait buffer under a model
+  of the tag, stage-5 and data stages (`replay-wait` in `make formal`,
+  whose cover `replay-reach` reaches a replay beside a stage-5 free). The
+  proof assumes the tag stages' predecessor rule (a new operation that goes
+  on at stage 5 has no live entry of its line), which the check of one
+  whole bank holds only to depth 12 (`replay-bmc`), so that rule is not
+  proved.
 - Layout, equivalence of the netlist and gate-level simulation
   (`make pnr`) are not built. `make place-unit` takes one unit through
   placement only.
@@ -256,6 +254,12 @@ Weaknesses found and not yet mended:
 - A host read of a device-bias line that is not M in the bank now holds a
   lock on the line until its HBM data arrives (BI-E-08), so port requests
   of that line wait for the HBM read. No test measures the cost.
+- CI runs the small top level, and every unit bench but the snoop engine's,
+  on their Verilator coverage builds, which start in two states from
+  random values. The four-state simulator runs the large top level, the
+  snoop engine's bench and two small-build random mixes in CI, with the
+  protocol properties bound in the small build, and every test in
+  `make regress`.
 - The top-level reference model follows every order of a device-bias
   line's open host and port writes that the specification leaves free. A
   port read is checked against the values of every order still possible
