@@ -349,6 +349,10 @@ module hdc_park_data_equiv
             u_mutant.u_wait_buf.u_order.ahead_q)
   `HDC_SAME(wait_awake, u_gold.u_wait_buf.u_wake.awake_q,
             u_mutant.u_wait_buf.u_wake.awake_q)
+  `HDC_SAME(wait_trk_busy, u_gold.u_wait_buf.u_wake.trk_busy_q,
+            u_mutant.u_wait_buf.u_wake.trk_busy_q)
+  `HDC_SAME(wait_insert_let_go, u_gold.u_wait_buf.u_wake.insert_let_go_q,
+            u_mutant.u_wait_buf.u_wake.insert_let_go_q)
   `HDC_SAME(wait_bank_wait, u_gold.u_wait_buf.bank_wait_q, u_mutant.u_wait_buf.bank_wait_q)
   `HDC_SAME(wait_flight, u_gold.u_wait_buf.flight_q, u_mutant.u_wait_buf.flight_q)
   `HDC_SAME(wait_leave_idx, u_gold.u_wait_buf.leave_idx_q, u_mutant.u_wait_buf.leave_idx_q)
