@@ -302,6 +302,14 @@ of operations on each line, the expected data and poison of every response,
 and the state of every line (I, S, E or M as the host port sees it for a
 host-owned line, the held state for a device-bias line).
 
+The host model poisons some fills in memory when the request is sent. The
+bank model then replays the line's pending operations over the poisoned
+line from the operation the request serves, the first pending one of the
+request's kind. Operations ahead of it were performed from earlier data,
+and a read among them keeps its value while its R beats wait on the port.
+The bank test ``bank-model-fill-poison`` checks this rule without the
+design.
+
 The engine models keep the rules of the bank pass ports:
 
 - The snoop engine keeps at most two snoops in the bank and one per line,

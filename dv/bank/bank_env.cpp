@@ -688,11 +688,10 @@ bool Env::line_has_chain(uint64_t line, int except_trk) const {
 
 void Env::rebase(uint64_t line) { model->replay(line, model->memory(line)); }
 
-LineValue Env::fill_value(uint64_t line) {
+LineValue Env::fill_value(uint64_t line, size_t from) {
   bool poison = poison_next_fill_.erase(line) != 0;
   if (poison) {
-    model->memory(line).poison = true;
-    rebase(line);
+    model->poison_memory(line, from);
   }
   return model->memory(line);
 }
@@ -774,8 +773,10 @@ void Env::on_d2h(unsigned op, unsigned tag, uint64_t addr) {
     Timed data;
     data.at = cycle_ + rng.range(knobs.data_min, knobs.data_max);
     data.a = idx;
+    // Requests of the line ahead of this one were performed from earlier data,
+    // and a read among them may still wait for its R beats.
     if (rng.chance(knobs.fill_poison)) poison_next_fill_.insert(addr);
-    data.value = fill_value(addr);
+    data.value = fill_value(addr, model->pending_position(addr, op == kRdOwn, op == kRdShared));
     if (sabotage_fill) {
       data.value.data.w[2] ^= 4;
       sabotage_fill--;

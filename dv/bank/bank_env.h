@@ -275,7 +275,7 @@ class Env {
   void on_vb_data(unsigned idx, bool poison, const Line& data);
   bool line_in_vb(uint64_t line) const;
   bool line_has_chain(uint64_t line, int except_trk) const;
-  LineValue fill_value(uint64_t line);
+  LineValue fill_value(uint64_t line, size_t from = 0);
   void drive_passes();
   void sample_passes();
   bool wait_allowed(const Snoop& snp, unsigned trk) const;

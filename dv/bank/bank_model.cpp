@@ -208,6 +208,22 @@ bool BankModel::pending_kind(uint64_t line, bool write, bool alloc_read) const {
   return false;
 }
 
+void BankModel::poison_memory(uint64_t line, size_t from) {
+  memory(line).poison = true;
+  replay(line, memory(line), from);
+}
+
+size_t BankModel::pending_position(uint64_t line, bool write, bool alloc_read) const {
+  auto found = pending_.find(line);
+  if (found == pending_.end()) return 0;
+  for (size_t position = 0; position < found->second.size(); position++) {
+    const Op* op = pending_ops_.at(found->second[position]);
+    if (op->write != write) continue;
+    if (write || op->alloc == alloc_read) return position;
+  }
+  return 0;
+}
+
 bool BankModel::pending_only_full_writes(uint64_t line) const {
   auto found = pending_.find(line);
   if (found == pending_.end()) return false;
@@ -376,11 +392,11 @@ bool BankModel::settle_choices(Op& op, const Line& data, bool poison) {
   return ok;
 }
 
-void BankModel::replay(uint64_t line, const LineValue& start) {
+void BankModel::replay(uint64_t line, const LineValue& start, size_t from) {
   LineValue value = start;
   if (const auto* queue = pending(line)) {
-    for (uint64_t seq : *queue) {
-      Op& op = *pending_ops_.at(seq);
+    for (size_t position = from; position < queue->size(); position++) {
+      Op& op = *pending_ops_.at((*queue)[position]);
       op.prior = value;
       if (op.write) {
         hdc::merge(value.data, op.wdata, op.mask);

@@ -182,8 +182,19 @@ class BankModel {
   // of its line accepted before it
   bool self_snoop_read_fits(uint64_t line, uint64_t accept_cycle, const LineValue& seen) const;
 
-  // Replays the pending requests of a line over a new starting value
-  void replay(uint64_t line, const LineValue& start);
+  // Replays the pending requests of a line over a new starting value, from
+  // the one at position from in the line's order. Requests ahead of it keep
+  // their values.
+  void replay(uint64_t line, const LineValue& start, size_t from = 0);
+
+  // A fill poisoned in memory at its request: the requests from position
+  // from on are replayed over the poisoned line
+  void poison_memory(uint64_t line, size_t from);
+
+  // Position in the line's order of the first pending request of a kind, or
+  // zero if none is pending. A host request that the bank sends for a line is
+  // for that request, and every request ahead of it has been performed.
+  size_t pending_position(uint64_t line, bool write, bool alloc_read) const;
 
   // Everything held in the bank is gone; dirty data is lost with it.
   void reset_all();

@@ -185,3 +185,71 @@ bool test_model_order(Env& env) {
   printf("FIGURE bank model-order checks %u\n", cases);
   return env.chk.errors == 0;
 }
+
+// POISONED FILLS IN THE REFERENCE MODEL
+// A host request poisoned in memory is replayed from the request it was sent
+// for. Reads ahead of it in line order were performed from an earlier fill and
+// keep their values until their R beats leave.
+bool test_model_fill_poison(Env& env) {
+  unsigned cases = 0;
+  auto expect = [&](bool cond, const char* what) {
+    cases++;
+    env.chk.check(cond, "model fill poison: %s", what);
+  };
+  auto host_read = [](ModelBench& bench, bool alloc) -> Op& {
+    Op& op = bench.read();
+    op.alloc = alloc;
+    return op;
+  };
+
+  // RdCurr read, then a full-line write whose RdOwn fill comes back poisoned
+  {
+    ModelBench bench;
+    Op& read = host_read(bench, false);
+    LineValue old = read.expect;
+    Op& write = bench.write(true);
+    expect(bench.model.pending_position(bench.line, true, false) == 1, "the RdOwn is for the write behind the read");
+    bench.model.poison_memory(bench.line, bench.model.pending_position(bench.line, true, false));
+    expect(!read.expect.poison && read.expect.data == old.data, "the performed RdCurr read keeps its line");
+    expect(write.prior.poison && !write.expect.poison, "the full-line write lands over the poisoned fill");
+    expect(!bench.model.arch(bench.line).poison, "the line ends unpoisoned");
+    LineValue poisoned = old;
+    poisoned.poison = true;
+    expect(!bench.complete(read, poisoned), "the RdCurr read returning poison is rejected");
+  }
+  {
+    ModelBench bench;
+    Op& read = host_read(bench, false);
+    LineValue old = read.expect;
+    bench.write(true);
+    bench.model.poison_memory(bench.line, bench.model.pending_position(bench.line, true, false));
+    expect(bench.complete(read, old), "the RdCurr read returning its own fill is taken");
+  }
+
+  // A partial write keeps the poison of its fill
+  {
+    ModelBench bench;
+    Op& read = host_read(bench, false);
+    Op& write = bench.write(false);
+    bench.model.poison_memory(bench.line, bench.model.pending_position(bench.line, true, false));
+    expect(!read.expect.poison, "the RdCurr read ahead of a partial write stays clean");
+    expect(write.expect.poison && bench.model.arch(bench.line).poison, "the partial write leaves the line poisoned");
+  }
+
+  // The request's own read, and an allocating read behind it, see the poison
+  {
+    ModelBench bench;
+    Op& first = host_read(bench, false);
+    Op& second = host_read(bench, true);
+    expect(bench.model.pending_position(bench.line, false, false) == 0, "the RdCurr is for the first read");
+    bench.model.poison_memory(bench.line, bench.model.pending_position(bench.line, false, false));
+    expect(first.expect.poison && second.expect.poison, "reads from the poisoned request on expect poison");
+    LineValue clean = first.expect;
+    clean.poison = false;
+    expect(!bench.complete(first, clean), "the RdCurr read returning its fill unpoisoned is rejected");
+  }
+
+  env.chk.info("%u checks of the model's poisoned fills", cases);
+  printf("FIGURE bank model-fill-poison checks %u\n", cases);
+  return env.chk.errors == 0;
+}

@@ -721,6 +721,7 @@ bool test_line_buffer_offer(Env& env);
 
 // REFERENCE MODEL TESTS
 bool test_model_order(Env& env);
+bool test_model_fill_poison(Env& env);
 bool test_hold_set_full(Env& env);
 bool test_hold_notice_full(Env& env);
 bool test_hold_dirty_full(Env& env);
@@ -787,6 +788,7 @@ int main(int argc, char** argv) {
       {"park-full", test_park_full},
       {"line-buffer-offer", test_line_buffer_offer},
       {"model-order", test_model_order},
+      {"model-fill-poison", test_model_fill_poison},
       {"hold-set-full", test_hold_set_full},
       {"hold-notice-full", test_hold_notice_full},
       {"hold-dirty-full", test_hold_dirty_full},

@@ -70,6 +70,8 @@ BANK_DIRECTED += park-replay-younger
 BANK_DIRECTED += line-buffer-offer
 # The reference model's order of a self-snoop write among parked requests, without the design
 BANK_DIRECTED += model-order
+# A poisoned host fill replayed from the request it was sent for, without the design
+BANK_DIRECTED += model-fill-poison
 BANK_DIRECTED += hold-set-full hold-notice-full hold-dirty-full
 # Second review of the bank's timing changes: younger operations of a line with an uncorrectable granule,
 # wait-buffer reuse when full, the last free line buffer

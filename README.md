@@ -170,13 +170,6 @@ Every test of `make test` passes except those listed in
   insert linked to a wait-buffer entry that frees at stage 5 in the insert
   cycle was reached. Every order, data and assertion check of the test
   passes.
-- `bank-random-mix-small-s1` fails and is not listed. A RdCurr read of
-  host line 0xffcb1 (port 1, accepted at cycle 28,704) returns poison 0
-  where the bank reference model expects 1, after its tracker was taken
-  again by a RdOwn of the same line for a write accepted 15 cycles after
-  the read. It passed before snoops sent back by a replay were made to
-  wait for their set to drain, which changes the arbiter's timing there.
-  The cause is not analysed.
 - `top_random_stall_mixed_open_writes_seed43_small` (new). A port read of a
   device-bias line with host and port writes of the line open returns bytes
   that no order of those writes followed by the reference model gives. The
