@@ -1254,3 +1254,70 @@ the top level, the second from ``urgent_lag_a`` in the bank test
      - Bank test ``random-mix-large-s1``, which leaves the known-failure
        list (longest install to urgent pulse 3 cycles), and
        ``urgent_lag_a`` in every bank and top-level test.
+   * - 3
+     - A woken snoop in a busy set whose answer comes more than 64 cycles
+       after its line's H2D data at the ports, while the count from the
+       install holds. The install is not seen at the ports.
+     - None
+     - No change to the design. The top-level test checks the bound
+       through ``hp_t_08_wake_bound_a``, which counts from the install,
+       and reports the count from the data (76 cycles in the small build).
+     - Top-level test ``snoop_wake_busy_set`` of both builds, which failed
+       on the bound check before the fix above.
+
+Failing cases of the register file and maintenance
+--------------------------------------------------
+
+Four failing cases came from directed cases at the ports: the first
+transfer after a reset, and a window and a range that end at the top of
+the address space.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An APB write with its setup phase in the first cycle after
+       ``rst_ni`` rises completes OKAY while the register file is still
+       held in its synchronized reset, and is lost. While ``rst_ni`` is
+       low, PREADY follows PSEL and PENABLE. Software that programs the
+       device memory window at once sends device memory traffic to the
+       host.
+     - High
+     - The access is gated by the register file's synchronized reset, so
+       PREADY stays low until the block leaves reset and the transfer then
+       completes (``no_ready_in_reset_a``). The other ports' readies and
+       credits were read and already wait for their units to leave reset.
+     - Register unit test (resets of 1 to 12 cycles), top-level tests
+       ``reset_edge_apb_held_low``, ``reset_edge_apb_write``,
+       ``reset_edge_apb_read`` and ``reset_edge_devmem_window`` of both
+       builds.
+   * - 2
+     - A device memory window that ends exactly at 2^48 matches no address,
+       because its limit is kept modulo 2^36 pages and is 0. Its lines are
+       read from the host with RdShared.
+     - Medium
+     - The limit is one bit wider and keeps a sum of exactly 2^48, and the
+       window compares use it. A sum past the top still matches nothing.
+     - Register and bias unit tests, top-level test
+       ``devmem_window_at_top`` of both builds.
+   * - 3
+     - A maintenance range that ends exactly at 2^48 covers no line, for
+       the same reason with the line limit.
+     - Medium
+     - As row 2, for the range limit and the maintenance cursors.
+     - Maintenance unit test, top-level test ``maint_range_at_top`` of both
+       builds.
+   * - 4
+     - In a whole-cache command the range cursor still steps, so its
+       registered next row can be a cycle stale and ``row_next_current_a``
+       fires, although the cursor is unused there.
+     - Low
+     - The range cursor holds still in a whole-cache command.
+     - Maintenance unit test, top-level test ``maint_whole_after_range``
+       (seed 7) of both builds.

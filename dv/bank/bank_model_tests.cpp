@@ -277,6 +277,9 @@ bool test_model_point(Env& env) {
   }
 
   env.chk.info("%u checks of the model's self-snoop order point", cases);
+  return env.chk.errors == 0;
+}
+
 // POISONED FILLS IN THE REFERENCE MODEL
 // A host request poisoned in memory is replayed from the request it was sent
 // for. Reads ahead of it in line order were performed from an earlier fill and

@@ -67,7 +67,9 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
   install or a write lock, and dirty victims are served from the victim
   buffer. Freed trackers send their release pulses round robin, those of
   trackers that held snoops first, each within twice the tracker count of
-  cycles, and a woken snoop goes ahead of new snoops of its bank.
+  cycles, and a woken snoop goes ahead of new snoops of its bank. A snoop
+  that a replay of its set sends back enters its bank again only once its
+  set has drained, and new operations of the set wait for it.
 - The host memory port: reads and full or byte-masked writes of device
   memory, self-snoops of device-bias lines with a line lock until HBM has
   the write or, for a read of a line that is not M, until the read's HBM
@@ -76,7 +78,9 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
   A self-snoop never waits for a bank resource that waits for the host: it
   passes the parked device requests of its line once the oldest of them
   waits for a free tracker, a way, a victim entry or a line buffer, and the
-  requests it passes see it.
+  requests it passes see it. A request that waits on a tracker stops
+  waiting when that tracker lets its line go, whatever the tracker is
+  taken for next.
 - Bias flips from an eight-entry command queue, run in the five steps of the
   specification (hold, drain, flush, ownership, switch).
 - Maintenance flush and invalidate of a range or the whole cache, and a
@@ -125,7 +129,7 @@ run alone.
 | `make test` | CI's tier (`TESTS_CI`, 371 tests): every unit test in both builds, every directed top-level test in the small build, one seed of each of the six random mixes in each build, and the large-build tests named in `dv/tiers.mk`, each with the reason it needs the large build. The unit tests and the small top-level tests run on the coverage builds, the large top-level tests in the simulator. Summary line at the end |
 | `make regress` | every unit and top-level test of both builds with every seed (`TESTS`, 516 tests), in the simulator, outside CI |
 | `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
-| `make formal` | the proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, the lock-drop proof of one bank, and the bounded replay check of one bank (`dv/formal`) |
+| `make formal` | the proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, the lock-drop proof of one bank, the bounded replay check of one bank, and the proof of the wait buffer's replay order with its cover (`dv/formal`) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree; a row with an equivalence proof runs its proof first, and its tests only when the proof fails |
 | `make coverage` | line, branch and cover-point coverage over the unit tests and the small top-level tests of CI's tier on Verilator builds (their results from `make test` when the sources are unchanged), report in `build/coverage` |
 | `make synth` | both builds through synthesis at the slow corner, reports in `build/synth/<build>/report.md` (outside CI) |
