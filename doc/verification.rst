@@ -50,8 +50,8 @@ measures them in the small build, and ``make regress`` in both.
 on the coverage builds (Coverage), so that one run gives both the verdict of
 each test and its counts, and ``make coverage`` then takes those counts
 instead of running the tests again. The large top level runs in the
-simulator, and so do ``top_selftest`` and the small build's
-``random_hot_bank`` seed 51 (Coverage, Results). ``make regress`` and ``make
+simulator, and so do ``top_selftest``, the snoop engine's bench and two
+small-build random mixes (Continuous integration). ``make regress`` and ``make
 test-NAME`` run every test in the simulator, so the simulator still runs
 every test outside CI.
 
@@ -126,39 +126,30 @@ running them faster, never by taking checks out of a test:
 - A mutant row with an equivalence proof is decided by the proof, and its
   tests run only when the proof fails (Mutants).
 
-The large top level runs in the simulator, and so do two tests of the small
-build. ``top_selftest`` holds no design, and ``random_hot_bank`` seed 51
-stops in its first cycle under Verilator (Coverage, Results).
+The large top level runs in the simulator, and so do ``top_selftest``,
+which holds no design, the snoop engine's bench and two small-build random
+mixes (``random_stall_mixed`` seed 41 and ``random_stall_flips`` seed 31),
+so that the protocol properties bound in the small build also run in the
+four-state simulator in CI. ``make coverage`` runs the snoop engine's bench
+and the two mixes again on their coverage builds for their counts.
 
-The last ``.ci/run`` on eight cores was made on the tree before the small
-top level moved to its coverage build. Its CPU seconds and our figures for
-this tree are below. For this tree we ran every test whose build changed,
-that is the 352 tests that ``make test`` runs on the coverage builds, with
-``make test JOBS=2`` on the shared 8-core machine at a load average of 4 to
-15, and then ``make coverage``. The SystemVerilog benches went back to
-``-O0`` after that run, and their share is from a second run of their 22
-tests. The other figures are taken from the last run, the large top level's
-from its breakdown by test.
+The last ``.ci/run`` ran on a clean clone of the final tree with an empty
+HOME on an 8-core machine. Its wall and CPU seconds are below, with the run
+before the small top level moved to its coverage build.
 
-==============================  ===========  ===========  ==================
-Part                            Last run     This tree    Source, this tree
-==============================  ===========  ===========  ==================
-lint, elab, formal              465 s        465 s        last run
-test, large top level           2,270 s      2,270 s      last run, estimate
-test, other tests               6,525 s      2,410 s      measured
-mutants                         2,134 s      2,134 s      last run
-coverage                        708 s        5 s          measured
-all                             12,102 s     7,280 s
-==============================  ===========  ===========  ==================
+==================  =================  ==================
+Target              Before the move    Final tree
+==================  =================  ==================
+lint, elab, formal  143 s, 465 s CPU   99 s, 330 s CPU
+test                1,147 s, 8,795 s   511 s, 3,962 s
+mutants             291 s, 2,134 s     180 s, 1,356 s
+coverage            400 s, 708 s       28 s, 108 s
+all                 33 minutes,        818 s (14 minutes),
+                    12,102 s           5,756 s
+==================  =================  ==================
 
-The 6,525 s of the last run are its 8,795 s of ``make test`` less the large
-top level. In this tree that part is the 352 tests on the coverage builds
-(2,310 s, builds included, 15 minutes of wall time on two jobs) and the two
-tests in the simulator (about 100 s, the simulator's small build included).
-``make coverage`` then finds a result for every test of its list and only
-merges the counts and writes the report. At two jobs the run comes to about
-61 minutes before any loss to scheduling. No ``.ci/run`` of this tree has
-been made.
+At two jobs the final tree's 5,756 s of CPU come to about 48 minutes before
+any loss to scheduling. No two-core run of this tree has been made.
 
 Unit testbenches
 ----------------
@@ -3594,10 +3585,12 @@ victim's data needs the host to answer an eviction within a few cycles while
 the bank's data is still on its way, which neither the victim bench nor the
 host model does, and ``dirty_evictions_pulled_at_once`` did not reach it.
 
-``random_hot_bank`` seed 51 of the small build, which passes in the
-simulator, stops on the coverage build in its first cycle at
-``reset_quiet_a`` (``rtl/top/hdc_top.sv``). It runs in the simulator in
-``make test`` and is not in the coverage list. The cause is not analysed.
+``reset_quiet_a`` (``rtl/top/hdc_top.sv``) is checked from the second edge
+of every reset. The first edge of a run is left out, because a two-state
+build starts its flops and its past values at random, and where the reset
+synchronizer starts low the asynchronous reset sees no edge before that
+first clock edge (``random_hot_bank`` seed 51 of the small build stopped
+there on its coverage build before).
 
 Run time
 ~~~~~~~~
@@ -3737,10 +3730,7 @@ test of the coverage list runs on these builds for coverage anyway, so
 ``make test`` takes the verdicts of the unit tests and of the small top
 level from those runs and no longer runs them in the simulator. The coverage
 builds keep the snoop engine's protocol assertions and every other assertion
-of the simulator's builds. All 352 tests passed on the coverage builds
-but the six known failures among them, which also failed in the last CI
-run. ``random_hot_bank`` seed 51 of the small build, which stops there
-in its first cycle (Results), stays in the simulator.
+of the simulator's builds. The final CI run passed every test of its tier on these builds.
 
 Verilator and the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3788,22 +3778,19 @@ or ``|=>`` to signals declared in the loop.
 What has been run
 -----------------
 
-``.ci/run`` ran on a clean clone of the final RTL with an empty HOME on an
-8-core machine. ``make lint``, ``make elab`` and ``make formal`` passed
-(five proofs closed by induction and the bounded replay check held to depth
-12). ``make test`` ran the 371 tests of CI's tier: 365 passed, the four
-then-listed known failures failed as listed, and
-``bank-random-mix-large-s1`` (the new urgent-pulse lag check) and
-``top_random_stall_mixed_open_writes_seed43_small`` failed, and both are
-now listed. ``make mutants`` killed 76 rows, proved 7 and waived 1 (84 rows). ``make coverage`` met the line and branch goals (98.6% and 98.1%) with 33 of 34 cover points and one excluded, and failed only because ``bank-random-mix-large-s1`` was not yet listed when it ran. A run just before it, on the tree that still had the
-delayed tag write, failed ``top_random_stall_mixed_seed41_large`` with a
-stale line, which a build of the merged tree without each change traced to
-the delayed tag write, and that change was taken out. ``make regress`` was
-not run in full. The large-build copies of the idle read hit and idle snoop
-tests were run alone on the final RTL's build of that run (12 cycles
-each). ``make model`` ran both models. ``make synth-small`` ran on the
-final RTL, ``make synth-large`` on the tree before the delayed tag write
-was taken out and the snoop engine's woken priority was merged, and
-``make place-unit`` on 12 units of the previous landing's RTL. A two-core
-``.ci/run`` of an earlier tree of this round was stopped after 300 of its
-355 tests. Not run: ``make pnr``, a simulation of the synthesized netlist.
+``.ci/run`` ran on a clean clone of the final tree with an empty HOME on an
+8-core machine and passed in 818 s with 5,756 s of CPU. ``make lint``,
+``make elab`` and ``make formal`` passed (six proofs closed by induction,
+the cover of the replay proof reached, and the bounded replay check held to
+depth 12). ``make test`` ran the 399 tests of CI's tier and all passed, with
+no known failure listed. ``make mutants`` killed 76 rows, proved 7 and
+waived 1 (84 rows). ``make coverage`` met the line and branch goals (98.7%
+and 98.3%) with 33 of 34 cover points and one excluded. Before that run the
+large-build copies of the new top-level tests (reset edges, address-space
+edges, RdCurr, whole-cache command, hold-host forms, sweep and random seeds
+3 and 7, woken snoop in a busy set) and of the bank tests that left the
+known failures were run alone on the merged tree in the simulator, and all
+passed. ``make regress`` was not run in full. ``make model``, ``make
+synth``, ``make place-unit`` and ``make pnr`` were not run on this tree,
+so the synthesis and placement figures of the README are from earlier trees,
+and no two-core run of this tree was made.

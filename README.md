@@ -97,6 +97,7 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | host data channel share, large build, four ports streaming missing reads, host latency 400 ns | at least 85% | 99.5% | make test (top_host_bandwidth_large) |
 | snoop response with no conflicting tracker, idle | 16 cycles | 12 cycles, both builds | make test (top_snoop_latency_idle_small), make regress (_large) |
 | snoop response, 99th percentile, all ports saturated, large build | 48 cycles | 20 cycles (median 12, worst 24) | make test (top_snoop_latency_loaded_large) |
+| snoop woken by an install, answer after the install, small build | 64 cycles | 44 cycles over 39 woken snoops; 31 over 43 in a set kept busy (76 after the line's data at the ports) | make test (top_snoops_behind_delayed_responses_small, top_snoop_wake_busy_set_small) |
 | flip time, large build, idle page, to device and to host bias | reported | 836 and 132 cycles | make test (top_flip_time_large) |
 | flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,014 and 388 cycles | make test (top_flip_time_large) |
 | device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 24.9 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
@@ -105,9 +106,9 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | small -157.9 ps (562 failing endpoints); large -154.4 ps (4,783) on an earlier tree | make synth |
 | cells and area, macros included, before layout | reported | small 675,766 cells, 187,660 um2; large 2,113,295 cells, 779,704 um2 on an earlier tree | make synth |
 | worst setup slack after placement with an ideal clock, small build, unit by unit, slow corner | 0 ps | 10 of 12 placed units meet; crossbar -1.3 ps, bank -32.5 ps | make place-unit |
-| proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, and of one bank's lock drop, and the bounded replay check of one bank | every run proved | 5 of 5 proofs closed by induction; the replay check held to depth 12 | make formal |
+| proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, of one bank's lock drop and of the wait buffer's replay order, and the bounded replay check of one bank | every run proved | 6 of 6 proofs closed by induction, the replay proof's cover reached; the replay check held to depth 12 | make formal |
 | protocol models, states explored | no error, every cover | message model 1,874,713 states (97 s), bank model 1,533,779 states (106 s) | make model |
-| line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | lines 98.6%, branches 98.2%, 33 of 34 points (`cp_pull_before_data` not hit; `cp_snoop_dropped_lock` excluded as proved unreachable), over every unit test of CI's tier in both builds and 132 of its 133 small top-level tests | make coverage |
+| line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | lines 98.7%, branches 98.3%, 33 of 34 points (`cp_pull_before_data` not hit; `cp_snoop_dropped_lock` excluded as proved unreachable), over every unit test and every small top-level test of CI's tier | make coverage |
 | mutant rows killed or proved equivalent | every row, at most two waived | 84 rows: 76 killed, 7 proved, 1 waived | make mutants |
 
 The synthesis figures are the synthesis tool's estimate before layout, with
@@ -115,19 +116,19 @@ The synthesis figures are the synthesis tool's estimate before layout, with
 build's figures are from the final RTL. The large build's are from the tree
 that still had the delayed tag write and not yet the snoop engine's woken
 priority. The placement figures are from the RTL of the previous landing
-(`syn/README.rst`, Placement). The coverage figures are from `make test` and `make coverage` on the
-coverage list of this tree (`doc/verification.rst`, Coverage). The latency,
-bandwidth, proof and mutant figures are from the `.ci/run` described under
-Running, on the final RTL, and the large build's idle figures from the same build of that run,
-run alone.
+(`syn/README.rst`, Placement). Neither was run again on the final RTL,
+whose bank arbiter, wait buffer and register file changed since. The
+latency, bandwidth, proof, coverage and mutant figures are from the
+`.ci/run` described under Running, on the final RTL. The large build's idle
+figures are from an earlier tree.
 
 ## Running
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/waivers.vlt` |
-| `make test` | CI's tier (`TESTS_CI`, 371 tests): every unit test in both builds, every directed top-level test in the small build, one seed of each of the six random mixes in each build, and the large-build tests named in `dv/tiers.mk`, each with the reason it needs the large build. The unit tests and the small top-level tests run on the coverage builds, the large top-level tests in the simulator. Summary line at the end |
-| `make regress` | every unit and top-level test of both builds with every seed (`TESTS`, 516 tests), in the simulator, outside CI |
+| `make test` | CI's tier (`TESTS_CI`, 399 tests): every unit test in both builds, every directed top-level test in the small build, one seed of each of the six random mixes in each build, and the large-build tests named in `dv/tiers.mk`, each with the reason it needs the large build. The unit tests and the small top-level tests run on the coverage builds, the large top-level tests, the snoop engine's bench and two small random mixes in the simulator. Summary line at the end |
+| `make regress` | every unit and top-level test of both builds with every seed (`TESTS`, 558 tests), in the simulator, outside CI |
 | `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, the lock-drop proof of one bank, the bounded replay check of one bank, and the proof of the wait buffer's replay order with its cover (`dv/formal`) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree; a row with an equivalence proof runs its proof first, and its tests only when the proof fails |
@@ -140,12 +141,12 @@ run alone.
 
 CI runs `.ci/run`, which calls `make lint elab formal` in one make, then
 `make test`, `make mutants` and `make coverage`, with one job a core, and
-prints the wall and CPU time of each target. On a clean clone with an
-empty HOME on an 8-core machine it took 33 minutes and 12,102 s of CPU: lint, elab and formal 143 s (465 s of CPU), the 371 tests 1,147 s (8,795 s), the 84 mutant rows 291 s (2,134 s) and coverage 400 s (708 s).
-That run, on the tree before the small top level moved to its coverage
-build, is described in the test plan (What has been run). For this tree we
-measured the tests that moved and estimate about 7,300 s of CPU, about 61
-minutes on two cores (test plan, Continuous integration).
+prints the wall and CPU time of each target. On a clean clone of the final
+tree with an empty HOME on an 8-core machine it took 818 s and 5,756 s of
+CPU: lint, elab and formal 99 s (330 s of CPU), the 399 tests 511 s
+(3,962 s), the 84 mutant rows 180 s (1,356 s) and coverage 28 s (108 s).
+That is about 48 minutes of CPU on two cores; no two-core run was made
+(test plan, Continuous integration and What has been run).
 The tools and their versions are listed in `tools/README.rst`.
 
 ## Documents
@@ -166,7 +167,10 @@ Every test of `make test` passes except those listed in
 
 Targets missed and features not complete:
 
-- Timing. Neither build meets 1876 ps at the slow corner. This round
+- Timing. Neither build meets 1876 ps at the slow corner, and synthesis was
+  not run on the final RTL, whose bank arbiter now compares a snoop's set
+  against the five tag stages and whose wait buffer latches the end of a
+  wait on a tracker. The round before this one
   registered the wait buffer's stage-5 free as masks applied a cycle later,
   registered the data array's error flags in the syndrome stage, registered
   the maintenance range cursors, took the host memory engine's picks off
@@ -192,14 +196,9 @@ Targets missed and features not complete:
   (`make place-unit`, `syn/README.rst`), layout follows the layout
   estimate rather than the netlist slack once the clock tree is built. The
   small build was not placed or routed as one block.
-- CI time on two cores. `.ci/run` took 33 minutes on 8 cores with 12,102 s
-  of CPU on the tree before the small top level moved to its coverage
-  build, which is about 101 minutes on two cores before any loss to
-  scheduling. A two-core run of an earlier tree was stopped past the bound.
-  For this tree the 352 tests on the coverage builds took 2,310 s of CPU
-  and `make coverage` 5 s, and with the other targets' CPU time from the
-  last run we estimate about 7,300 s, about 61 minutes on two cores. No
-  `.ci/run` of this tree, on two cores or eight, has been made.
+- CI time on two cores. The final `.ci/run` took 818 s and 5,756 s of CPU
+  on 8 cores, about 48 minutes of CPU on two, but no run on two cores has
+  been made.
 - Read hits to a bank still wait behind that bank's misses. With one port
   piling device-memory misses on one bank, another port's hits to the same
   bank run at the bank's fill rate (42.7 lines per 1,000 cycles against
@@ -221,9 +220,9 @@ Targets missed and features not complete:
   and `cp_snoop_dropped_lock` is excluded as proved unreachable. The line
   and branch goals are met and fail the run if missed. The cover-point goal
   is printed and does not fail it yet.
-- `make regress` has not been run in full on this tree. Its large-build
-  tests outside CI's tier were last run in helpers' runs of their own
-  changes, not on the merged tree.
+- `make regress` has not been run in full on this tree. The large-build
+  copies of the tests added or mended here were run on the merged tree;
+  the other large-build tests outside CI's tier were not.
 - Mutants. Row 36 is waived on a written argument, the one waiver in use
   of the two allowed. Rows 103 to 113 were drawn over the order list and
   the reorder buffer, and rows 103, 104 and 108 landed in assertions, so
@@ -236,8 +235,11 @@ Targets missed and features not complete:
   builds (`hp_t_08_wake_bound_a` with `urgent_lag_a`). A snoop sent back
   by a replay of its set enters its bank's pipeline again only once the
   set has drained, so it is sent back at most once for it. The largest
-  count of the top-level snoop tests that were run on that design is 42
-  cycles (`top_snoops_behind_delayed_responses_small`, 50 snoops woken).
+  count in the final CI run is 44 cycles
+  (`top_snoops_behind_delayed_responses_small`, 39 snoops woken), and 31
+  over 43 snoops woken in a set kept busy (`top_snoop_wake_busy_set_small`).
+  At the ports the install is not seen, so that test checks the bound
+  through the assertion and reports 76 cycles from the line's data.
   It is not proved, and many snoops woken on one bank at once could exceed
   it, because a bank has two staging places for snoop data.
   `top_snoop_latency_loaded_large` wakes no snoop.
