@@ -113,11 +113,12 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 
 The synthesis figures are the synthesis tool's estimate before layout, with
 10% of the period held back for layout (`syn/README.rst`). The small
-build's figures are from the final RTL. The large build's are from the tree
-that still had the delayed tag write and not yet the snoop engine's woken
-priority. The placement figures are from the RTL of the previous landing
-(`syn/README.rst`, Placement). Neither was run again on the final RTL,
-whose bank arbiter, wait buffer and register file changed since. The
+build's figures are from the RTL of the previous landing. The large build's
+are from an earlier tree that still had the delayed tag write and not yet
+the snoop engine's woken priority. The placement figures are from the RTL
+of the landing before (`syn/README.rst`, Placement). Neither was run again
+on the final RTL, whose bank arbiter, wait buffer and register file changed
+since. The
 latency, bandwidth, proof, coverage and mutant figures are from the
 `.ci/run` described under Running, on the final RTL. The large build's idle
 figures are from an earlier tree.
@@ -179,7 +180,7 @@ Targets missed and features not complete:
   5 decides it) and the line-buffer offer built on it were tried and taken
   out again, because the large build's stalled mixed random test returned a
   stale line under them (`doc/design_review.rst`, review of the third
-  timing round of the bank). On the final RTL `make synth-small` gives a
+  timing round of the bank). On the previous landing's RTL `make synth-small` gave a
   layout estimate of -88 ps and a netlist slack of -157.9 ps with 562
   failing endpoints. Its worst paths are the snoop engine's woken priority
   into its response register (-157.9 ps), a bank's response target into
