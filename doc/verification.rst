@@ -3790,9 +3790,9 @@ large-build copies of the new top-level tests (reset edges, address-space
 edges, RdCurr, whole-cache command, hold-host forms, sweep and random seeds
 3 and 7, woken snoop in a busy set) and of the bank tests that left the
 known failures were run alone on the merged tree in the simulator, and all
-passed. ``make synth-small`` ran on the final RTL (layout estimate
--42 ps, netlist -77.8 ps with 186 failing endpoints). ``make regress`` was
-not run in full, and ``make synth-large``, ``make model``, ``make
-place-unit`` and ``make pnr`` were not run on this tree, so the large
-build's synthesis figures and the placement figures of the README are from
-earlier trees. No two-core run of this tree was made.
+passed. ``make synth`` ran on the final RTL (small build: layout estimate
+-42 ps, netlist -77.8 ps with 186 failing endpoints; large build: -25 ps,
+-312.4 ps with 1,822). ``make regress`` was not run in full, and ``make
+model``, ``make place-unit`` and ``make pnr`` were not run on this tree, so
+the placement figures of the README are from an earlier tree. No two-core
+run of this tree was made.

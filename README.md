@@ -102,9 +102,9 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,014 and 388 cycles | make test (top_flip_time_large) |
 | device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 24.9 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
 | one port piling device-memory misses on one bank, large build: hits of another port to that bank, and reads of the same port to other banks, lines per 1,000 cycles | reported | 42.7 (1,000 without the misses) and 424 (500 without) | make test (top_admission_device_misses_other_port_large, _same_port_large) |
-| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | small -42 ps; large -51 ps on an earlier tree (Known issues) | make synth |
-| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | small -77.8 ps (186 failing endpoints); large -154.4 ps (4,783) on an earlier tree | make synth |
-| cells and area, macros included, before layout | reported | small 679,816 cells, 188,092 um2; large 2,113,295 cells, 779,704 um2 on an earlier tree | make synth |
+| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | small -42 ps; large -25 ps (Known issues) | make synth |
+| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | small -77.8 ps (186 failing endpoints); large -312.4 ps (1,822) | make synth |
+| cells and area, macros included, before layout | reported | small 679,816 cells, 188,092 um2; large 2,120,055 cells, 780,315 um2 | make synth |
 | worst setup slack after placement with an ideal clock, small build, unit by unit, slow corner | 0 ps | 10 of 12 placed units meet; crossbar -1.3 ps, bank -32.5 ps | make place-unit |
 | proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, of one bank's lock drop and of the wait buffer's replay order, and the bounded replay check of one bank | every run proved | 6 of 6 proofs closed by induction, the replay proof's cover reached; the replay check held to depth 12 | make formal |
 | protocol models, states explored | no error, every cover | message model 1,874,713 states (97 s), bank model 1,533,779 states (106 s) | make model |
@@ -112,11 +112,9 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | mutant rows killed or proved equivalent | every row, at most two waived | 84 rows: 76 killed, 7 proved, 1 waived | make mutants |
 
 The synthesis figures are the synthesis tool's estimate before layout, with
-10% of the period held back for layout (`syn/README.rst`). The small
-build's figures are from the final RTL. The large build's are from an
-earlier tree that still had the delayed tag write and not yet the snoop
-engine's woken priority. The placement figures are from the RTL of two
-landings back (`syn/README.rst`, Placement). The
+10% of the period held back for layout (`syn/README.rst`), and are from
+the final RTL. The placement figures are from the RTL of two landings back
+(`syn/README.rst`, Placement). The
 latency, bandwidth, proof, coverage and mutant figures are from the
 `.ci/run` described under Running, on the final RTL. The large build's idle
 figures are from an earlier tree.
@@ -181,13 +179,14 @@ Targets missed and features not complete:
   built on it were tried and taken out again, because the large build's
   stalled mixed random test returned a stale line under them
   (`doc/design_review.rst`, review of the third timing round of the bank).
-  The large build was synthesized only with the delayed tag
-  write in and before the snoop priority: a layout estimate of -51 ps and
-  a netlist slack of -154.4 ps with 4,783 failing endpoints, the worst
-  paths the host memory engine's line-order compare (-154.4 ps), the B
-  order list's head (-146.6 ps) and a bank's stage-5 register into the
-  response count (-138.0 ps). The large build was not synthesized on the
-  final RTL. Placed unit by unit
+  `make synth-large` gives a layout estimate of -25 ps and a netlist slack
+  of -312.4 ps with 1,822 failing endpoints. Its worst path, far past the
+  earlier tree's worst of -154.4 ps, runs from the flip sequencer's state
+  into an address pin of the bias cache's RAM macro (11 levels), and is not
+  analysed. The next are the host
+  memory engine's line order (-150.5 ps), the snoop data buffer's read pick
+  (-135.8 ps), the urgent release pulses (-124.8 ps) and a tag pipeline's
+  free index into stage 5 (-119.4 ps). Placed unit by unit
   (`make place-unit`, `syn/README.rst`), layout follows the layout
   estimate rather than the netlist slack once the clock tree is built. The
   small build was not placed or routed as one block.
