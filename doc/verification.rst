@@ -3792,7 +3792,10 @@ edges, RdCurr, whole-cache command, hold-host forms, sweep and random seeds
 known failures were run alone on the merged tree in the simulator, and all
 passed. ``make synth`` ran on the final RTL (small build: layout estimate
 -42 ps, netlist -77.8 ps with 186 failing endpoints; large build: -25 ps,
--312.4 ps with 1,822). ``make regress`` was not run in full, and ``make
-model``, ``make place-unit`` and ``make pnr`` were not run on this tree, so
-the placement figures of the README are from an earlier tree. No two-core
+-312.4 ps with 1,822). All 558 tests of ``make regress`` then passed in the
+simulator on the final RTL, run as two calls of ``make regress`` with the
+list given (CI's 399 tests in 514 s with 3,518 s of CPU, and the other 159
+in 1,016 s with 5,518 s, on 7 and 6 jobs). ``make model``, ``make
+place-unit`` and ``make pnr`` were not run on this tree, so the placement
+figures of the README are from an earlier tree. No two-core
 run of this tree was made.

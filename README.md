@@ -214,9 +214,6 @@ Targets missed and features not complete:
   and `cp_snoop_dropped_lock` is excluded as proved unreachable. The line
   and branch goals are met and fail the run if missed. The cover-point goal
   is printed and does not fail it yet.
-- `make regress` has not been run in full on this tree. The large-build
-  copies of the tests added or mended here were run on the merged tree;
-  the other large-build tests outside CI's tier were not.
 - Mutants. Row 36 is waived on a written argument, the one waiver in use
   of the two allowed. Rows 103 to 113 were drawn over the order list and
   the reorder buffer, and rows 103, 104 and 108 landed in assertions, so
