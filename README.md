@@ -116,8 +116,9 @@ The synthesis figures are the synthesis tool's estimate before layout, with
 the final RTL. The placement figures are from the RTL of two landings back
 (`syn/README.rst`, Placement). The
 latency, bandwidth, proof, coverage and mutant figures are from the
-`.ci/run` described under Running, on the final RTL. The large build's idle
-figures are from an earlier tree.
+`.ci/run` described under Running, on the final RTL, and the large build's
+idle figures from the run of `make regress` on the same RTL (test plan,
+What has been run).
 
 ## Running
 
