@@ -216,6 +216,13 @@ static void axi_loopback(unsigned bus, bool corrupt, bool* caught) {
   expect(chk.errors == 0 && model.reads_checked > 1000 && model.poisoned_beats > 0 && master.idle(), text);
 }
 
+// Device memory window of the model tests: 1 MiB at 1 GiB, bias table at 2 MiB
+static void set_window(RefModel& model) {
+  model.devmem_base = 0x4000'0000;
+  model.devmem_size = 0x10'0000;
+  model.bias_table_base = 0x20'0000;
+}
+
 // HOST LINK AGAINST A DEVICE STAND-IN
 // The stand-in sends requests with the credits the host gives, and collects GO and data.
 struct LinkResult {
@@ -233,9 +240,7 @@ static LinkResult link_run(int fault) {
   HostLink host(chk, rng, build.link);
   HbmModel hbm(chk, rng);
   RefModel model(chk, build, host, hbm);
-  model.devmem_base = 0x4000'0000;
-  model.devmem_size = 0x10'0000;
-  model.bias_table_base = 0x20'0000;
+  set_window(model);
   for (unsigned page = 0; page < 256; page++) model.set_bias(page, page & 1);
   host.home = [&](uint64_t line) { return model.home(line); };
   host.check_data = [&](uint64_t line, const Line& d, bool p, const char* w) { model.check_line(line, d, p, w); };
@@ -442,9 +447,7 @@ static OrderRun order_run(int final_case, bool read_passes, bool read_sees_write
   HostLink host(chk, rng, build.link);
   HbmModel hbm(chk, rng);
   RefModel model(chk, build, host, hbm);
-  model.devmem_base = 0x4000'0000;
-  model.devmem_size = 0x10'0000;
-  model.bias_table_base = 0x20'0000;
+  set_window(model);
   model.set_bias(0, true);
   uint64_t line = model.devmem_base >> 6;
   Line old = hbm.read(0).data;
@@ -512,9 +515,7 @@ static unsigned read_window_run(ReadSees sees) {
   HostLink host(chk, rng, build.link);
   HbmModel hbm(chk, rng);
   RefModel model(chk, build, host, hbm);
-  model.devmem_base = 0x4000'0000;
-  model.devmem_size = 0x10'0000;
-  model.bias_table_base = 0x20'0000;
+  set_window(model);
   model.set_bias(0, true);
   uint64_t line = model.devmem_base >> 6;
   Line initial = hbm.read(0).data;
