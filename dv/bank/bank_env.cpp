@@ -1022,6 +1022,16 @@ void start(Env& env) {
   env.wait_init(200);
 }
 
+void fixed_timing(Env& env, unsigned hbm, unsigned wdata) {
+  env.knobs.hbm_min = env.knobs.hbm_max = hbm;
+  env.knobs.wdata_min = env.knobs.wdata_max = wdata;
+  env.knobs.bias_min = env.knobs.bias_max = 2;
+  env.knobs.go_min = env.knobs.go_max = 20;
+  env.knobs.data_min = env.knobs.data_max = 24;
+  env.knobs.retire_min = env.knobs.retire_max = 10;
+  env.knobs.go_e_for_shared = 0.0;
+}
+
 bool finish(Env& env) {
   bool ok = env.drain(kDrain);
   ok = env.read_back_all(kDrain) && ok;

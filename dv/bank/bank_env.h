@@ -339,6 +339,10 @@ constexpr uint64_t kDrain = 200000;
 // Reset and wait for the bank's initialization
 void start(Env& env);
 
+// Fixed latencies, so that a sweep of arrival times moves one event across
+// another, with the HBM and write data latencies of the test
+void fixed_timing(Env& env, unsigned hbm, unsigned wdata);
+
 // Drain, read every line back and compare the flushed memory with the model
 bool finish(Env& env);
 

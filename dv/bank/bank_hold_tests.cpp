@@ -8,16 +8,6 @@ using namespace bank_tb;
 
 namespace {
 
-void fixed_timing(Env& env) {
-  env.knobs.hbm_min = env.knobs.hbm_max = 200;
-  env.knobs.wdata_min = env.knobs.wdata_max = 60;
-  env.knobs.bias_min = env.knobs.bias_max = 2;
-  env.knobs.go_min = env.knobs.go_max = 20;
-  env.knobs.data_min = env.knobs.data_max = 24;
-  env.knobs.retire_min = env.knobs.retire_max = 10;
-  env.knobs.go_e_for_shared = 0.0;
-}
-
 unsigned busy_trackers(const Env& env) {
   unsigned busy = 0;
   for (const TrackerView& trk : env.trackers()) busy += trk.host_open ? 1 : 0;
@@ -39,7 +29,7 @@ bool all_done(const std::vector<Op*>& ops) {
 // they are held (BI-E-10, last sentence).
 bool test_hold_set_full(Env& env) {
   start(env);
-  fixed_timing(env);
+  fixed_timing(env, 200, 60);
   env.knobs.watchdog = 20000;
   const unsigned sets = env.geo_.sets(), ports = env.geo_.ports, ways = env.geo_.ways;
   uint64_t index = 0;
@@ -86,7 +76,7 @@ bool test_hold_set_full(Env& env) {
 // follows and must answer while the notices are held (BI-E-10).
 bool test_hold_notice_full(Env& env) {
   start(env);
-  fixed_timing(env);
+  fixed_timing(env, 200, 60);
   env.knobs.watchdog = 20000;
   env.knobs.go_e_for_shared = 1.0;
   env.knobs.retire_min = env.knobs.retire_max = 20;
@@ -138,7 +128,7 @@ bool test_hold_notice_full(Env& env) {
 // device-bias line of the set parks for a dirty grant.
 bool test_hold_dirty_full(Env& env) {
   start(env);
-  fixed_timing(env);
+  fixed_timing(env, 200, 60);
   env.knobs.watchdog = 20000;
   const unsigned sets = env.geo_.sets(), ports = env.geo_.ports, ways = env.geo_.ways;
   unsigned answered = 0, runs = 0;

@@ -11,15 +11,6 @@ constexpr unsigned kLineBuffers = 8;  // per bank
 constexpr unsigned kHold = 1500;      // pull to write data of the writes that hold the buffers
 constexpr unsigned kAnswerLimit = 600;
 
-void fixed_timing(Env& env) {
-  env.knobs.hbm_min = env.knobs.hbm_max = 40;
-  env.knobs.wdata_min = env.knobs.wdata_max = 4;
-  env.knobs.bias_min = env.knobs.bias_max = 2;
-  env.knobs.go_min = env.knobs.go_max = 20;
-  env.knobs.data_min = env.knobs.data_max = 24;
-  env.knobs.retire_min = env.knobs.retire_max = 10;
-  env.knobs.go_e_for_shared = 0.0;
-}
 
 bool all_done(const std::vector<Op*>& ops) {
   return std::all_of(ops.begin(), ops.end(), [](const Op* op) { return op->done; });
@@ -45,7 +36,7 @@ struct Seen {
 // which places a self-snoop write ahead of them.
 bool test_lb_wait_self_snoop(Env& env) {
   start(env);
-  fixed_timing(env);
+  fixed_timing(env, 40, 4);
   env.knobs.watchdog = 20000;
   const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
   unsigned reached = 0;

@@ -13,17 +13,6 @@ namespace {
 constexpr unsigned kHbmLatency = 200;
 constexpr unsigned kWdataLatency = 60;  // pull to write data, so a write holds its line that long
 
-// Fixed latencies, so that a sweep of arrival times moves one event across another
-void fixed_timing(Env& env) {
-  env.knobs.hbm_min = env.knobs.hbm_max = kHbmLatency;
-  env.knobs.wdata_min = env.knobs.wdata_max = kWdataLatency;
-  env.knobs.bias_min = env.knobs.bias_max = 2;
-  env.knobs.go_min = env.knobs.go_max = 20;
-  env.knobs.data_min = env.knobs.data_max = 24;
-  env.knobs.retire_min = env.knobs.retire_max = 10;
-  env.knobs.go_e_for_shared = 0.0;
-}
-
 unsigned busy_trackers(const Env& env) {
   unsigned busy = 0;
   for (const TrackerView& trk : env.trackers()) busy += trk.host_open ? 1 : 0;
@@ -79,7 +68,7 @@ Op& follow(Env& env, unsigned follower, uint64_t line, uint64_t other, unsigned 
 
 bool test_park_next_cycle(Env& env) {
   start(env);
-  fixed_timing(env);
+  fixed_timing(env, kHbmLatency, kWdataLatency);
   env.knobs.watchdog = 8000;
   const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
   uint64_t index = 0;
@@ -179,7 +168,7 @@ ReleaseRun release_scenario(Env& env, uint64_t& index, bool calibrate, int64_t o
 
 bool test_park_release_insert(Env& env) {
   start(env);
-  fixed_timing(env);
+  fixed_timing(env, kHbmLatency, kWdataLatency);
   env.knobs.watchdog = 8000;
   uint64_t index = 0;
 
@@ -238,7 +227,7 @@ bool test_park_release_insert(Env& env) {
 
 bool test_park_full(Env& env) {
   start(env);
-  fixed_timing(env);
+  fixed_timing(env, kHbmLatency, kWdataLatency);
   env.knobs.watchdog = 10000;
   const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
   uint64_t index = 0;
@@ -310,7 +299,7 @@ bool test_park_full(Env& env) {
 
 static bool park_leave_runs(Env& env, unsigned first_offset, unsigned last_offset) {
   start(env);
-  fixed_timing(env);
+  fixed_timing(env, kHbmLatency, kWdataLatency);
   env.knobs.watchdog = 10000;
   const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
   uint64_t index = 0;
@@ -366,7 +355,7 @@ bool test_park_leave_same_cycle(Env& env) { return park_leave_runs(env, 0, 0); }
 
 static bool park_leave_two_runs(Env& env, bool odd_writes) {
   start(env);
-  fixed_timing(env);
+  fixed_timing(env, kHbmLatency, kWdataLatency);
   env.knobs.watchdog = 10000;
   const unsigned sets = env.geo_.sets(), ports = env.geo_.ports;
   uint64_t index = 0;
