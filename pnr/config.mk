@@ -41,6 +41,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# The reset synchronizer holds five cells, too few for a core that the power
+# grid can strap, so it gets a fixed outline.
+ifeq ($(DESIGN_NAME),hdc_rst_sync)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 16.2 16.2
+  export CORE_AREA = 1.08 1.08 15.12 15.12
+endif
+
 # PINS
 # The link's host channels have more pins than every second track of its
 # edge holds at this utilization, so its pins may take every track.
@@ -48,6 +56,16 @@ WIDE_PIN_UNITS := hdc_link
 ifneq ($(filter $(DESIGN_NAME),$(WIDE_PIN_UNITS)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+
+# HOLD
+# A unit input arrives 94 ps after the ideal clock edge, while the unit's own
+# clock tree reaches its registers 250 to 500 ps late, so nearly every input
+# path needs delay for hold. The flow's repair after global routing stops at a
+# fifth of the cell count in buffers, so a second hold pass after it may use
+# more, and both aim 15 ps past zero so that extraction after routing does not
+# eat the slack.
+export HOLD_SLACK_MARGIN = 15
+export POST_GLOBAL_ROUTE_TCL = $(PNR_SETUP_DIR)/global_route_hold.tcl
 
 # HOOKS
 export POST_DETAIL_PLACE_TCL = $(PNR_SETUP_DIR)/detail_place_report.tcl
