@@ -98,6 +98,43 @@ $(BUILD_DIR)/.dir:
 	mkdir -p $(BUILD_DIR)
 	touch $@
 
+# GATE-LEVEL
+# The small block's netlist runs one top-level random test against the
+# reference model, compared with the same test on the RTL, and a reset from
+# unknown state (dv/gate), with report in $(BUILD_DIR)/gate/report.md (outside
+# CI). The netlist of make synth-small is taken while it is newer than the RTL,
+# its file lists and the synthesis settings, and is made again otherwise.
+include tools/gate.mk
+
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_NETLIST := $(BUILD_DIR)/synth/small/netlist.v
+GATE_SIMV_DIR := $(GATE_DIR)/netlist
+GATE_TEST := random_light_mixed
+GATE_SEED := 32
+GATE_TIMEOUT := 3600
+GATE_INPUTS := $(sort $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)) syn/config.mk syn/hdc_top.sdc \
+	tools/synth.tcl tools/synth.mk
+GATE_CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+GATE_CELL_MODELS := $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_MACRO_MODELS := dv/lib/asap7_macro_models.sv
+GATE_RESET_TB := dv/gate/hdc_gate_reset_tb.sv
+
+$(GATE_NETLIST): $(GATE_INPUTS)
+	$(MAKE) --no-print-directory synth-small
+
+$(GATE_SIMV_DIR)/simv: $(GATE_NETLIST) $(GATE_MACRO_MODELS) $(TOP_SOURCES) $(TOP_HEADERS)
+	@test -n "$(wildcard $(GATE_CELL_DIR)/*RVT*.v)" || { echo "no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	rm -rf $(GATE_SIMV_DIR)
+	$(GATE_BUILD_NETLIST)
+
+.PHONY: gate-level
+gate-level: $(GATE_SIMV_DIR)/simv top-simv-small
+	python3 dv/gate/gate_level.py --dir $(GATE_DIR) --test $(GATE_TEST) --seed $(GATE_SEED) \
+	  --timeout $(GATE_TIMEOUT) --netlist $(GATE_NETLIST) --netlist-simv $(GATE_SIMV_DIR)/simv \
+	  --rtl-simv $(TOP_BUILD)/small/simv --run-args "+verilator+rand+reset+2 +verilator+seed+$(GATE_SEED)" \
+	  --reset-command '$(GATE_RESET_RUN)' --target "make gate-level"
+
 # PROTOCOL MODELS, outside CI
 include $(wildcard model/rules.mk)
 
