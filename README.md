@@ -134,6 +134,7 @@ What has been run).
 | `make synth` | both builds through synthesis at the slow corner, reports in `build/synth/<build>/report.md` (outside CI) |
 | `make synth-unit UNIT=<module> BUILD_NAME=<build>` | one unit of one build through the same synthesis script and constraints (outside CI) |
 | `make place-unit UNIT=<module> BUILD_NAME=<build>` | one unit through synthesis and the layout flow up to placement and its timing repair, report in `build/pnr/unit/<build>/<module>/report.md` (outside CI) |
+| `make gate-level` | the small block's netlist runs the light mixed random test at seed 32 against the reference model, compared with the same test on the RTL, and a testbench resets it from unknown state and checks every control output (Synthesis constraints, Gate-level checks); `make synth-small` runs first when the netlist is older than the RTL; report in `build/gate/report.md` (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make test-NAME` | one test, in the simulator |
 
