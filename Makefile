@@ -58,6 +58,96 @@ place-unit: synth-unit
 	$(PNR_PLACE)
 	$(PLACE_REPORT)
 
+# LAYOUT
+# The small build is laid out unit by unit, each unit of the top once for
+# every distinct set of parameters the top gives it, from the same config and
+# constraints. Each layout is named by its module, with the instance's index
+# where the module has several, and lands in $(BUILD_DIR)/pnr/small/<name>
+# (outside CI). The largest go first, so parallel runs end together.
+PNR_BUILD := small
+PNR_BASE := $(BUILD_DIR)/pnr/$(PNR_BUILD)
+PNR_CORNERS := WC BC
+PNR_UNITS := hdc_bank_0 hdc_bank_1 hdc_ingress_0 hdc_ingress_1 hdc_dmi hdc_xbar hdc_hostmem \
+	hdc_victim_buf hdc_snoop hdc_bias hdc_link hdc_err_log hdc_maint hdc_regs hdc_rst_sync
+
+# Instances that differ by an index build to different logic, because the
+# index is a constant of the unit's outputs (error source numbers, bank
+# address bits, response port numbers).
+PNR_MODULE_hdc_bank_0 := hdc_bank
+PNR_MODULE_hdc_bank_1 := hdc_bank
+PNR_MODULE_hdc_ingress_0 := hdc_ingress
+PNR_MODULE_hdc_ingress_1 := hdc_ingress
+PNR_PARAMS_hdc_bank_0 := $(UNIT_PARAMS_small) BANK=0
+PNR_PARAMS_hdc_bank_1 := $(UNIT_PARAMS_small) BANK=1
+PNR_PARAMS_hdc_ingress_0 := $(UNIT_PARAMS_small) PORT=0
+PNR_PARAMS_hdc_ingress_1 := $(UNIT_PARAMS_small) PORT=1
+
+# The error log counts 2 * BANKS + PORTS + 7 sources in the top, 13 for two
+# banks and two ports. The reset synchronizer has no parameters.
+PNR_PARAMS_hdc_err_log := SOURCES=13
+PNR_PARAMS_hdc_rst_sync :=
+
+pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
+pnr_params = $(if $(filter undefined,$(origin PNR_PARAMS_$(1))),$(UNIT_PARAMS_small),$(PNR_PARAMS_$(1)))
+
+# One layout: synthesis with the registers kept for the proof, the flow
+# through its final stage with the layout's constraints, the check of the
+# finished layout, and its report, which fails on any miss.
+.PHONY: pnr-unit
+pnr-unit: BUILD_NAME = $(PNR_BUILD)
+pnr-unit: PNR_DIR = $(PNR_BASE)/$(UNIT)
+pnr-unit: PNR_NETLIST = $(PNR_DIR)/synth/netlist.v
+pnr-unit: PNR_MODULE = $(call pnr_module,$(UNIT))
+pnr-unit: PNR_FLOW_SETTINGS = LAYOUT_TIMING=1 $(filter-out LAYOUT_TIMING=%,$(PNR_OVERRIDES))
+pnr-unit: LAYOUT_TARGET = $(strip make pnr-unit UNIT=$(UNIT) $(filter-out LAYOUT_TIMING=%,$(PNR_OVERRIDES)))
+pnr-unit: SYNTH_DIR = $(PNR_DIR)/synth
+pnr-unit: SYNTH_TOP = $(PNR_MODULE)
+pnr-unit: SYNTH_FILELIST = rtl/hdc.f
+pnr-unit: SYNTH_PARAMS = $(call pnr_params,$(UNIT))
+pnr-unit: SYNTH_KEPT =
+pnr-unit: SYNTH_UNIT_PATHS = $(UNIT_PATHS)
+pnr-unit: SYNTH_THREADS = $(PNR_THREADS)
+pnr-unit: SYNTH_TARGET = $(LAYOUT_TARGET)
+pnr-unit: export SYNTH_LAYOUT = 1
+pnr-unit:
+	@test -n "$(filter $(UNIT),$(PNR_UNITS))" || \
+	  { echo "'$(UNIT)' is not a layout of the $(PNR_BUILD) build, which has: $(PNR_UNITS)"; exit 1; }
+	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR) && touch $(PNR_STEPS)
+	$(call pnr_step,synthesis,$(SYNTH_RUN) && $(SYNTH_REPORT) > /dev/null)
+	$(call pnr_step,layout,$(PNR_ROUTE))
+	$(call pnr_step,check,$(PNR_FINAL_CHECK))
+	$(LAYOUT_REPORT)
+
+# Every layout of the build, then the proof of each routed unit against its
+# RTL, the gate-level checks of the whole block's netlist and the summary in
+# $(PNR_BASE)/report.md. Every step runs even after one fails, and each
+# leaves its exit code in $(PNR_BASE)/status for the summary, which fails
+# the target on any failure or missing result. PNR_JOBS layouts run at once,
+# each on PNR_THREADS threads.
+PNR_JOBS ?= 3
+PNR_STATUS := $(PNR_BASE)/status
+
+.PHONY: pnr
+pnr:
+	rm -rf $(PNR_STATUS) $(PNR_BASE)/report.md && mkdir -p $(PNR_STATUS) && touch $(PNR_STATUS)/started
+	-$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-layout-,$(PNR_UNITS))
+	-$(MAKE) --no-print-directory -k -j 1 $(addprefix pnr-prove-,$(PNR_UNITS))
+	$(MAKE) --no-print-directory gate-level; echo $$? > $(PNR_STATUS)/gate-level
+	$(LAYOUT_SUMMARY)
+
+pnr-layout-%:
+	$(MAKE) --no-print-directory pnr-unit UNIT=$*; status=$$?; echo $$status > $(PNR_STATUS)/layout-$*; exit $$status
+
+# The proof takes the layout's name, its module and its parameters. A unit
+# whose flow left no routed netlist gets no proof, which the summary fails.
+pnr-prove-%:
+	test -f $(PNR_BASE)/$*/results/asap7/$*/base/6_final.v || { echo "no routed netlist of $*"; exit 1; }
+	$(MAKE) --no-print-directory equiv-unit UNIT=$* PNR_MODULE=$(call pnr_module,$*) \
+	  UNIT_PARAMS_$(PNR_BUILD)='$(call pnr_params,$*)'; status=$$?; echo $$status > $(PNR_STATUS)/equiv-$*; exit $$status
+
+LAYOUT_SUMMARY = python3 $(LAYOUT_REPORTER) summary --dir $(PNR_BASE) --units "$(PNR_UNITS)" \
+	--corners "$(PNR_CORNERS)" --target "make pnr"
+
 # TESTS
 # Each dv area adds its test names to TESTS and a rule test-NAME that exits non-zero on failure.
 include $(sort $(wildcard dv/*/rules.mk))
