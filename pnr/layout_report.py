@@ -309,10 +309,12 @@ def unit_report(args):
         step = failed[0] if failed else missing[0]
         why = "failed" if failed else "did not run"
         log = STEP_LOGS[step]
-        lines += [head, "",
-                  f"The {step} step {why}, so the layout has no figures and fails. "
-                  f"Its log is `{log}` in this folder.", ""]
-        summary.update(passed=False, stopped=f"{step} step {why}", log=log)
+        stopped = f"{step} step {why}"
+        lines += [head, "", f"The {step} step {why}, so the layout fails. Its log is `{log}` in this folder."]
+        if step == "layout":
+            stopped += layout_remains(folder, args, lines)
+        lines.append("")
+        summary.update(passed=False, stopped=stopped, log=log)
         write_unit(folder, lines, summary)
         return 1
 
@@ -374,6 +376,32 @@ def unit_report(args):
         lines += ["The layout meets every target.", ""]
     write_unit(folder, lines, summary)
     return 0 if not misses else 1
+
+
+# What a flow that stopped early leaves: the stage it stopped in, from the
+# latest stage log, and the router's violations once routing has ended
+def layout_remains(folder, args, lines):
+    try:
+        logs = find_report(folder, args.name, "logs")
+    except ReportError:
+        return ""
+    stage_logs = [path for path in logs.glob("[1-6]_*.log") if path.name != "6_final_check.log"]
+    if not stage_logs:
+        return ""
+    stage = max(stage_logs, key=lambda path: path.stat().st_mtime).stem
+    lines.append(f"The flow stopped in its stage {stage}.")
+    note = f" in stage {stage}"
+    if stage > "5_2_route":
+        try:
+            reports = find_report(folder, args.name, "reports")
+            drc, kinds = parse_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log", args.drc_listed_max)
+        except ReportError as error:
+            lines.append(f"Its router DRC report could not be read: {error}")
+            return note
+        listed = ", ".join(f"{kind} {count}" for kind, count in sorted(kinds.items(), key=lambda item: -item[1]))
+        lines.append(f"Routing had ended with {drc} router DRC violations" + (f" ({listed})." if listed else "."))
+        note += f", {drc} router DRC violations"
+    return note
 
 
 def write_unit(folder, lines, summary):
