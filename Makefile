@@ -64,15 +64,17 @@ place-unit: synth-unit
 # constraints. Each layout is named by its module, with the instance's index
 # where the module has several, and lands in $(BUILD_DIR)/pnr/small/<name>
 # (outside CI). The largest go first, so parallel runs end together.
+# PNR_ONLY runs some of them, and the summary then fails on the others.
 PNR_BUILD := small
 PNR_BASE := $(BUILD_DIR)/pnr/$(PNR_BUILD)
 PNR_CORNERS := WC BC
 PNR_UNITS := hdc_bank_0 hdc_bank_1 hdc_ingress_0 hdc_ingress_1 hdc_dmi hdc_xbar hdc_hostmem \
 	hdc_victim_buf hdc_snoop hdc_bias hdc_link hdc_err_log hdc_maint hdc_regs hdc_rst_sync
+PNR_ONLY ?= $(PNR_UNITS)
 
 # Instances that differ by an index build to different logic, because the
 # index is a constant of the unit's outputs (error source numbers, bank
-# address bits, response port numbers).
+# address bits, request port numbers).
 PNR_MODULE_hdc_bank_0 := hdc_bank
 PNR_MODULE_hdc_bank_1 := hdc_bank
 PNR_MODULE_hdc_ingress_0 := hdc_ingress
@@ -130,8 +132,8 @@ PNR_STATUS := $(PNR_BASE)/status
 .PHONY: pnr
 pnr:
 	rm -rf $(PNR_STATUS) $(PNR_BASE)/report.md && mkdir -p $(PNR_STATUS) && touch $(PNR_STATUS)/started
-	-$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-layout-,$(PNR_UNITS))
-	-$(MAKE) --no-print-directory -k -j 1 $(addprefix pnr-prove-,$(PNR_UNITS))
+	-$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-layout-,$(PNR_ONLY))
+	-$(MAKE) --no-print-directory -k -j 1 $(addprefix pnr-prove-,$(PNR_ONLY))
 	$(MAKE) --no-print-directory gate-level; echo $$? > $(PNR_STATUS)/gate-level
 	$(LAYOUT_SUMMARY)
 
