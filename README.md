@@ -134,6 +134,8 @@ What has been run).
 | `make synth` | both builds through synthesis at the slow corner, reports in `build/synth/<build>/report.md` (outside CI) |
 | `make synth-unit UNIT=<module> BUILD_NAME=<build>` | one unit of one build through the same synthesis script and constraints (outside CI) |
 | `make place-unit UNIT=<module> BUILD_NAME=<build>` | one unit through synthesis and the layout flow up to placement and its timing repair, report in `build/pnr/unit/<build>/<module>/report.md` (outside CI) |
+| `make pnr-unit UNIT=<name>` | one layout of the small build (a module, or one bank or ingress port by its index, such as `hdc_bank_1`) through synthesis, the layout flow to its last stage and the check of the finished layout, which fails on any missed target. Report in `build/pnr/small/<name>/report.md` (outside CI) |
+| `make pnr` | every layout of the small build, the proof of each routed unit against its RTL and the gate-level checks of the whole block, with a summary in `build/pnr/small/report.md`. It fails on any miss and on any check that did not run. `PNR_JOBS` layouts (3) run at once, on `PNR_THREADS` threads (3) each. The large build goes through `make synth` only (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make test-NAME` | one test, in the simulator |
 
