@@ -1,5 +1,3 @@
-# Setup and hold timing of the finished layout at each corner on its extracted
-# wires, with the cells, the area and the nets left unrouted
 set results $::env(RESULTS_DIR)
 set report [file join $::env(REPORTS_DIR) 6_final_check.rpt]
 close [open $report w]
@@ -66,7 +64,8 @@ report_line $report "unrouted nets $unrouted"
 report_line $report "design routed [design_is_routed]"
 
 # TIMING
-# The worst path of each path group, then every endpoint that fails
+# At each corner on the extracted wires, the worst path of each path group,
+# then every endpoint that fails
 foreach corner $::env(CORNERS) {
   foreach {side delay} {setup max hold min} {
     report_line $report "worst $side path at corner $corner"
