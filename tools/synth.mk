@@ -7,6 +7,10 @@ SYNTH_THREADS ?= $(JOBS)
 SYNTH_PATH_COUNT ?= 200000
 SYNTH_UNIT_PATHS ?= 4
 
+# SYNTH_LAYOUT=1 keeps every register and writes the stages that the
+# equivalence checker needs, into stages/ of the synthesis folder.
+SYNTH_LAYOUT ?=
+
 # SYNTH_RUN and SYNTH_REPORT take BUILD_NAME and SYNTH_DIR from the rule that calls them
 SYNTH_ENV = \
 	SYNTH_TOP=$(SYNTH_TOP) \
@@ -23,7 +27,8 @@ SYNTH_ENV = \
 	SYNTH_LEF_FILES="$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)" \
 	SYNTH_RC_FILE=$(SET_RC_TCL) \
 	SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
-	SYNTH_UNITS="$(SYNTH_KEPT)"
+	SYNTH_UNITS="$(SYNTH_KEPT)" \
+	SYNTH_LAYOUT=$(SYNTH_LAYOUT)
 
 SYNTH_RUN = rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR) && \
 	$(SYNTH_ENV) $(SYNTH) --run-record $(SYNTH_DIR)/run.json $(SYNTH_SCRIPT) \

@@ -84,13 +84,39 @@ if {[llength $units] > 0} {
 }
 set_design_rules -same_polarity -keep_macros
 
+# A layout netlist is proved against the RTL, so registers that are constant
+# or equal to others stay, and each register of the RTL keeps a flip-flop of
+# its own name for the checker to pair with.
+set layout [expr {[info exists ::env(SYNTH_LAYOUT)] ? [string trim $::env(SYNTH_LAYOUT)] : ""}]
+if {$layout ni {"" 0 1}} {
+  error "SYNTH_LAYOUT is '$layout', not 1, 0 or empty"
+}
+set layout [expr {$layout eq "1"}]
+if {$layout} {
+  set_register_policy keep
+  set_keep_registers
+}
+
 # Buffer trees are built here rather than left to placement, so that the
 # paths of the netlist carry the load of every wide fan-out.
 set_layout_estimate -figures {hand_over 0}
 
 read_sdc [setting SYNTH_SDC]
 
-synthesize -effort [setting SYNTH_EFFORT]
+# LAYOUT RUN
+# The stages guide the equivalence checker, and the design's own file list
+# lets the reference be read with exactly the files and parameters used here.
+if {$layout} {
+  set stages [file join $out stages]
+  synthesize -effort [setting SYNTH_EFFORT] -stages $stages
+  set channel [open [file join $out design.f] w]
+  foreach folder $incdirs { puts $channel "-I $folder" }
+  foreach param $params { puts $channel "-G $param" }
+  foreach file $files { puts $channel $file }
+  close $channel
+} else {
+  synthesize -effort [setting SYNTH_EFFORT]
+}
 
 # REPORTS
 report_results > [file join $raw results.txt]
