@@ -58,6 +58,17 @@ place-unit: synth-unit
 	$(PNR_PLACE)
 	$(PLACE_REPORT)
 
+# EQUIVALENCE
+# The routed netlist of one unit of the small build, from its layout in
+# $(BUILD_DIR)/pnr/small/<module>, proved equal to the unit's RTL (outside
+# CI). The result and report are written to the unit's equiv/ folder, and the
+# target fails unless the proof passed.
+include tools/equiv.mk
+
+.PHONY: equiv-unit
+equiv-unit:
+	@$(EQUIV_RUN)
+
 # TESTS
 # Each dv area adds its test names to TESTS and a rule test-NAME that exits non-zero on failure.
 include $(sort $(wildcard dv/*/rules.mk))
