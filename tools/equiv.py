@@ -118,6 +118,16 @@ def run_timed(command, cwd, output, limit=None):
     }
 
 
+# A hard link saves copying the stages of a large unit, and the checker takes
+# it as a plain file
+def link_or_copy(source, target):
+    try:
+        os.link(source, target)
+    except OSError:
+        shutil.copyfile(source, target)
+    return target
+
+
 def write_job(path, args, golden_x):
     libs = [os.path.realpath(lib) for lib in args.cell_libs + args.macro_libs]
     lines = [
@@ -284,8 +294,8 @@ def prove(args, state):
             raise EquivError(f"{inputs / name}: not written")
 
     # JOB
-    shutil.copyfile(args.netlist, inputs / "netlist.v")
-    shutil.copytree(stages, inputs / "stages")
+    link_or_copy(args.netlist, inputs / "netlist.v")
+    shutil.copytree(stages, inputs / "stages", copy_function=link_or_copy)
     golden_x = "dont_care" if any(kind in DONT_CARE_KINDS for kind in findings) else "free"
     write_job(folder / "job.yaml", args, golden_x)
     state["job"] = (folder / "job.yaml").read_text()
