@@ -7,8 +7,8 @@ SYNTH_THREADS ?= $(JOBS)
 SYNTH_PATH_COUNT ?= 200000
 SYNTH_UNIT_PATHS ?= 4
 
-# SYNTH_LAYOUT=1 keeps every register and writes the stages that the
-# equivalence checker needs, into stages/ of the synthesis folder.
+# SYNTH_LAYOUT=1 keeps constant and equal registers and writes the stages
+# that the equivalence checker needs, into stages/ of the synthesis folder.
 SYNTH_LAYOUT ?=
 
 # SYNTH_RUN and SYNTH_REPORT take BUILD_NAME and SYNTH_DIR from the rule that calls them

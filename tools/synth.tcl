@@ -84,9 +84,8 @@ if {[llength $units] > 0} {
 }
 set_design_rules -same_polarity -keep_macros
 
-# A layout netlist is proved against the RTL, so registers that are constant
-# or equal to others stay, and each register of the RTL keeps a flip-flop of
-# its own name for the checker to pair with.
+# A layout run keeps registers that are constant or equal to others, so that
+# the netlist proved against the RTL holds the RTL's registers.
 set layout [expr {[info exists ::env(SYNTH_LAYOUT)] ? [string trim $::env(SYNTH_LAYOUT)] : ""}]
 if {$layout ni {"" 0 1}} {
   error "SYNTH_LAYOUT is '$layout', not 1, 0 or empty"
