@@ -4,6 +4,7 @@ import argparse
 import json
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -19,7 +20,7 @@ from pathlib import Path
 NAME_KINDS = {"wire", "memory", "module", "file", "box"}
 DONT_CARE_KINDS = {"x", "z", "undriven", "full_case", "parallel_case"}
 NOTE_KINDS = {
-    "init": "start values are dropped from the reference; the proof lets the RTL power up in any state",
+    "init": "start values are dropped from the reference, and the proof lets the RTL power up in any state",
     "timing": "delays are dropped from the reference",
     "checks": "assertions are dropped from the reference",
     "warning": "a warning of the reference writer, listed for reading",
@@ -94,11 +95,21 @@ def read_design_list(path):
     return params
 
 
+# The command runs in a process group of its own, so that a time-out ends it
+# with everything it started
 def run_timed(command, cwd, output, limit=None):
+    stopped = threading.Event()
+
+    def stop():
+        stopped.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
     start = time.monotonic()
     with open(output, "w") as stream:
-        process = subprocess.Popen(command, cwd=cwd, stdout=stream, stderr=subprocess.STDOUT)
-        timer = threading.Timer(limit, process.kill) if limit else None
+        process = subprocess.Popen(
+            command, cwd=cwd, stdout=stream, stderr=subprocess.STDOUT, start_new_session=True
+        )
+        timer = threading.Timer(limit, stop) if limit else None
         if timer:
             timer.start()
         try:
@@ -106,15 +117,13 @@ def run_timed(command, cwd, output, limit=None):
         finally:
             if timer:
                 timer.cancel()
-    wall = time.monotonic() - start
     process.returncode = os.waitstatus_to_exitcode(status)
-    timed_out = limit is not None and wall >= limit
     return {
         "exit": process.returncode,
-        "wall_s": wall,
+        "wall_s": time.monotonic() - start,
         "cpu_s": usage.ru_utime + usage.ru_stime,
         "peak_mb": usage.ru_maxrss / 1024,
-        "timed_out": timed_out,
+        "timed_out": stopped.is_set(),
     }
 
 
