@@ -184,7 +184,7 @@ def write_report(args, state):
     out.append("")
     version = state.get("version", "the equivalence checker")
     out.append(
-        f"Measured by `{args.target}` with {version}, on the routed netlist "
+        f"Measured by `{args.target}` with {version}, on the netlist "
         f"`{args.netlist}` against a reference written from the unit's RTL."
     )
     out.append("")
@@ -336,7 +336,7 @@ def prove(args, state):
     counted = report["counted"]
     stores = counted.get("stores", [0, 0])
     summary = (
-        f"PASS {args.unit}: routed netlist proved equal to its RTL, "
+        f"PASS {args.unit}: netlist proved equal to its RTL, "
         f"{counted.get('outputs_compared', 0)} outputs, {counted.get('box_pins_compared', 0)} macro pins, "
         f"{stores[1]} registers, {figure(checker['wall_s'])} s, {figure(checker['peak_mb'], 0)} MB"
     )
