@@ -149,6 +149,16 @@ pnr-prove-%:
 
 LAYOUT_SUMMARY = python3 $(LAYOUT_REPORTER) summary --dir $(PNR_BASE) --units "$(PNR_UNITS)" \
 	--corners "$(PNR_CORNERS)" --target "make pnr"
+# EQUIVALENCE
+# The routed netlist of one layout of the small build, from
+# $(BUILD_DIR)/pnr/small/<name>, proved equal to its module's RTL (outside
+# CI). The result and report are written to the unit's equiv/ folder, and the
+# target fails unless the proof passed.
+include tools/equiv.mk
+
+.PHONY: equiv-unit
+equiv-unit:
+	@$(EQUIV_RUN)
 
 # TESTS
 # Each dv area adds its test names to TESTS and a rule test-NAME that exits non-zero on failure.
