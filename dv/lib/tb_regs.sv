@@ -3,7 +3,9 @@
 module tb_regs
   import hdc_pkg::*;
 #(
-    parameter int unsigned BUILD = 0
+    parameter int unsigned BUILD = 0,
+    localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(hdc_cfg_pkg::hdc_build_e'(BUILD)),
+    localparam int unsigned BANKS = CFG.banks
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,7 +25,7 @@ module tb_regs
     output logic [  PAGE_ADDR_W:0] devmem_limit_o,
     output logic [LINE_ADDR_W-1:0] bias_table_base_o,
     output logic [           31:0] scrub_interval_o,
-    input  logic [LINE_ADDR_W-1:0] probe_line_i,    // a line the window is asked about
+    input  logic [LINE_ADDR_W-1:0] probe_line_i,       // a line the window is asked about
     output logic                   probe_devmem_o,
 
     output logic                   maint_start_o,
@@ -52,13 +54,13 @@ module tb_regs
     input  logic                  elog_error_i,
     output logic                  irq_done_o,
 
-    input  logic init_done_i,
-    input  logic fatal_i,
-    output logic contain_o,
-    output logic irq_fatal_o
+    input  logic [BANKS-1:0] bank_init_done_i,
+    input  logic [BANKS-1:0] bank_fatal_i,
+    input  logic             bias_fatal_i,
+    output logic             init_done_o,
+    output logic             contain_o,
+    output logic             irq_fatal_o
 );
-
-  localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(hdc_cfg_pkg::hdc_build_e'(BUILD));
 
   csr_cfg_t csr;
   maint_cmd_t maint_cmd;
@@ -73,39 +75,41 @@ module tb_regs
   hdc_regs #(
       .CFG(CFG)
   ) u_regs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .apb_psel_i   (apb_psel_i),
-      .apb_penable_i(apb_penable_i),
-      .apb_pwrite_i (apb_pwrite_i),
-      .apb_paddr_i  (apb_paddr_i),
-      .apb_pwdata_i (apb_pwdata_i),
-      .apb_pstrb_i  (apb_pstrb_i),
-      .apb_pprot_i  (apb_pprot_i),
-      .apb_prdata_o (apb_prdata_o),
-      .apb_pready_o (apb_pready_o),
-      .apb_pslverr_o(apb_pslverr_o),
-      .csr_o        (csr),
-      .maint_start_o(maint_start_o),
-      .maint_cmd_o  (maint_cmd),
-      .maint_busy_i (maint_busy_i),
-      .maint_done_i (maint_done_i),
-      .flip_push_o  (flip_push_o),
-      .flip_cmd_o   (flip_cmd),
-      .flip_status_i(flip_status),
-      .flip_done_i  (flip_done_i),
-      .elog_sel_o   (elog_sel_o),
-      .elog_write_o (elog_write_o),
-      .elog_word_o  (elog_word_o),
-      .elog_wdata_o (elog_wdata_o),
-      .elog_strb_o  (elog_strb_o),
-      .elog_rdata_i (elog_rdata_i),
-      .elog_error_i (elog_error_i),
-      .irq_done_o   (irq_done_o),
-      .init_done_i  (init_done_i),
-      .fatal_i      (fatal_i),
-      .contain_o    (contain_o),
-      .irq_fatal_o  (irq_fatal_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .apb_psel_i      (apb_psel_i),
+      .apb_penable_i   (apb_penable_i),
+      .apb_pwrite_i    (apb_pwrite_i),
+      .apb_paddr_i     (apb_paddr_i),
+      .apb_pwdata_i    (apb_pwdata_i),
+      .apb_pstrb_i     (apb_pstrb_i),
+      .apb_pprot_i     (apb_pprot_i),
+      .apb_prdata_o    (apb_prdata_o),
+      .apb_pready_o    (apb_pready_o),
+      .apb_pslverr_o   (apb_pslverr_o),
+      .csr_o           (csr),
+      .maint_start_o   (maint_start_o),
+      .maint_cmd_o     (maint_cmd),
+      .maint_busy_i    (maint_busy_i),
+      .maint_done_i    (maint_done_i),
+      .flip_push_o     (flip_push_o),
+      .flip_cmd_o      (flip_cmd),
+      .flip_status_i   (flip_status),
+      .flip_done_i     (flip_done_i),
+      .elog_sel_o      (elog_sel_o),
+      .elog_write_o    (elog_write_o),
+      .elog_word_o     (elog_word_o),
+      .elog_wdata_o    (elog_wdata_o),
+      .elog_strb_o     (elog_strb_o),
+      .elog_rdata_i    (elog_rdata_i),
+      .elog_error_i    (elog_error_i),
+      .irq_done_o      (irq_done_o),
+      .bank_init_done_i(bank_init_done_i),
+      .bank_fatal_i    (bank_fatal_i),
+      .bias_fatal_i    (bias_fatal_i),
+      .init_done_o     (init_done_o),
+      .contain_o       (contain_o),
+      .irq_fatal_o     (irq_fatal_o)
   );
 
   assign devmem_base_o = csr.devmem_base;

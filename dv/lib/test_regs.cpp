@@ -104,8 +104,9 @@ class Bench {
   void reset() {
     dut_.clk_i = 0;
     idle_bus();
-    dut_.fatal_i = 0;
-    dut_.init_done_i = 0;
+    dut_.bank_fatal_i = 0;
+    dut_.bias_fatal_i = 0;
+    dut_.bank_init_done_i = 0;
     dut_.maint_busy_i = 0;
     dut_.maint_done_i = 0;
     dut_.flip_level_i = 0;
@@ -313,7 +314,7 @@ class Bench {
         return (build_.host_trackers << HDC_TRACKERS_HOST_SHIFT) |
                (build_.bias_entries << HDC_TRACKERS_BIAS_SHIFT);
       case HDC_REG_STATUS:
-        return (dut_.init_done_i ? HDC_STATUS_INIT_DONE : 0) |
+        return (dut_.bank_init_done_i == all_banks() ? HDC_STATUS_INIT_DONE : 0) |
                (fatal_seen_ ? HDC_STATUS_FATAL | HDC_STATUS_CONTAINMENT : 0);
       case HDC_REG_MAINT_CMD:
         return maint_cmd_;
@@ -493,13 +494,29 @@ class Bench {
                   (unsigned long long)flip_page_of_model());
   }
 
-  void fatal_pulse() {
-    dut_.fatal_i = 1;
+  // FATAL REPORTS
+  // Sources 0 to banks - 1 are the banks, and source banks is the bias unit.
+  uint32_t all_banks() const { return (1u << build_.banks) - 1; }
+  int fatal_sources() const { return int(build_.banks) + 1; }
+
+  void set_fatal(int source, bool value) {
+    if (source < int(build_.banks)) {
+      uint32_t bit = 1u << source;
+      dut_.bank_fatal_i = value ? (dut_.bank_fatal_i | bit) : (dut_.bank_fatal_i & ~bit);
+    } else {
+      dut_.bias_fatal_i = value;
+    }
+  }
+
+  void fatal_pulse(int source) {
+    set_fatal(source, true);
     dut_.eval();
     check_.expect(dut_.contain_o && dut_.irq_fatal_o,
-                  "containment and the fatal interrupt not raised in the cycle of the report");
+                  "source %d: containment and the fatal interrupt not raised in the cycle of the "
+                  "report",
+                  source);
     edge();
-    dut_.fatal_i = 0;
+    set_fatal(source, false);
     dut_.eval();
     fatal_seen_ = true;
   }
@@ -539,13 +556,14 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) small |= std::string(argv[i]) == "+small";
   auto dut = std::make_unique<Vtb_regs>(context.get());
   TbCheck check(small ? "lib_regs_small" : "lib_regs");
-  Bench bench(*dut, check, small ? kSmall : kLarge, seed_from_args(argc, argv, 1));
+  const BuildFigures& build = small ? kSmall : kLarge;
+  Bench bench(*dut, check, build, seed_from_args(argc, argv, 1));
 
   // RESET VALUES, with an access in the first cycle after reset
   bench.reset();
   bench.check_all_registers("after reset");
   bench.check_outputs("after reset");
-  dut->init_done_i = 1;
+  dut->bank_init_done_i = bench.all_banks();
   dut->eval();
   check.expect(bench.read(HDC_REG_STATUS) == HDC_STATUS_INIT_DONE, "INIT_DONE not shown");
 
@@ -772,7 +790,7 @@ int main(int argc, char** argv) {
   bench.check_all_registers("after the error log window");
 
   // STICKY FATAL
-  bench.fatal_pulse();
+  bench.fatal_pulse(static_cast<int>(bench.random()() % bench.fatal_sources()));
   for (int i = 0; i < 20; i++) bench.edge();
   bench.check_outputs("after fatal");
   check.expect(bench.read(HDC_REG_STATUS) ==
@@ -793,14 +811,14 @@ int main(int argc, char** argv) {
   dut->eval();
   bench.edge();
   bench.reset();
-  dut->init_done_i = 0;
+  dut->bank_init_done_i = 0;
   dut->eval();
   bench.check_outputs("after reset in mid-transfer");
   bench.check_all_registers("after reset in mid-transfer");
 
   // A transfer held through the end of a reset, for several reset lengths: a write that must
   // take effect, reads of a constant and of a reset value, and an error log read
-  dut->init_done_i = 1;
+  dut->bank_init_done_i = bench.all_banks();
   dut->eval();
   for (int length : {1, 2, 3, 4, 7, 12}) {
     uint32_t value = 0x1234u + static_cast<uint32_t>(length);

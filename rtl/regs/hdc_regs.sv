@@ -5,7 +5,8 @@
 module hdc_regs
   import hdc_pkg::*;
 #(
-    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE
+    parameter hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::CFG_LARGE,
+    localparam int unsigned BANKS = CFG.banks
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,10 +46,13 @@ module hdc_regs
     input  logic                  elog_error_i,
     output logic                  irq_done_o,
 
-    input  logic init_done_i,
-    input  logic fatal_i,      // any unit; status is sticky
-    output logic contain_o,
-    output logic irq_fatal_o
+    // Initialization and fatal reports
+    input  logic [BANKS-1:0] bank_init_done_i,
+    input  logic [BANKS-1:0] bank_fatal_i,
+    input  logic             bias_fatal_i,
+    output logic             init_done_o,
+    output logic             contain_o,
+    output logic             irq_fatal_o
 );
 
   typedef logic [APB_DATA_W-1:0] word_t;
@@ -133,6 +137,15 @@ module hdc_regs
   line_limit_t maint_limit_q;
   word_addr_t word_addr_q;
 
+  // BANK AND BIAS REPORTS
+  // The top holds no gates outside its units, so the banks' flags are combined here.
+  logic init_done;
+  logic fatal;  // any unit; status is sticky
+
+  assign init_done   = &bank_init_done_i;
+  assign fatal       = (|bank_fatal_i) || bias_fatal_i;
+  assign init_done_o = init_done;
+
   // ACCESS DECODE
   logic access;
   logic write;
@@ -199,7 +212,7 @@ module hdc_regs
       ADDR_CONTROL: read_data = control_q;
       ADDR_STATUS: begin
         read_only = 1'b1;
-        read_data = {29'd0, fatal_q, fatal_q, init_done_i};
+        read_data = {29'd0, fatal_q, fatal_q, init_done};
       end
       ADDR_DEVMEM_BASE_LO: read_data = devmem_base_lo_q;
       ADDR_DEVMEM_BASE_HI: read_data = devmem_base_hi_q;
@@ -288,7 +301,7 @@ module hdc_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fatal_q <= 1'b0;
-    end else if (fatal_i) begin
+    end else if (fatal) begin
       fatal_q <= 1'b1;
     end
   end
@@ -449,7 +462,7 @@ module hdc_regs
   assign csr_o.scrub_en = control_q[0];
   // Containment leaves in the cycle a unit reports, a cycle ahead of STATUS, to meet its
   // bound from the access that found the error. Every fatal input comes from a sticky flop.
-  assign contain_o = fatal_q || fatal_i;
+  assign contain_o = fatal_q || fatal;
   assign irq_fatal_o = contain_o;
 
   logic unused_inputs;
@@ -483,9 +496,9 @@ module hdc_regs
                                ({apb_pwrite_i, apb_paddr_i, apb_pwdata_i, apb_pstrb_i}))
   `HDC_ASSERT(error_in_access_a, apb_pslverr_o |-> apb_pready_o)
   `HDC_ASSERT(no_ready_in_reset_a, !rst_ni |-> !apb_pready_o && !elog_sel_o, clk_i, 1'b1)
+  `HDC_ASSERT_KNOWN(reports_known_a, {bank_init_done_i, bank_fatal_i, bias_fatal_i})
   `HDC_ASSERT(fatal_sticky_a, $past(fatal_q) |-> fatal_q)
-  `HDC_ASSERT(contain_follows_fatal_a,
-              contain_o == (fatal_q || fatal_i) && irq_fatal_o == contain_o)
+  `HDC_ASSERT(contain_follows_fatal_a, contain_o == (fatal_q || fatal) && irq_fatal_o == contain_o)
   `HDC_ASSERT(start_when_idle_a, maint_start_o |-> !maint_busy_i)
   `HDC_ASSERT(push_when_room_a, flip_push_o |-> !flip_status_i.full)
   `HDC_ASSERT(elog_answer_known_a, elog_sel_o |-> !$isunknown({elog_rdata_i, elog_error_i}))

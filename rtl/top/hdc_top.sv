@@ -182,13 +182,9 @@ module hdc_top
   csr_cfg_t csr;
   logic contain;
   logic init_done;
-  logic fatal;
   logic [BANKS-1:0] bank_init_done;
   logic [BANKS-1:0] bank_fatal;
   logic bias_fatal;
-
-  assign init_done = &bank_init_done;
-  assign fatal = (|bank_fatal) | bias_fatal;
 
   logic         maint_start;
   maint_cmd_t   maint_cmd;
@@ -209,39 +205,41 @@ module hdc_top
   hdc_regs #(
       .CFG(CFG)
   ) u_regs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .apb_psel_i   (apb_psel_i),
-      .apb_penable_i(apb_penable_i),
-      .apb_pwrite_i (apb_pwrite_i),
-      .apb_paddr_i  (apb_paddr_i),
-      .apb_pwdata_i (apb_pwdata_i),
-      .apb_pstrb_i  (apb_pstrb_i),
-      .apb_pprot_i  (apb_pprot_i),
-      .apb_prdata_o (apb_prdata_o),
-      .apb_pready_o (apb_pready_o),
-      .apb_pslverr_o(apb_pslverr_o),
-      .csr_o        (csr),
-      .maint_start_o(maint_start),
-      .maint_cmd_o  (maint_cmd),
-      .maint_busy_i (maint_busy),
-      .maint_done_i (maint_done),
-      .flip_push_o  (flip_push),
-      .flip_cmd_o   (flip_cmd),
-      .flip_status_i(flip_status),
-      .flip_done_i  (flip_done),
-      .elog_sel_o   (elog_sel),
-      .elog_write_o (elog_write),
-      .elog_word_o  (elog_word),
-      .elog_wdata_o (elog_wdata),
-      .elog_strb_o  (elog_strb),
-      .elog_rdata_i (elog_rdata),
-      .elog_error_i (elog_error),
-      .irq_done_o   (irq_done_o),
-      .init_done_i  (init_done),
-      .fatal_i      (fatal),
-      .contain_o    (contain),
-      .irq_fatal_o  (irq_fatal_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .apb_psel_i      (apb_psel_i),
+      .apb_penable_i   (apb_penable_i),
+      .apb_pwrite_i    (apb_pwrite_i),
+      .apb_paddr_i     (apb_paddr_i),
+      .apb_pwdata_i    (apb_pwdata_i),
+      .apb_pstrb_i     (apb_pstrb_i),
+      .apb_pprot_i     (apb_pprot_i),
+      .apb_prdata_o    (apb_prdata_o),
+      .apb_pready_o    (apb_pready_o),
+      .apb_pslverr_o   (apb_pslverr_o),
+      .csr_o           (csr),
+      .maint_start_o   (maint_start),
+      .maint_cmd_o     (maint_cmd),
+      .maint_busy_i    (maint_busy),
+      .maint_done_i    (maint_done),
+      .flip_push_o     (flip_push),
+      .flip_cmd_o      (flip_cmd),
+      .flip_status_i   (flip_status),
+      .flip_done_i     (flip_done),
+      .elog_sel_o      (elog_sel),
+      .elog_write_o    (elog_write),
+      .elog_word_o     (elog_word),
+      .elog_wdata_o    (elog_wdata),
+      .elog_strb_o     (elog_strb),
+      .elog_rdata_i    (elog_rdata),
+      .elog_error_i    (elog_error),
+      .irq_done_o      (irq_done_o),
+      .bank_init_done_i(bank_init_done),
+      .bank_fatal_i    (bank_fatal),
+      .bias_fatal_i    (bias_fatal),
+      .init_done_o     (init_done),
+      .contain_o       (contain),
+      .irq_fatal_o     (irq_fatal_o)
   );
 
   assign containment_o = contain;
