@@ -92,6 +92,8 @@ class Bench {
     dut_.contextp()->timeInc(5);
     dut_.clk_i = 0;
     dut_.eval();
+    // Any edge after a write's access phase brings the limit up to date, reads included
+    limit_pending_ = false;
   }
 
   void idle_bus() {
@@ -483,6 +485,9 @@ class Bench {
     check_.expect(dut_.contain_o == fatal_seen_ && dut_.irq_fatal_o == fatal_seen_,
                   "%s: contain %d irq %d, fatal %d", when, dut_.contain_o, dut_.irq_fatal_o,
                   fatal_seen_);
+    check_.expect(bool(dut_.init_done_o) == (dut_.bank_init_done_i == all_banks()),
+                  "%s: init_done %d with the banks' flags %#x", when, dut_.init_done_o,
+                  dut_.bank_init_done_i);
     check_.expect(dut_.maint_base_o == maint_base_of_model() &&
                       dut_.maint_limit_o == maint_limit_of_model(),
                   "%s: maintenance range [%#llx, %#llx), expected [%#llx, %#llx)", when,
@@ -519,6 +524,33 @@ class Bench {
     set_fatal(source, false);
     dut_.eval();
     fatal_seen_ = true;
+  }
+
+  // A STATUS read whose access phase is the cycle of the report. The outputs rise at once and
+  // FATAL and CONTAINMENT read 1 only from the next clock. The flag is left raised.
+  uint32_t read_status_in_report(int source) {
+    dut_.apb_psel_i = 1;
+    dut_.apb_penable_i = 0;
+    dut_.apb_pwrite_i = 0;
+    dut_.apb_paddr_i = HDC_REG_STATUS;
+    dut_.apb_pstrb_i = 0;
+    dut_.eval();
+    edge();
+    dut_.apb_penable_i = 1;
+    set_fatal(source, true);
+    dut_.eval();
+    check_.expect(dut_.contain_o && dut_.irq_fatal_o,
+                  "source %d: contain %d irq_fatal %d in the cycle of the report", source,
+                  dut_.contain_o, dut_.irq_fatal_o);
+    check_.expect(dut_.apb_pready_o && !dut_.apb_pslverr_o,
+                  "source %d: STATUS read pready %d pslverr %d", source, dut_.apb_pready_o,
+                  dut_.apb_pslverr_o);
+    uint32_t data = dut_.apb_prdata_o;
+    edge();
+    idle_bus();
+    dut_.eval();
+    fatal_seen_ = true;
+    return data;
   }
 
   std::mt19937_64& random() { return random_; }
@@ -563,6 +595,32 @@ int main(int argc, char** argv) {
   bench.reset();
   bench.check_all_registers("after reset");
   bench.check_outputs("after reset");
+
+  // INITIALIZATION FLAGS
+  // INIT_DONE reads 1 only while every bank's flag is set: each bank alone, each bank missing,
+  // random sets, and the banks finishing one at a time.
+  std::vector<uint32_t> init_sets = {0, bench.all_banks()};
+  for (uint32_t bank = 0; bank < build.banks; bank++) {
+    init_sets.push_back(1u << bank);
+    init_sets.push_back(bench.all_banks() & ~(1u << bank));
+  }
+  for (int n = 0; n < 32; n++) {
+    init_sets.push_back(static_cast<uint32_t>(bench.random()()) & bench.all_banks());
+  }
+  for (uint32_t done = 0, bank = 0; bank < build.banks; bank++) {
+    done |= 1u << bank;
+    init_sets.push_back(done);
+  }
+  for (uint32_t banks_done : init_sets) {
+    dut->bank_init_done_i = banks_done;
+    dut->eval();
+    bool all_done = banks_done == bench.all_banks();
+    check.expect(bool(dut->init_done_o) == all_done, "init_done %d with the banks' flags %#x",
+                 dut->init_done_o, banks_done);
+    uint32_t status = bench.read(HDC_REG_STATUS);
+    check.expect(status == (all_done ? HDC_STATUS_INIT_DONE : 0u),
+                 "STATUS %#x with the banks' flags %#x", status, banks_done);
+  }
   dut->bank_init_done_i = bench.all_banks();
   dut->eval();
   check.expect(bench.read(HDC_REG_STATUS) == HDC_STATUS_INIT_DONE, "INIT_DONE not shown");
@@ -798,6 +856,34 @@ int main(int argc, char** argv) {
                "STATUS after fatal");
   bench.write(HDC_REG_STATUS, 0, 0xF, true);
   check.expect(bench.read(HDC_REG_STATUS) & HDC_STATUS_FATAL, "FATAL cleared by a write");
+
+  // FATAL SOURCES
+  // Each bank and the bias unit in turn sets FATAL and CONTAINMENT while the others stay quiet.
+  // The first round holds the flag as a unit does until reset, and the second drops it after a
+  // clock, when FATAL must stay set on its own.
+  for (int round = 0; round < 2; round++) {
+    for (int source = 0; source < bench.fatal_sources(); source++) {
+      bool held = round == 0;
+      bench.reset();
+      dut->bank_init_done_i = bench.all_banks();
+      dut->eval();
+      bench.check_outputs("before a fatal report");
+      check.expect(bench.read(HDC_REG_STATUS) == HDC_STATUS_INIT_DONE,
+                   "source %d: STATUS before the report", source);
+      uint32_t status = bench.read_status_in_report(source);
+      check.expect(status == HDC_STATUS_INIT_DONE,
+                   "source %d: STATUS %#x in the cycle of the report", source, status);
+      if (!held) bench.set_fatal(source, false);
+      for (int i = 0; i < 5; i++) bench.edge();
+      status = bench.read(HDC_REG_STATUS);
+      check.expect(status == (HDC_STATUS_INIT_DONE | HDC_STATUS_FATAL | HDC_STATUS_CONTAINMENT),
+                   "source %d held %d: STATUS %#x after the report", source, held, status);
+      bench.check_outputs("after a fatal report");
+      bench.set_fatal(source, false);
+      dut->eval();
+      bench.check_all_registers("fatal source dropped");
+    }
+  }
 
   // RESET IN MID-TRAFFIC
   bench.write(HDC_REG_SCRUB_INTERVAL, 0x1234, 0xF, false);
