@@ -1128,6 +1128,12 @@ synchronized reset, so a transfer that starts while the block is still in
 reset waits in its access phase and completes in the first cycle after the
 reset is released.
 
+The register block also ANDs the banks' init flags, for STATUS.INIT_DONE
+and the enable of every unit that waits for initialization, and ORs the
+banks' fatal flags with the bias unit's one, for FATAL and containment.
+These gates add no register and sit here because the top keeps no logic
+outside its units.
+
 The device memory limit and the maintenance limit are registered sums of
 their base and size registers, which software writes at least one transfer
 ahead of their use. Each limit is one bit wider than the address it bounds,
