@@ -92,6 +92,8 @@ class Bench {
     dut_.contextp()->timeInc(5);
     dut_.clk_i = 0;
     dut_.eval();
+    // Any edge after a write's access phase brings the limit up to date, reads included
+    limit_pending_ = false;
   }
 
   void idle_bus() {
@@ -104,8 +106,9 @@ class Bench {
   void reset() {
     dut_.clk_i = 0;
     idle_bus();
-    dut_.fatal_i = 0;
-    dut_.init_done_i = 0;
+    dut_.bank_fatal_i = 0;
+    dut_.bias_fatal_i = 0;
+    dut_.bank_init_done_i = 0;
     dut_.maint_busy_i = 0;
     dut_.maint_done_i = 0;
     dut_.flip_level_i = 0;
@@ -313,7 +316,7 @@ class Bench {
         return (build_.host_trackers << HDC_TRACKERS_HOST_SHIFT) |
                (build_.bias_entries << HDC_TRACKERS_BIAS_SHIFT);
       case HDC_REG_STATUS:
-        return (dut_.init_done_i ? HDC_STATUS_INIT_DONE : 0) |
+        return (dut_.bank_init_done_i == all_banks() ? HDC_STATUS_INIT_DONE : 0) |
                (fatal_seen_ ? HDC_STATUS_FATAL | HDC_STATUS_CONTAINMENT : 0);
       case HDC_REG_MAINT_CMD:
         return maint_cmd_;
@@ -482,6 +485,9 @@ class Bench {
     check_.expect(dut_.contain_o == fatal_seen_ && dut_.irq_fatal_o == fatal_seen_,
                   "%s: contain %d irq %d, fatal %d", when, dut_.contain_o, dut_.irq_fatal_o,
                   fatal_seen_);
+    check_.expect(bool(dut_.init_done_o) == (dut_.bank_init_done_i == all_banks()),
+                  "%s: init_done %d with the banks' flags %#x", when, dut_.init_done_o,
+                  dut_.bank_init_done_i);
     check_.expect(dut_.maint_base_o == maint_base_of_model() &&
                       dut_.maint_limit_o == maint_limit_of_model(),
                   "%s: maintenance range [%#llx, %#llx), expected [%#llx, %#llx)", when,
@@ -493,15 +499,58 @@ class Bench {
                   (unsigned long long)flip_page_of_model());
   }
 
-  void fatal_pulse() {
-    dut_.fatal_i = 1;
+  // FATAL REPORTS
+  // Sources 0 to banks - 1 are the banks, and source banks is the bias unit.
+  uint32_t all_banks() const { return (1u << build_.banks) - 1; }
+  int fatal_sources() const { return int(build_.banks) + 1; }
+
+  void set_fatal(int source, bool value) {
+    if (source < int(build_.banks)) {
+      uint32_t bit = 1u << source;
+      dut_.bank_fatal_i = value ? (dut_.bank_fatal_i | bit) : (dut_.bank_fatal_i & ~bit);
+    } else {
+      dut_.bias_fatal_i = value;
+    }
+  }
+
+  void fatal_pulse(int source) {
+    set_fatal(source, true);
     dut_.eval();
     check_.expect(dut_.contain_o && dut_.irq_fatal_o,
-                  "containment and the fatal interrupt not raised in the cycle of the report");
+                  "source %d: containment and the fatal interrupt not raised in the cycle of the "
+                  "report",
+                  source);
     edge();
-    dut_.fatal_i = 0;
+    set_fatal(source, false);
     dut_.eval();
     fatal_seen_ = true;
+  }
+
+  // A STATUS read whose access phase is the cycle of the report. The outputs rise at once and
+  // FATAL and CONTAINMENT read 1 only from the next clock. The flag is left raised.
+  uint32_t read_status_in_report(int source) {
+    dut_.apb_psel_i = 1;
+    dut_.apb_penable_i = 0;
+    dut_.apb_pwrite_i = 0;
+    dut_.apb_paddr_i = HDC_REG_STATUS;
+    dut_.apb_pstrb_i = 0;
+    dut_.eval();
+    edge();
+    dut_.apb_penable_i = 1;
+    set_fatal(source, true);
+    dut_.eval();
+    check_.expect(dut_.contain_o && dut_.irq_fatal_o,
+                  "source %d: contain %d irq_fatal %d in the cycle of the report", source,
+                  dut_.contain_o, dut_.irq_fatal_o);
+    check_.expect(dut_.apb_pready_o && !dut_.apb_pslverr_o,
+                  "source %d: STATUS read pready %d pslverr %d", source, dut_.apb_pready_o,
+                  dut_.apb_pslverr_o);
+    uint32_t data = dut_.apb_prdata_o;
+    edge();
+    idle_bus();
+    dut_.eval();
+    fatal_seen_ = true;
+    return data;
   }
 
   std::mt19937_64& random() { return random_; }
@@ -539,13 +588,40 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) small |= std::string(argv[i]) == "+small";
   auto dut = std::make_unique<Vtb_regs>(context.get());
   TbCheck check(small ? "lib_regs_small" : "lib_regs");
-  Bench bench(*dut, check, small ? kSmall : kLarge, seed_from_args(argc, argv, 1));
+  const BuildFigures& build = small ? kSmall : kLarge;
+  Bench bench(*dut, check, build, seed_from_args(argc, argv, 1));
 
   // RESET VALUES, with an access in the first cycle after reset
   bench.reset();
   bench.check_all_registers("after reset");
   bench.check_outputs("after reset");
-  dut->init_done_i = 1;
+
+  // INITIALIZATION FLAGS
+  // INIT_DONE reads 1 only while every bank's flag is set: each bank alone, each bank missing,
+  // random sets, and the banks finishing one at a time.
+  std::vector<uint32_t> init_sets = {0, bench.all_banks()};
+  for (uint32_t bank = 0; bank < build.banks; bank++) {
+    init_sets.push_back(1u << bank);
+    init_sets.push_back(bench.all_banks() & ~(1u << bank));
+  }
+  for (int n = 0; n < 32; n++) {
+    init_sets.push_back(static_cast<uint32_t>(bench.random()()) & bench.all_banks());
+  }
+  for (uint32_t done = 0, bank = 0; bank < build.banks; bank++) {
+    done |= 1u << bank;
+    init_sets.push_back(done);
+  }
+  for (uint32_t banks_done : init_sets) {
+    dut->bank_init_done_i = banks_done;
+    dut->eval();
+    bool all_done = banks_done == bench.all_banks();
+    check.expect(bool(dut->init_done_o) == all_done, "init_done %d with the banks' flags %#x",
+                 dut->init_done_o, banks_done);
+    uint32_t status = bench.read(HDC_REG_STATUS);
+    check.expect(status == (all_done ? HDC_STATUS_INIT_DONE : 0u),
+                 "STATUS %#x with the banks' flags %#x", status, banks_done);
+  }
+  dut->bank_init_done_i = bench.all_banks();
   dut->eval();
   check.expect(bench.read(HDC_REG_STATUS) == HDC_STATUS_INIT_DONE, "INIT_DONE not shown");
 
@@ -772,7 +848,7 @@ int main(int argc, char** argv) {
   bench.check_all_registers("after the error log window");
 
   // STICKY FATAL
-  bench.fatal_pulse();
+  bench.fatal_pulse(static_cast<int>(bench.random()() % bench.fatal_sources()));
   for (int i = 0; i < 20; i++) bench.edge();
   bench.check_outputs("after fatal");
   check.expect(bench.read(HDC_REG_STATUS) ==
@@ -780,6 +856,34 @@ int main(int argc, char** argv) {
                "STATUS after fatal");
   bench.write(HDC_REG_STATUS, 0, 0xF, true);
   check.expect(bench.read(HDC_REG_STATUS) & HDC_STATUS_FATAL, "FATAL cleared by a write");
+
+  // FATAL SOURCES
+  // Each bank and the bias unit in turn sets FATAL and CONTAINMENT while the others stay quiet.
+  // The first round holds the flag as a unit does until reset, and the second drops it after a
+  // clock, when FATAL must stay set on its own.
+  for (int round = 0; round < 2; round++) {
+    for (int source = 0; source < bench.fatal_sources(); source++) {
+      bool held = round == 0;
+      bench.reset();
+      dut->bank_init_done_i = bench.all_banks();
+      dut->eval();
+      bench.check_outputs("before a fatal report");
+      check.expect(bench.read(HDC_REG_STATUS) == HDC_STATUS_INIT_DONE,
+                   "source %d: STATUS before the report", source);
+      uint32_t status = bench.read_status_in_report(source);
+      check.expect(status == HDC_STATUS_INIT_DONE,
+                   "source %d: STATUS %#x in the cycle of the report", source, status);
+      if (!held) bench.set_fatal(source, false);
+      for (int i = 0; i < 5; i++) bench.edge();
+      status = bench.read(HDC_REG_STATUS);
+      check.expect(status == (HDC_STATUS_INIT_DONE | HDC_STATUS_FATAL | HDC_STATUS_CONTAINMENT),
+                   "source %d held %d: STATUS %#x after the report", source, held, status);
+      bench.check_outputs("after a fatal report");
+      bench.set_fatal(source, false);
+      dut->eval();
+      bench.check_all_registers("fatal source dropped");
+    }
+  }
 
   // RESET IN MID-TRAFFIC
   bench.write(HDC_REG_SCRUB_INTERVAL, 0x1234, 0xF, false);
@@ -793,14 +897,14 @@ int main(int argc, char** argv) {
   dut->eval();
   bench.edge();
   bench.reset();
-  dut->init_done_i = 0;
+  dut->bank_init_done_i = 0;
   dut->eval();
   bench.check_outputs("after reset in mid-transfer");
   bench.check_all_registers("after reset in mid-transfer");
 
   // A transfer held through the end of a reset, for several reset lengths: a write that must
   // take effect, reads of a constant and of a reset value, and an error log read
-  dut->init_done_i = 1;
+  dut->bank_init_done_i = bench.all_banks();
   dut->eval();
   for (int length : {1, 2, 3, 4, 7, 12}) {
     uint32_t value = 0x1234u + static_cast<uint32_t>(length);
