@@ -35,6 +35,13 @@ export ADDITIONAL_LIBS
 export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fakeram7_.*|fakeregfile_.*
 
+# Units whose memories are placed in columns by script rather than by the
+# automatic placer
+MACRO_COLUMN_UNITS := hdc_dmi
+ifneq ($(filter $(DESIGN_NAME),$(MACRO_COLUMN_UNITS)),)
+  export MACRO_PLACEMENT_TCL = $(PNR_SETUP_DIR)/macro_columns.tcl
+endif
+
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
