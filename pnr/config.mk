@@ -64,14 +64,22 @@ ifneq ($(filter $(DESIGN_NAME),$(WIDE_PIN_UNITS)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# HOLD
+# CLOCK TREE AND HOLD
 # A unit input arrives 94 ps after the ideal clock edge, while the unit's own
-# clock tree reaches its registers 250 to 500 ps late, so nearly every input
-# path needs delay for hold. The flow's repair after global routing stops at a
-# fifth of the cell count in buffers, so a second hold pass after it may use
-# more, and both aim 15 ps past zero so that extraction after routing does not
-# eat the slack.
-export HOLD_SLACK_MARGIN = 15
+# clock tree reaches its registers 100 to 450 ps late, so nearly every input
+# path needs delay for hold, and that delay costs about three times as much
+# at the slow corner as it buys at the fast one. The clock and reset pins
+# therefore sit at the middle of the top edge, and the tree is built with a
+# bound on skew (the router's option, in the layout include of the tools).
+# Setup and hold are repaired after global routing alone, on its parasitics,
+# and not also after the tree on placement estimates, which padded the
+# bank's inputs for hold up to 150 ps past need. The flow's repair after global routing stops at a fifth
+# of the cell count in buffers, so a second hold pass after it may use more.
+# Both aim 25 ps past zero, because extraction after routing took up to
+# 17 ps of hold slack at the memories' pins.
+export IO_CONSTRAINTS = $(PNR_SETUP_DIR)/clock_pins.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+export HOLD_SLACK_MARGIN = 25
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SETUP_DIR)/global_route_hold.tcl
 
 # HOOKS
