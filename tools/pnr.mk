@@ -21,6 +21,12 @@ PNR_FLOW_SETTINGS = $(PNR_OVERRIDES)
 PNR_MODULE = $(UNIT)
 PNR_NAME = $(UNIT)
 
+# laypnr's tree builder spends skew on the data paths unless -max_skew bounds
+# it, and left up to 280 ps between registers of one unit, which the unit's
+# inputs then had to make up for hold. The bound holds the tree within
+# 50 ps; the other two options are the flow's own defaults.
+PNR_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 50
+
 PNR_RESULTS = $(abspath $(PNR_DIR))/results/asap7/$(PNR_NAME)/base
 PNR_FLOW_RUN = MAKEFLAGS= MAKEOVERRIDES= make --no-print-directory -f $(PNR_FLOW) \
 	DESIGN_CONFIG=$(abspath pnr/config.mk) \
@@ -30,6 +36,7 @@ PNR_FLOW_RUN = MAKEFLAGS= MAKEOVERRIDES= make --no-print-directory -f $(PNR_FLOW
 	SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
 	OPENROAD_EXE=$(PNR_EXE) \
 	NUM_CORES=$(PNR_THREADS) \
+	CTS_ARGS="$(PNR_CTS_ARGS)" \
 	$(PNR_FLOW_SETTINGS)
 
 PNR_TOOLS_PRESENT = test -x "$(PNR_EXE)" || { echo "router not found: $(PNR)"; exit 1; }; \
