@@ -147,6 +147,7 @@ module hdc_regs
   assign init_done_o = init_done;
 
   // ACCESS DECODE
+  logic transfer;
   logic access;
   logic write;
   word_addr_t word_addr;
@@ -160,7 +161,8 @@ module hdc_regs
 
   // A transfer waits with PREADY low until the block's synchronized reset is released. The
   // registers are cleared until then, so a write taken earlier would be lost.
-  assign access = apb_psel_i && apb_penable_i && rst_ni;
+  assign transfer = apb_psel_i && apb_penable_i;
+  assign access = transfer && rst_ni;
   assign write  = access && apb_pwrite_i;
 
   // The address is taken in the setup phase, so the decode runs from a register in the access
@@ -255,7 +257,8 @@ module hdc_regs
   // APB RESPONSE
   assign apb_pready_o  = access;
   assign apb_pslverr_o = access && (!mapped || refused || (apb_pwrite_i && read_only));
-  assign apb_prdata_o  = (access && !apb_pwrite_i && mapped && !refused) ? read_data : '0;
+  // PRDATA counts only while PREADY is high, so it leaves the reset out of its gate.
+  assign apb_prdata_o  = (transfer && !apb_pwrite_i && mapped && !refused) ? read_data : '0;
 
   // RW REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
