@@ -94,7 +94,11 @@ module hdc_line_buf
   // HBM FILL REGISTER
   // The line from the device memory interface is merged a cycle after it is
   // taken, so that it reaches no buffer write enable straight from the port.
-  // A device read takes its buffer in the cycle of that handshake.
+  // A device read takes its buffer in the cycle of that handshake. The line,
+  // its buffer and its poison are taken in every cycle and read only behind
+  // hbm_valid_q, because an enable from the handshake would join the port's
+  // short data path to the long take path, and hold delay on the short one
+  // would then lengthen both.
   logic       hbm_valid_q;
   lb_idx_t    hbm_lb_q;
   logic       hbm_poison_q;
@@ -106,16 +110,14 @@ module hdc_line_buf
       hbm_lb_q     <= '0;
       hbm_poison_q <= 1'b0;
     end else begin
-      hbm_valid_q <= hbm_valid_i;
-      if (hbm_valid_i) begin
-        hbm_lb_q     <= hbm_lb_i;
-        hbm_poison_q <= hbm_poison_i;
-      end
+      hbm_valid_q  <= hbm_valid_i;
+      hbm_lb_q     <= hbm_lb_i;
+      hbm_poison_q <= hbm_poison_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (hbm_valid_i) hbm_data_q <= hbm_data_i;
+    hbm_data_q <= hbm_data_i;
   end
 
   // STATE AND MERGE
