@@ -76,10 +76,14 @@ endif
 # bank's inputs for hold up to 150 ps past need. The flow's repair after global routing stops at a fifth
 # of the cell count in buffers, so a second hold pass after it may use more.
 # Both aim 25 ps past zero, because extraction after routing took up to
-# 17 ps of hold slack at the memories' pins.
+# 17 ps of hold slack at the memories' pins. Hold cells land where short and
+# long paths share a net, and global routing priced the long ones about 60 ps
+# under the routed wires in the bank, so every repair also keeps 60 ps of setup
+# slack in hand, and hold cells that would take it are not placed.
 export IO_CONSTRAINTS = $(PNR_SETUP_DIR)/clock_pins.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export HOLD_SLACK_MARGIN = 25
+export SETUP_SLACK_MARGIN = 60
 export POST_GLOBAL_ROUTE_TCL = $(PNR_SETUP_DIR)/global_route_hold.tcl
 
 # HOOKS
