@@ -325,27 +325,31 @@ module hdc_bank_data_path
   end
 
   // FORWARDED DATA
+  // The line registers have no reset. Their valids have, and the line is read
+  // only behind its valid, while a reset on some 1,600 bits would load the
+  // reset tree that must release the bank's registers within the period.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snp_data_valid_o <= 1'b0;
-      snp_data_o <= '0;
       ss_data_valid_o <= 1'b0;
-      ss_data_o <= '0;
       scrub_done_o <= 1'b0;
     end else begin
       snp_data_valid_o <= dt2_q.valid && dt2_q.kind == DT_SNOOP;
-      if (dt2_q.valid && dt2_q.kind == DT_SNOOP) begin
-        snp_data_o.slot   <= dt2_q.op.pass.slot;
-        snp_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
-        snp_data_o.data   <= array_data_i;
-      end
       ss_data_valid_o <= dt2_q.valid && dt2_q.kind == DT_SS;
-      if (dt2_q.valid && dt2_q.kind == DT_SS) begin
-        ss_data_o.trk <= dt2_q.op.pass.hm_trk;
-        ss_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
-        ss_data_o.data <= array_data_i;
-      end
       scrub_done_o <= dt2_q.valid && dt2_q.kind == DT_SCRUB;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dt2_q.valid && dt2_q.kind == DT_SNOOP) begin
+      snp_data_o.slot   <= dt2_q.op.pass.slot;
+      snp_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
+      snp_data_o.data   <= array_data_i;
+    end
+    if (dt2_q.valid && dt2_q.kind == DT_SS) begin
+      ss_data_o.trk <= dt2_q.op.pass.hm_trk;
+      ss_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
+      ss_data_o.data <= array_data_i;
     end
   end
 
@@ -353,14 +357,16 @@ module hdc_bank_data_path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vb_data_valid_o <= 1'b0;
-      vb_data_o <= '0;
     end else begin
       vb_data_valid_o <= dt2_q.valid && dt2_q.kind == DT_VICTIM;
-      if (dt2_q.valid && dt2_q.kind == DT_VICTIM) begin
-        vb_data_o.idx <= dt2_q.vb;
-        vb_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
-        vb_data_o.data <= array_data_i;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dt2_q.valid && dt2_q.kind == DT_VICTIM) begin
+      vb_data_o.idx <= dt2_q.vb;
+      vb_data_o.poison <= contain_i || dt2_q.tag_poison || bad_data;
+      vb_data_o.data <= array_data_i;
     end
   end
 
