@@ -27,11 +27,11 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-prove: read_slang --empty-blackboxes -D SYNTHESIS --top hdc_replay_formal -I . hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_bank_pkg.sv hdc_ram_sp.sv hdc_ram_1r1w.sv hdc_fifo.sv hdc_rr_arb.sv hdc_formal_cuts.sv hdc_lockdrop_cuts.sv hdc_line_buf.sv hdc_plru.sv hdc_wait_order.sv hdc_wait_wake.sv hdc_wait_buf.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tag_pipe.sv hdc_bank_stage5_pass.sv hdc_bank_stage5.sv hdc_bank_rsp.sv hdc_bank_arb.sv hdc_bank_pass_io.sv hdc_bank_data_path.sv hdc_bank_err.sv hdc_bank_front.sv hdc_bank_back.sv hdc_bank.sv hdc_replay_formal.sv
-bmc: read_slang --empty-blackboxes -D SYNTHESIS --top hdc_replay_formal -I . hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_bank_pkg.sv hdc_ram_sp.sv hdc_ram_1r1w.sv hdc_fifo.sv hdc_rr_arb.sv hdc_formal_cuts.sv hdc_lockdrop_cuts.sv hdc_line_buf.sv hdc_plru.sv hdc_wait_order.sv hdc_wait_wake.sv hdc_wait_buf.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tag_pipe.sv hdc_bank_stage5_pass.sv hdc_bank_stage5.sv hdc_bank_rsp.sv hdc_bank_arb.sv hdc_bank_pass_io.sv hdc_bank_data_path.sv hdc_bank_err.sv hdc_bank_front.sv hdc_bank_back.sv hdc_bank.sv hdc_replay_formal.sv
-cover: read_slang --empty-blackboxes -D SYNTHESIS --top hdc_replay_formal -I . hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_bank_pkg.sv hdc_ram_sp.sv hdc_ram_1r1w.sv hdc_fifo.sv hdc_rr_arb.sv hdc_formal_cuts.sv hdc_lockdrop_cuts.sv hdc_line_buf.sv hdc_plru.sv hdc_wait_order.sv hdc_wait_wake.sv hdc_wait_buf.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tag_pipe.sv hdc_bank_stage5_pass.sv hdc_bank_stage5.sv hdc_bank_rsp.sv hdc_bank_arb.sv hdc_bank_pass_io.sv hdc_bank_data_path.sv hdc_bank_err.sv hdc_bank_front.sv hdc_bank_back.sv hdc_bank.sv hdc_replay_formal.sv
-wait: read_slang --empty-blackboxes -D SYNTHESIS --top hdc_replay_wait_formal -I . hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_bank_pkg.sv hdc_ram_sp.sv hdc_ram_1r1w.sv hdc_fifo.sv hdc_rr_arb.sv hdc_formal_cuts.sv hdc_lockdrop_cuts.sv hdc_line_buf.sv hdc_plru.sv hdc_wait_order.sv hdc_wait_wake.sv hdc_wait_buf.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tag_pipe.sv hdc_bank_stage5_pass.sv hdc_bank_stage5.sv hdc_bank_rsp.sv hdc_bank_arb.sv hdc_bank_pass_io.sv hdc_bank_data_path.sv hdc_bank_err.sv hdc_bank_front.sv hdc_bank_back.sv hdc_bank.sv hdc_replay_formal.sv
-reach: read_slang --empty-blackboxes -D SYNTHESIS --top hdc_replay_wait_formal -I . hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_bank_pkg.sv hdc_ram_sp.sv hdc_ram_1r1w.sv hdc_fifo.sv hdc_rr_arb.sv hdc_formal_cuts.sv hdc_lockdrop_cuts.sv hdc_line_buf.sv hdc_plru.sv hdc_wait_order.sv hdc_wait_wake.sv hdc_wait_buf.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tag_pipe.sv hdc_bank_stage5_pass.sv hdc_bank_stage5.sv hdc_bank_rsp.sv hdc_bank_arb.sv hdc_bank_pass_io.sv hdc_bank_data_path.sv hdc_bank_err.sv hdc_bank_front.sv hdc_bank_back.sv hdc_bank.sv hdc_replay_formal.sv
+prove: read_slang --empty-blackboxes -D SYNTHESIS --top hdc_replay_formal -I . hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_bank_pkg.sv hdc_ram_sp.sv hdc_ram_1r1w.sv hdc_fifo.sv hdc_rr_arb.sv hdc_formal_cuts.sv hdc_lockdrop_cuts.sv hdc_line_buf.sv hdc_plru.sv hdc_wait_order.sv hdc_wait_wake.sv hdc_wait_buf.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tag_pipe.sv hdc_bank_stage5_pass.sv hdc_bank_stage5.sv hdc_bank_rsp.sv hdc_bank_arb.sv hdc_bank_pass_buf.sv hdc_bank_pass_io.sv hdc_bank_data_path.sv hdc_bank_err.sv hdc_bank_front.sv hdc_bank_back.sv hdc_bank.sv hdc_replay_formal.sv
+bmc: read_slang --empty-blackboxes -D SYNTHESIS --top hdc_replay_formal -I . hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_bank_pkg.sv hdc_ram_sp.sv hdc_ram_1r1w.sv hdc_fifo.sv hdc_rr_arb.sv hdc_formal_cuts.sv hdc_lockdrop_cuts.sv hdc_line_buf.sv hdc_plru.sv hdc_wait_order.sv hdc_wait_wake.sv hdc_wait_buf.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tag_pipe.sv hdc_bank_stage5_pass.sv hdc_bank_stage5.sv hdc_bank_rsp.sv hdc_bank_arb.sv hdc_bank_pass_buf.sv hdc_bank_pass_io.sv hdc_bank_data_path.sv hdc_bank_err.sv hdc_bank_front.sv hdc_bank_back.sv hdc_bank.sv hdc_replay_formal.sv
+cover: read_slang --empty-blackboxes -D SYNTHESIS --top hdc_replay_formal -I . hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_bank_pkg.sv hdc_ram_sp.sv hdc_ram_1r1w.sv hdc_fifo.sv hdc_rr_arb.sv hdc_formal_cuts.sv hdc_lockdrop_cuts.sv hdc_line_buf.sv hdc_plru.sv hdc_wait_order.sv hdc_wait_wake.sv hdc_wait_buf.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tag_pipe.sv hdc_bank_stage5_pass.sv hdc_bank_stage5.sv hdc_bank_rsp.sv hdc_bank_arb.sv hdc_bank_pass_buf.sv hdc_bank_pass_io.sv hdc_bank_data_path.sv hdc_bank_err.sv hdc_bank_front.sv hdc_bank_back.sv hdc_bank.sv hdc_replay_formal.sv
+wait: read_slang --empty-blackboxes -D SYNTHESIS --top hdc_replay_wait_formal -I . hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_bank_pkg.sv hdc_ram_sp.sv hdc_ram_1r1w.sv hdc_fifo.sv hdc_rr_arb.sv hdc_formal_cuts.sv hdc_lockdrop_cuts.sv hdc_line_buf.sv hdc_plru.sv hdc_wait_order.sv hdc_wait_wake.sv hdc_wait_buf.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tag_pipe.sv hdc_bank_stage5_pass.sv hdc_bank_stage5.sv hdc_bank_rsp.sv hdc_bank_arb.sv hdc_bank_pass_buf.sv hdc_bank_pass_io.sv hdc_bank_data_path.sv hdc_bank_err.sv hdc_bank_front.sv hdc_bank_back.sv hdc_bank.sv hdc_replay_formal.sv
+reach: read_slang --empty-blackboxes -D SYNTHESIS --top hdc_replay_wait_formal -I . hdc_cfg_pkg.sv hdc_pkg.sv hdc_secded_pkg.sv hdc_ram_pkg.sv hdc_bank_pkg.sv hdc_ram_sp.sv hdc_ram_1r1w.sv hdc_fifo.sv hdc_rr_arb.sv hdc_formal_cuts.sv hdc_lockdrop_cuts.sv hdc_line_buf.sv hdc_plru.sv hdc_wait_order.sv hdc_wait_wake.sv hdc_wait_buf.sv hdc_tracker.sv hdc_tracker_slice.sv hdc_tag_pipe.sv hdc_bank_stage5_pass.sv hdc_bank_stage5.sv hdc_bank_rsp.sv hdc_bank_arb.sv hdc_bank_pass_buf.sv hdc_bank_pass_io.sv hdc_bank_data_path.sv hdc_bank_err.sv hdc_bank_front.sv hdc_bank_back.sv hdc_bank.sv hdc_replay_formal.sv
 prove: hierarchy -top hdc_replay_formal
 bmc: hierarchy -top hdc_replay_formal
 cover: hierarchy -top hdc_replay_formal
@@ -74,6 +74,7 @@ rtl/bank/hdc_bank_stage5_pass.sv
 rtl/bank/hdc_bank_stage5.sv
 rtl/bank/hdc_bank_rsp.sv
 rtl/bank/hdc_bank_arb.sv
+rtl/bank/hdc_bank_pass_buf.sv
 rtl/bank/hdc_bank_pass_io.sv
 rtl/bank/hdc_bank_data_path.sv
 rtl/bank/hdc_bank_err.sv

@@ -12,6 +12,7 @@ rtl/bank/hdc_bank_stage5_pass.sv
 rtl/bank/hdc_bank_stage5.sv
 rtl/bank/hdc_bank_rsp.sv
 rtl/bank/hdc_bank_arb.sv
+rtl/bank/hdc_bank_pass_buf.sv
 rtl/bank/hdc_bank_pass_io.sv
 rtl/bank/hdc_bank_data_path.sv
 rtl/bank/hdc_bank_err.sv

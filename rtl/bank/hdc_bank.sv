@@ -152,7 +152,12 @@ module hdc_bank
   bank_snp_rsp_t snp_rsp;
   logic          ss_rsp_valid;
   bank_ss_rsp_t  ss_rsp;
+  logic          snp_valid;
+  logic          snp_take;
+  logic          ss_valid;
+  logic          ss_take;
   logic          maint_valid;
+  logic          maint_take;
   logic          flip_done;
   logic          maint_done;
   logic          scrub_done;
@@ -163,17 +168,25 @@ module hdc_bank
   ) u_pass_io (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .enable_i        (init_done_o),
+      .snp_valid_i     (snp_valid_i),
+      .snp_ready_o     (snp_ready_o),
       .snp_i           (snp_i),
+      .ss_valid_i      (ss_valid_i),
+      .ss_ready_o      (ss_ready_o),
       .ss_i            (ss_i),
       .maint_valid_i   (maint_valid_i),
+      .maint_ready_o   (maint_ready_o),
       .maint_i         (maint_i),
+      .snp_valid_o     (snp_valid),
       .snp_op_o        (snp_op),
+      .snp_take_i      (snp_take),
+      .ss_valid_o      (ss_valid),
       .ss_op_o         (ss_op),
+      .ss_take_i       (ss_take),
       .maint_valid_o   (maint_valid),
       .maint_op_o      (maint_op),
-      .snp_take_i      (snp_ready_o),
-      .ss_take_i       (ss_ready_o),
-      .maint_take_i    (maint_ready_o),
+      .maint_take_i    (maint_take),
       .snp_rsp_valid_i (snp_rsp_valid),
       .snp_rsp_i       (snp_rsp),
       .snp_data_valid_i(snp_data_valid_o),
@@ -295,15 +308,15 @@ module hdc_bank
       .pass_valid_i         (pass_valid),
       .pass_op_i            (pass_op),
       .pass_take_o          (pass_take),
-      .snp_valid_i          (snp_valid_i),
+      .snp_valid_i          (snp_valid),
       .snp_op_i             (snp_op),
-      .snp_take_o           (snp_ready_o),
-      .ss_valid_i           (ss_valid_i),
+      .snp_take_o           (snp_take),
+      .ss_valid_i           (ss_valid),
       .ss_op_i              (ss_op),
-      .ss_take_o            (ss_ready_o),
+      .ss_take_o            (ss_take),
       .maint_valid_i        (maint_valid),
       .maint_op_i           (maint_op),
-      .maint_take_o         (maint_ready_o),
+      .maint_take_o         (maint_take),
       .s1_rsp_reserve_o     (s1_rsp_reserve),
       .tag_we_i             (tag_we),
       .tag_row_i            (tag_row),
@@ -542,6 +555,7 @@ module hdc_bank
 
   `HDC_ASSERT(tracker_count_a, int'(trk_count) <= TRACKERS)
   `HDC_ASSERT_NEVER(ready_before_init_a, req_ready_o && !init_done_o)
+  `HDC_ASSERT_NEVER(pass_ready_before_init_a, (snp_ready_o || ss_ready_o || maint_ready_o) && !init_done_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp_o)
   `HDC_ASSERT_STABLE(pull_stable_a, pull_valid_o, pull_ready_i, pull_o)
   `HDC_ASSERT_STABLE(d2h_stable_a, d2h_req_valid_o, d2h_req_ready_i, d2h_req_o)
@@ -552,6 +566,7 @@ module hdc_bank
                                       d2h_req_valid_o, pool_rd_valid_o, hbm_rd_valid_o,
                                       hbm_rsp_ready_o, bias_req_valid_o, vb_alloc_valid_o,
                                       vb_data_valid_o, err_tag_o.valid, err_data_o.valid, fatal_o})
+  `HDC_ASSERT_KNOWN(pass_ready_known_a, {snp_ready_o, ss_ready_o, maint_ready_o})
   `HDC_ASSERT_KNOWN(rsp_known_a, rsp_valid_o ? rsp_o : '0)
   `HDC_ASSERT_KNOWN(d2h_known_a, d2h_req_valid_o ? d2h_req_o : '0)
   `HDC_ASSERT_INIT(vb_entries_a, VB_ENTRIES <= (1 << VB_IDX_W))
