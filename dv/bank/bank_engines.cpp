@@ -21,6 +21,9 @@ constexpr unsigned kHostTrackers = 64;
 constexpr unsigned kInBank = 2;           // passes of one engine in flight in the bank
 constexpr unsigned kRetryLimit = 2000;    // re-issues of one snoop before it counts as stuck
 constexpr uint64_t kReleaseLimit = 200;   // cycles from an unlock to its release pulse
+constexpr unsigned kLineAddrBits = 42;    // port field widths of the bench
+constexpr unsigned kSetIndexBits = 7;
+constexpr unsigned kWayIndexBits = 4;
 
 }  // namespace
 
@@ -164,12 +167,22 @@ void Env::drive_passes() {
       break;
     }
   }
+  // Fields of an idle port change every cycle, as an engine's request
+  // register does, so the bank's arbiter can take a held pass only from its
+  // buffer. They come from the cycle count, so the stimulus is unchanged.
+  uint64_t junk = mix64(cycle_ ^ 0x5a5a);
+  uint64_t junk_addr = mix64(junk) & ((uint64_t(1) << kLineAddrBits) - 1);
+
   t.snp_valid_i = snp_presented_ != 0;
   if (snp_presented_) {
     const Snoop& snp = snoops_.at(snp_presented_);
     t.snp_slot_i = snp.slot;
     t.snp_op_i = snp.op;
     t.snp_addr_i = snp.addr;
+  } else {
+    t.snp_slot_i = junk & (kSnoopSlots - 1);
+    t.snp_op_i = (junk >> 8) % 3;
+    t.snp_addr_i = junk_addr;
   }
 
   // Self-snoop: in request order, one access per line at a time
@@ -206,6 +219,10 @@ void Env::drive_passes() {
     t.ss_trk_i = ss.trk;
     t.ss_write_i = ss.write;
     t.ss_addr_i = ss.addr;
+  } else {
+    t.ss_trk_i = (junk >> 16) & (kHostTrackers - 1);
+    t.ss_write_i = (junk >> 24) & 1;
+    t.ss_addr_i = junk_addr ^ 1;
   }
 
   // Unlock after the HBM write, one a cycle
@@ -245,11 +262,22 @@ void Env::drive_passes() {
     t.maint_set_i = pass.set;
     t.maint_way_i = pass.way;
     t.maint_addr_i = pass.by_way ? 0 : pass.addr;
+  } else {
+    t.maint_op_i = (junk >> 32) & 3;
+    t.maint_flip_i = (junk >> 34) & 1;
+    t.maint_by_way_i = (junk >> 35) & 1;
+    t.maint_set_i = (junk >> 36) & ((1u << kSetIndexBits) - 1);
+    t.maint_way_i = (junk >> 44) & ((1u << kWayIndexBits) - 1);
+    t.maint_addr_i = junk_addr ^ 2;
   }
 }
 
-// SAMPLE
-void Env::sample_passes() {
+// HANDOVERS AND TAKES
+// A pass is accepted at its port handshake and waits in the bank's one-entry
+// buffer until the arbiter takes it into stage 1, in the same cycle when the
+// arbiter is free. The bank orders it there, so a self-snoop or maintenance
+// pass is placed among the port requests of its line at its take.
+void Env::sample_handovers() {
   Vhdc_bank_tb& t = *top_;
 
   // Snoop accepted
@@ -258,6 +286,7 @@ void Env::sample_passes() {
     snp_presented_ = 0;
     snp.state = Snoop::kBank;
     snp.accept_cycle = cycle_;
+    snp.take_cycle = 0;
     snp.issues++;
     last_progress_ = cycle_;
     // HP-E-14: a GO given in an earlier cycle is seen by this snoop.
@@ -272,6 +301,98 @@ void Env::sample_passes() {
     chk.debug("snoop %llu %s line %llx accepted in slot %u", (unsigned long long)snp.id, snp_name(snp.op),
               (unsigned long long)snp.addr, snp.slot);
   }
+
+  // Self-snoop accepted
+  if (ss_presented_ && t.ss_ready_o) {
+    SelfSnoop& ss = ss_.at(ss_presented_);
+    ss_presented_ = 0;
+    ss.state = SelfSnoop::kBank;
+    ss.accept_cycle = cycle_;
+    ss.take_cycle = 0;
+    last_progress_ = cycle_;
+    if (!model->is_devmem(ss.addr) || !model->device_bias(ss.addr))
+      chk.error("testbench sent a self-snoop of line %llx, which is not device bias", (unsigned long long)ss.addr);
+    chk.debug("self-snoop %s line %llx accepted, host tracker %u", ss.write ? "write" : "read",
+              (unsigned long long)ss.addr, ss.trk);
+  }
+
+  // Maintenance accepted
+  if (maint_presented_ && t.maint_ready_o) {
+    MaintPass& pass = maint_.at(maint_presented_);
+    maint_presented_ = 0;
+    pass.state = MaintPass::kBank;
+    pass.accept_cycle = cycle_;
+    pass.take_cycle = 0;
+    last_progress_ = cycle_;
+  }
+
+  // Takes, at most one accepted pass of each kind waiting for its own
+  if (t.probe_snp_take_o || t.probe_ss_take_o || t.probe_maint_take_o) last_progress_ = cycle_;
+  std::vector<Snoop*> snp_held;
+  for (auto& entry : snoops_)
+    if (entry.second.state == Snoop::kBank && !entry.second.take_cycle) snp_held.push_back(&entry.second);
+  if (snp_held.size() > 1) chk.error("%zu snoops accepted and not taken into stage 1", snp_held.size());
+  if (t.probe_snp_take_o) {
+    if (snp_held.empty())
+      chk.error("a snoop entered stage 1 with none accepted");
+    else
+      snp_held.front()->take_cycle = cycle_;
+  }
+
+  std::vector<SelfSnoop*> ss_held;
+  for (auto& entry : ss_)
+    if (entry.second.state == SelfSnoop::kBank && !entry.second.take_cycle) ss_held.push_back(&entry.second);
+  if (ss_held.size() > 1) chk.error("%zu self-snoops accepted and not taken into stage 1", ss_held.size());
+  if (t.probe_ss_take_o) {
+    if (ss_held.empty())
+      chk.error("a self-snoop entered stage 1 with none accepted");
+    else
+      ss_take(*ss_held.front());
+  }
+
+  std::vector<MaintPass*> maint_held;
+  for (auto& entry : maint_)
+    if (entry.second.state == MaintPass::kBank && !entry.second.take_cycle) maint_held.push_back(&entry.second);
+  if (maint_held.size() > 1) chk.error("%zu maintenance passes accepted and not taken into stage 1", maint_held.size());
+  if (t.probe_maint_take_o) {
+    if (maint_held.empty())
+      chk.error("a maintenance pass entered stage 1 with none accepted");
+    else
+      maint_take(*maint_held.front());
+  }
+}
+
+void Env::ss_take(SelfSnoop& ss) {
+  ss.take_cycle = cycle_;
+  ss.strict = line_quiet(ss.addr);
+  ss.vb_at_accept = line_in_vb(ss.addr);
+  ss.before = model->arch(ss.addr);
+  ss.state_before = model->state(ss.addr);
+  if (ss.write) {
+    // Ordered ahead of every port request accepted from this cycle on
+    LineValue after = ss.before;
+    hdc::merge(after.data, ss.data, ss.mask);
+    after.poison = ss.poison || (ss.before.poison && ss.mask != hdc::kFullMask);
+    ss.after = after;
+    model->arch(ss.addr) = after;
+  }
+  chk.debug("self-snoop %s line %llx taken after %llu cycles in the buffer", ss.write ? "write" : "read",
+            (unsigned long long)ss.addr, (unsigned long long)(cycle_ - ss.accept_cycle));
+}
+
+void Env::maint_take(MaintPass& pass) {
+  pass.take_cycle = cycle_;
+  pass.vb_mark = vb_log.size();
+  pass.d2h_mark = d2h_log.size();
+  pass.hbm_before = hbm_count.count(pass.addr) ? hbm_count[pass.addr] : 0;
+  // A pass by way is predictable only while no port request can evict in the set.
+  pass.strict = pass.by_way ? (outstanding_ == 0 && queue_.empty() && !presenting_) : line_quiet(pass.addr);
+  pass.state_before = pass.by_way ? 0 : model->state(pass.addr);
+}
+
+// SAMPLE
+void Env::sample_passes() {
+  Vhdc_bank_tb& t = *top_;
 
   // Releases come before the answers of the same cycle.
   bool released = t.release_valid_o;
@@ -290,7 +411,8 @@ void Env::sample_passes() {
     last_progress_ = cycle_;
     Snoop* found = nullptr;
     for (auto& entry : snoops_)
-      if (entry.second.state == Snoop::kBank && entry.second.slot == t.snp_rsp_slot_o) found = &entry.second;
+      if (entry.second.state == Snoop::kBank && entry.second.take_cycle && entry.second.slot == t.snp_rsp_slot_o)
+        found = &entry.second;
     if (!found) {
       chk.error("snoop answer for slot %u, which has no snoop in the bank", unsigned(t.snp_rsp_slot_o));
     } else {
@@ -337,37 +459,13 @@ void Env::sample_passes() {
       snoop_data(*found, t.snp_data_poison_o, get_line(t.snp_data_data_o));
   }
 
-  // Self-snoop accepted
-  if (ss_presented_ && t.ss_ready_o) {
-    SelfSnoop& ss = ss_.at(ss_presented_);
-    ss_presented_ = 0;
-    ss.state = SelfSnoop::kBank;
-    ss.accept_cycle = cycle_;
-    last_progress_ = cycle_;
-    if (!model->is_devmem(ss.addr) || !model->device_bias(ss.addr))
-      chk.error("testbench sent a self-snoop of line %llx, which is not device bias", (unsigned long long)ss.addr);
-    ss.strict = line_quiet(ss.addr);
-    ss.vb_at_accept = line_in_vb(ss.addr);
-    ss.before = model->arch(ss.addr);
-    ss.state_before = model->state(ss.addr);
-    if (ss.write) {
-      // Ordered ahead of every port request accepted after it
-      LineValue after = ss.before;
-      hdc::merge(after.data, ss.data, ss.mask);
-      after.poison = ss.poison || (ss.before.poison && ss.mask != hdc::kFullMask);
-      ss.after = after;
-      model->arch(ss.addr) = after;
-    }
-    chk.debug("self-snoop %s line %llx accepted, host tracker %u", ss.write ? "write" : "read",
-              (unsigned long long)ss.addr, ss.trk);
-  }
-
   // Self-snoop answer
   if (t.ss_rsp_valid_o) {
     last_progress_ = cycle_;
     SelfSnoop* found = nullptr;
     for (auto& entry : ss_)
-      if (entry.second.state == SelfSnoop::kBank && entry.second.trk == t.ss_rsp_trk_o) found = &entry.second;
+      if (entry.second.state == SelfSnoop::kBank && entry.second.take_cycle && entry.second.trk == t.ss_rsp_trk_o)
+        found = &entry.second;
     if (!found)
       chk.error("self-snoop answer for host tracker %u, which has none in the bank", unsigned(t.ss_rsp_trk_o));
     else
@@ -409,24 +507,11 @@ void Env::sample_passes() {
                 (unsigned long long)kReleaseLimit);
 
   // Maintenance
-  if (maint_presented_ && t.maint_ready_o) {
-    MaintPass& pass = maint_.at(maint_presented_);
-    maint_presented_ = 0;
-    pass.state = MaintPass::kBank;
-    pass.accept_cycle = cycle_;
-    pass.vb_mark = vb_log.size();
-    pass.d2h_mark = d2h_log.size();
-    pass.hbm_before = hbm_count.count(pass.addr) ? hbm_count[pass.addr] : 0;
-    // A pass by way is predictable only while no port request can evict in the set.
-    pass.strict = pass.by_way ? (outstanding_ == 0 && queue_.empty() && !presenting_) : line_quiet(pass.addr);
-    pass.state_before = pass.by_way ? 0 : model->state(pass.addr);
-    last_progress_ = cycle_;
-  }
   if (t.maint_done_o) {
     last_progress_ = cycle_;
     MaintPass* found = nullptr;
     for (auto& entry : maint_)
-      if (entry.second.state == MaintPass::kBank) found = &entry.second;
+      if (entry.second.state == MaintPass::kBank && entry.second.take_cycle) found = &entry.second;
     if (!found)
       chk.error("maint_done_o with no maintenance pass in the bank");
     else
@@ -596,7 +681,7 @@ void Env::ss_answer(SelfSnoop& ss) {
 
 void Env::ss_finish(SelfSnoop& ss) {
   if (!ss.write) {
-    if (!ss.strict && !model->self_snoop_read_fits(ss.addr, ss.accept_cycle, ss.result))
+    if (!ss.strict && !model->self_snoop_read_fits(ss.addr, ss.take_cycle, ss.result))
       chk.error("self-snoop read of line %llx (m_data %d) returned a line that no order of the requests ahead of it "
                 "gives\n  seen     %s",
                 (unsigned long long)ss.addr, ss.m_data, hdc::hex(ss.result.data).c_str());
@@ -625,7 +710,7 @@ void Env::ss_finish(SelfSnoop& ss) {
   // not been performed, so the self-snoop is ordered ahead of it.
   bool never_filled = !fills.count(ss.addr) || fills.at(ss.addr) == 0;
   bool never_cached = never_filled && ss.state_before != kStateM && !ss.m_data && !ss.vb_at_accept;
-  model->order_self_snoop_write(ss.addr, ss.accept_cycle, ss.result, written,
+  model->order_self_snoop_write(ss.addr, ss.take_cycle, ss.result, written,
                                 [&](const Op& op) { return never_cached && !op.write && !op.done; });
   ss.state = SelfSnoop::kLocked;
   ss.unlock_at = cycle_ + rng.range(ss_unlock_min, ss_unlock_max);
@@ -658,7 +743,7 @@ void Env::maint_finish(MaintPass& pass) {
   if (pass.op == kMopScrub) return;
 
   if (pass.by_way) {
-    if (!pass.strict || last_accept_cycle >= pass.accept_cycle) return;
+    if (!pass.strict || last_accept_cycle >= pass.take_cycle) return;
     for (const auto& alloc : allocs) {
       if (geo_.set_of(alloc.second) != pass.set)
         chk.error("%s pass of set %u way %u evicted line %llx of set %u", pass.op == kMopFlush ? "flush" : "inval",

@@ -509,6 +509,9 @@ void Env::sample() {
     entry = VbEntry();
   }
 
+  // Passes handed over and taken this cycle go ahead of a port request accepted in it
+  sample_handovers();
+
   // Port request
   if (t.req_valid_i && t.req_ready_o) {
     Op& op = ops_.at(queue_.front());

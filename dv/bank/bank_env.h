@@ -81,7 +81,8 @@ struct Snoop {
   unsigned op = 0;
   uint64_t addr = 0;
   uint64_t not_before = 0;
-  uint64_t accept_cycle = 0;
+  uint64_t accept_cycle = 0;  // port handshake of the latest issue
+  uint64_t take_cycle = 0;    // entry into stage 1 of that issue, 0 while it waits in the bank's buffer
   uint64_t answer_cycle = 0;  // answered from the cache
   uint64_t done_cycle = 0;
   int must_wait = -1;     // tracker with GO before the accept and no data yet
@@ -108,7 +109,9 @@ struct SelfSnoop {
   LineMask mask = hdc::kFullMask;
   bool poison = false;
   uint64_t not_before = 0;
-  uint64_t accept_cycle = 0, rsp_cycle = 0, done_cycle = 0;
+  // The port handshake, and the entry into stage 1, where the bank orders the
+  // self-snoop among port requests of its line
+  uint64_t accept_cycle = 0, take_cycle = 0, rsp_cycle = 0, done_cycle = 0;
   bool strict = false;
   bool vb_at_accept = false;
   unsigned state_before = 0;
@@ -129,7 +132,7 @@ struct MaintPass {
   unsigned set = 0, way = 0;
   uint64_t addr = 0;
   uint64_t not_before = 0;
-  uint64_t accept_cycle = 0, done_cycle = 0;
+  uint64_t accept_cycle = 0, take_cycle = 0, done_cycle = 0;  // handshake, entry into stage 1, done
   size_t vb_mark = 0, d2h_mark = 0;
   unsigned hbm_before = 0;
   bool strict = false;
@@ -277,7 +280,10 @@ class Env {
   bool line_has_chain(uint64_t line, int except_trk) const;
   LineValue fill_value(uint64_t line, size_t from = 0);
   void drive_passes();
+  void sample_handovers();
   void sample_passes();
+  void ss_take(SelfSnoop& ss);
+  void maint_take(MaintPass& pass);
   bool wait_allowed(const Snoop& snp, unsigned trk) const;
   void snoop_answer(Snoop& snp);
   void snoop_data(Snoop& snp, bool poison, const Line& data);

@@ -744,6 +744,13 @@ bool test_order_curr_alloc(Env& env);
 // WOKEN SNOOP TESTS
 bool test_snoop_wake_busy_set(Env& env);
 
+// PASS INPUT BUFFER TESTS
+bool test_pass_buf_snoop(Env& env);
+bool test_pass_buf_self_snoop(Env& env);
+bool test_pass_buf_maint(Env& env);
+bool test_pass_buf_back_to_back(Env& env);
+bool test_pass_buf_reset(Env& env);
+
 int main(int argc, char** argv) {
   std::string name;
   uint64_t seed = 1;
@@ -811,6 +818,11 @@ int main(int argc, char** argv) {
       {"lb-wait-self-snoop", test_lb_wait_self_snoop},
       {"order-curr-alloc", test_order_curr_alloc},
       {"snoop-wake-busy-set", test_snoop_wake_busy_set},
+      {"pass-buf-snoop", test_pass_buf_snoop},
+      {"pass-buf-self-snoop", test_pass_buf_self_snoop},
+      {"pass-buf-maint", test_pass_buf_maint},
+      {"pass-buf-back-to-back", test_pass_buf_back_to_back},
+      {"pass-buf-reset", test_pass_buf_reset},
   };
   if (name.empty()) {
     printf("usage: simv +test=NAME [+seed=N] [+verbose]; tests:");

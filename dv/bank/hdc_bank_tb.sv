@@ -209,7 +209,17 @@ module hdc_bank_tb
     output logic                   probe_lb_park_o,
     output logic [LINE_ADDR_W-1:0] probe_lb_park_addr_o,
     output logic                   probe_ss_pass_lb_o,
-    output logic [4:0]             probe_ss_line_parked_o
+    output logic [4:0]             probe_ss_line_parked_o,
+
+    // PASSES ENTERING STAGE 1, AND WHY THE ARBITER KEPT ONE WAITING
+    output logic       probe_snp_take_o,
+    output logic       probe_ss_take_o,
+    output logic       probe_maint_take_o,
+    output logic       probe_arb_block_o,
+    output logic [5:0] probe_arb_held_o,   // by class: snoop, tracker, wait, self-snoop, port, maintenance
+    output logic [5:0] probe_arb_aged_o,
+    output logic [5:0] probe_arb_grant_o,
+    output logic       probe_arb_snoop_waits_o  // a snoop sent back waits for its set to drain
 );
 
   localparam hdc_cfg_pkg::hdc_cfg_t CFG = hdc_cfg_pkg::cfg_of(hdc_cfg_pkg::hdc_build_e'(BUILD));
@@ -551,6 +561,16 @@ module hdc_bank_tb
   assign probe_lb_park_addr_o = u_bank.u_back.u_stage5.park_rec_o.op.req.addr;
   assign probe_ss_pass_lb_o = u_bank.u_back.u_stage5.ss_rsp_valid_o && |probe_ss_line_lb;
   assign probe_ss_line_parked_o = u_bank.u_back.u_stage5.ss_rsp_valid_o ? 5'($countones(probe_ss_line)) : '0;
+
+  // A pass accepted at its port enters stage 1 in that cycle or later, from its buffer
+  assign probe_snp_take_o = u_bank.snp_take;
+  assign probe_ss_take_o = u_bank.ss_take;
+  assign probe_maint_take_o = u_bank.maint_take;
+  assign probe_arb_block_o = u_bank.u_front.u_arb.block_i;
+  assign probe_arb_held_o = u_bank.u_front.u_arb.held;
+  assign probe_arb_aged_o = u_bank.u_front.u_arb.aged;
+  assign probe_arb_grant_o = u_bank.u_front.u_arb.grant;
+  assign probe_arb_snoop_waits_o = u_bank.u_front.u_arb.snp_waits;
 
   `HDC_ASSERT(fatal_held_a, fatal_o |=> fatal_o)
   `HDC_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp)

@@ -17,6 +17,7 @@ BANK_TB_CPP += dv/bank/bank_wait_key_tests.cpp
 BANK_TB_CPP += dv/bank/bank_lb_wait_tests.cpp
 BANK_TB_CPP += dv/bank/bank_order_tests.cpp
 BANK_TB_CPP += dv/bank/bank_snoop_wake_tests.cpp
+BANK_TB_CPP += dv/bank/bank_pass_buf_tests.cpp
 # Protocol assertions bound into the bank, its tracker slice and trackers
 BANK_TB_SVA := -f dv/formal/sva_bank.f
 BANK_TB_DEPS := $(BANK_TB_RTL) $(wildcard rtl/lib/*.svh) rtl/bank/bank.f $(wildcard rtl/bank/*.sv) \
@@ -91,6 +92,9 @@ BANK_DIRECTED += lb-wait-self-snoop
 BANK_DIRECTED += order-curr-alloc
 # A woken snoop whose set the ports keep busy
 BANK_DIRECTED += snoop-wake-busy-set
+# Snoops, self-snoops and maintenance passes held in their input buffers: stage 1 held for a tag write, a set
+# draining for a snoop sent back, a class that went first; back-to-back passes, and a reset with a buffer full
+BANK_DIRECTED += pass-buf-snoop pass-buf-self-snoop pass-buf-maint pass-buf-back-to-back pass-buf-reset
 
 $(foreach size,large small,$(foreach name,$(BANK_DIRECTED),$(eval $(call bank_test,$(name),$(size),1))))
 $(foreach size,large small,$(foreach seed,1 2 3,$(eval $(call bank_test,random,$(size),$(seed),s$(seed)))))
