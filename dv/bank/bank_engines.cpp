@@ -110,17 +110,18 @@ bool Env::snooped(uint64_t line) const {
   return false;
 }
 
-bool Env::line_quiet(uint64_t line) const {
+bool Env::line_quiet(uint64_t line, uint64_t pass) const {
   if (model->pending_any(line) || line_has_chain(line, -1) || line_in_vb(line) || line_locked(line)) return false;
   if (model->contained()) return false;
   if (presenting_ && ops_.at(queue_.front()).addr == line) return false;
   for (const auto& entry : ss_)
-    if (entry.second.addr == line && entry.second.state != SelfSnoop::kDone &&
+    if (entry.first != pass && entry.second.addr == line && entry.second.state != SelfSnoop::kDone &&
         entry.second.state != SelfSnoop::kQueued)
       return false;
   for (const auto& entry : maint_) {
-    const MaintPass& pass = entry.second;
-    if (pass.state == MaintPass::kBank && (pass.by_way ? pass.set == geo_.set_of(line) : pass.addr == line))
+    const MaintPass& other = entry.second;
+    if (entry.first != pass && other.state == MaintPass::kBank &&
+        (other.by_way ? other.set == geo_.set_of(line) : other.addr == line))
       return false;
   }
   for (const auto& trk : trk_)
@@ -364,7 +365,7 @@ void Env::sample_handovers() {
 
 void Env::ss_take(SelfSnoop& ss) {
   ss.take_cycle = cycle_;
-  ss.strict = line_quiet(ss.addr);
+  ss.strict = line_quiet(ss.addr, ss.id);
   ss.vb_at_accept = line_in_vb(ss.addr);
   ss.before = model->arch(ss.addr);
   ss.state_before = model->state(ss.addr);
@@ -386,7 +387,7 @@ void Env::maint_take(MaintPass& pass) {
   pass.d2h_mark = d2h_log.size();
   pass.hbm_before = hbm_count.count(pass.addr) ? hbm_count[pass.addr] : 0;
   // A pass by way is predictable only while no port request can evict in the set.
-  pass.strict = pass.by_way ? (outstanding_ == 0 && queue_.empty() && !presenting_) : line_quiet(pass.addr);
+  pass.strict = pass.by_way ? (outstanding_ == 0 && queue_.empty() && !presenting_) : line_quiet(pass.addr, pass.id);
   pass.state_before = pass.by_way ? 0 : model->state(pass.addr);
 }
 

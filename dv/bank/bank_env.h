@@ -207,7 +207,8 @@ class Env {
   MaintPass& maint(unsigned op, uint64_t addr, bool flip = false, uint64_t not_before = 0);
   MaintPass& maint_way(unsigned op, unsigned set, unsigned way, uint64_t not_before = 0);
   bool passes_idle() const;
-  bool line_quiet(uint64_t line) const;  // nothing in flight on the line anywhere in the testbench
+  // Nothing in flight on the line anywhere in the testbench, but the pass of that id
+  bool line_quiet(uint64_t line, uint64_t pass = 0) const;
   bool victim_held(uint64_t line) const { return line_in_vb(line); }
   void rebase(uint64_t line);            // pending operations replayed over the memory image
   void force_contain();                  // contain_i raised as the block would after a fatal error
