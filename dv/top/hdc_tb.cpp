@@ -500,9 +500,13 @@ unsigned Env::device_writes_in_flight(uint64_t line) const {
   return it == axi_write_lines_.end() ? 0 : it->second;
 }
 
+// The write-back of a host-bias line that the host took back leaves the host's
+// record clean while it waits for its handshake, and a read accepted before it
+// returns the line as device memory still holds it.
 bool Env::host_read_allowed(uint64_t line) const {
   if (model.home(line) != kHostBiasDevice) return true;
   const HostLine* r = host.record(line);
+  if (hm.write_pending(line, kHmWriteBack)) return false;
   return !r || (r->state <= 1 && !r->busy && !r->snooped && !r->dirty);
 }
 
