@@ -1533,11 +1533,11 @@ Receive pool note after the H2D data         3 cycles
 Pool data after the pool read handshake      2 cycles
 H2D response at its owner                    1 cycle after arrival
 Bias lookup hit, answer after the handshake  3 cycles, at most 16 in flight
-Snoop or self-snoop answer after handshake   6 cycles (stage 5 and a register)
+Snoop or self-snoop answer after the take    6 cycles (stage 5 and a register)
 Forwarded line after its answer              2 cycles
 ``release_valid_o`` after a tracker frees    2 cycles, more when several free
                                              together
-``maint_done_o`` after the pass's handshake  6 cycles, 8 for a scrub of a valid
+``maint_done_o`` after the pass's take       6 cycles, 8 for a scrub of a valid
                                              way, the cycle after the GO-E for
                                              ``MOP_OWN``
 ===========================================  ==================================
@@ -1575,6 +1575,44 @@ Besides the port requests, a bank takes three kinds of pass from the engines
 around it. Each has a valid/ready request, and the bank answers every
 accepted request exactly once. Answers carry no ready, because every engine
 keeps room for the answers of the requests it has in flight.
+
+Each of the three ports has a one-entry input buffer in front of the
+arbiter, so that its ready is a register and not the arbiter's grant. The
+grant depends on the class ages, the snoop's set drain and every other
+class, and as a ready it missed the output budget once the latency of the
+bank's clock tree was counted.
+
+- The ready is high while the buffer is empty and the bank is initialized.
+  It rises in the cycle after ``init_done_o`` and is low in the cycle after
+  a request is stored.
+- The arbiter sees the buffered entry when there is one, and the port
+  otherwise. A request that the arbiter takes in its handshake cycle goes
+  straight to stage 1 as before. One it does not take is stored, and the
+  arbiter takes it from the buffer later.
+- Everything the arbiter reads of a pass (valid, operation, the snoop's
+  marked flag by slot, the line-busy compare, the wait-buffer room of a
+  self-snoop or maintenance pass) comes from that presented entry. The
+  arbiter therefore sees the same candidates in the same cycles as it did
+  with the ready taken from the grant. An engine behind a stored request
+  can hand its next one over in the cycle after the stored one is taken,
+  which for the host memory engine's request register is a cycle earlier
+  than before, because its own handshake came first.
+- A request is accepted at its port handshake and enters the bank's order
+  of its line when the arbiter takes it. The answer timings of Bank
+  handshakes count from the take. A stored request reserves nothing. A self-snoop takes its
+  kept wait-buffer entry when the arbiter takes it, and until then it waits
+  in the buffer as it waited at the port.
+- The maintenance port stays closed from its handshake until the pass's
+  done pulse, so one pass at a time is held or in the pipeline. Its ready
+  register is cleared by the handshake and set again by the done pulse, and
+  the next pass can be taken in the cycle of ``maint_done_o`` as before.
+- A reset drops a stored request with everything else in the bank.
+
+Assertions check that a full buffer is never written, that no ready is high
+before ``init_done_o``, that a presented entry that is not taken stays as it
+is, that every accepted request is either stored or has entered stage 1
+until it is answered, and that at most one maintenance pass is stored or
+running.
 
 Snoops (snoop engine, ``snp_*``) enter the arbiter at the highest priority
 and need no wait-buffer entry. A snoop sent back for a replay waits for its

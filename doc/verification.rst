@@ -312,6 +312,13 @@ The engine models keep the rules of the bank pass ports:
   the memory image, and sends the unlock 1 to 40 cycles after the answer.
 - The maintenance engine keeps one pass in flight.
 
+A pass is accepted at its port handshake and may wait in the bank's input
+buffer before the arbiter takes it into stage 1. The environment sees the
+take through a probe and orders a self-snoop or maintenance pass among the
+port requests of its line there, and takes the line's state for its checks
+there, because a port request accepted after the handshake can enter stage 1
+first.
+
 Every bank test checks, besides its own checks:
 
 - the data and poison of every response, in the order of its line;
@@ -327,7 +334,10 @@ Every bank test checks, besides its own checks:
   test sets less), and at the end every line read back, the cache flushed and
   the memory images compared;
 - exactly one answer for every snoop, self-snoop and data message, and one
-  ``maint_done_o`` for every pass;
+  ``maint_done_o`` for every pass, each only after the pass was taken into
+  stage 1;
+- no take of a pass that was not accepted, and at most one accepted pass of
+  each kind not yet taken;
 - a snoop answer against the snoop table for the model's line state when
   nothing else is in flight on the line (an S line may also answer
   RspIHitI), RspIHitI for every device-bias line, and the data and poison of
@@ -741,6 +751,54 @@ Every bank test checks, besides its own checks:
        within 55 cycles of the release (the 64 cycles of HP-T-08 less the
        pulse's lag and the engine's issue, response and link cycles)
      - HP-T-08, Pipeline rules (the marked snoop's set drain)
+     - Passes
+   * - ``bank-pass-buf-snoop-{large,small}``
+     - Snoops of quiet lines in every state sent every third cycle among
+       the installs of a stream of read misses, up to eight rounds of
+       twelve, and a snoop sent 12 to 22 cycles after a flush that waits
+       behind a stream of port reads
+     - Every answer against the snoop table for the model's state, at least
+       one snoop accepted in a cycle in which stage 1 was held and one in a
+       cycle in which the aged flush went first (probes)
+     - Bank pass ports (input buffers)
+     - Passes
+   * - ``bank-pass-buf-self-snoop-{large,small}``
+     - A snoop sent back by a write hit of its set comes again while port
+       reads keep the set busy, and a self-snoop of a device-bias line of
+       the set is sent with it, until four such self-snoops. Then eight
+       self-snoops each sent in the cycle of a snoop of another set
+     - Snoop answers against the snoop table, self-snoop reads against the
+       model's line at the take, at least one self-snoop accepted while its
+       set drained, and each of the eight taken one cycle after the snoop
+     - Bank pass ports (input buffers), Pipeline rules (set drain)
+     - Passes
+   * - ``bank-pass-buf-maint-{large,small}``
+     - Flushes and invalidations of E and M lines sent while port reads
+       are queued in every cycle, then flushes sent among the installs of
+       a stream of read misses
+     - The victim entry that the model's state asks for and the line gone,
+       every pass of the first part held behind port reads for at most 16
+       cycles, and at least one flush accepted in a cycle in which stage 1
+       was held
+     - Bank pass ports (input buffers), Maintenance
+     - Passes
+   * - ``bank-pass-buf-back-to-back-{large,small}``
+     - Two snoops, two self-snoops and two flushes sent together to a free
+       bank, four rounds. Then two snoops sent together 12 to 22 cycles
+       after an invalidation that waits behind port reads
+     - On a free bank each pass taken in its handshake cycle and the second
+       accepted in the next cycle, the second flush accepted in the cycle
+       after the first one's ``maint_done_o``, a snoop behind a held one
+       accepted in the cycle after the held one's take, and every answer
+     - Bank pass ports (input buffers)
+     - Passes
+   * - ``bank-pass-buf-reset-{large,small}``
+     - A reset taken while a flush, then a self-snoop, then a snoop waits in
+       its buffer, then snoops and self-snoops after the resets
+     - Every ready low until ``init_done_o`` and high in the cycle after, no
+       take and no answer of a dropped pass, and the answers after the
+       resets
+     - Bank pass ports (input buffers), Reset and initialization
      - Passes
 
 Host link area
@@ -1334,7 +1392,9 @@ RspIFwdM or RspVFwdV, except under containment or for a flip's record
 (HP-E-25). Forwarded and EVICT data are checked against the reference model.
 Data of a host-bias line goes back to device memory as a host memory port
 write, and the host holds its GO-E for a RdOwnNoData until that write has
-completed (HP-E-21). A test can make the host keep such dirty lines until the
+completed (HP-E-21). The tests send no host memory read of such a line
+while its write-back is queued or open, because a read accepted ahead of it
+returns device memory as it was. A test can make the host keep such dirty lines until the
 device asks for them again. At the end of a drain the host writes back what
 it holds, and the model checks that no line has two writers and that the
 host keeps no copy of a device-bias line. A test can also make the host
