@@ -102,19 +102,21 @@ The build is chosen by the top-level parameter `BUILD` (0 large, 1 small).
 | flip time, large build, page with 64 dirty lines, to device and to host bias | reported | 1,014 and 388 cycles | make test (top_flip_time_large) |
 | device-memory read bandwidth, four ports streaming device-bias misses, HBM latency 100 cycles | reported | large 54.6 bytes a cycle (85% of the HBM read channel's 64), 101 reads in flight; small 24.9 bytes a cycle, 60 in flight | make test (top_devmem_read_bandwidth_large, _small) |
 | one port piling device-memory misses on one bank, large build: hits of another port to that bank, and reads of the same port to other banks, lines per 1,000 cycles | reported | 42.7 (1,000 without the misses) and 424 (500 without) | make test (top_admission_device_misses_other_port_large, _same_port_large) |
-| worst setup slack at 1876 ps, slow corner, tool's estimate before layout | 0 ps | small -42 ps; large -25 ps (Known issues) | make synth |
-| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | small -77.8 ps (186 failing endpoints); large -312.4 ps (1,822) | make synth |
-| cells and area, macros included, before layout | reported | small 679,816 cells, 188,092 um2; large 2,120,055 cells, 780,315 um2 | make synth |
-| worst setup slack after placement with an ideal clock, small build, unit by unit, slow corner | 0 ps | 10 of 12 placed units meet; crossbar -1.3 ps, bank -32.5 ps | make place-unit |
+| worst setup slack at 1876 ps, slow corner, tool's estimate before layout, with 10% of the period held back | 0 ps | small -35 ps; large -78 ps (Known issues) | make synth |
+| worst setup slack of the netlist, wires by fan-out, before layout | 0 ps | small -116.5 ps (221 failing endpoints); large -192.2 ps (4,477) | make synth |
+| cells and area, macros included, before layout | reported | small 679,492 cells, 188,005 um2; large 2,120,922 cells, 779,720 um2 | make synth |
+| layouts of the small build, unit by unit: worst setup and hold slack at WC and BC on extracted wires, router DRC violations, unrouted nets | at least 0 ps, 0, 0 | all 15 layouts meet; least setup slack 9.9 ps (WC, `hdc_bank_1`), least hold slack 4.2 ps (BC, `hdc_bank_0`); 0 DRC violations, 0 unrouted nets | make pnr, make pnr-unit |
+| routed netlist of each layout proved equal to its RTL | every layout | 15 of 15 | make pnr (make equiv-unit) |
+| the small block's netlist: one top-level test against the reference model, and reset from unknown state | pass | both pass (`random_light_mixed` seed 32, 16,881 cycles, the same as the RTL) | make pnr (make gate-level) |
 | proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, of one bank's lock drop and of the wait buffer's replay order, and the bounded replay check of one bank | every run proved | 6 of 6 proofs closed by induction, the replay proof's cover reached; the replay check held to depth 12 | make formal |
 | protocol models, states explored | no error, every cover | message model 1,874,713 states (97 s), bank model 1,533,779 states (106 s) | make model |
 | line and branch coverage of `rtl/`, and the test plan's cover points | 90%, 90%, every point | lines 98.7%, branches 98.3%, 33 of 34 points (`cp_pull_before_data` not hit; `cp_snoop_dropped_lock` excluded as proved unreachable), over every unit test and every small top-level test of CI's tier | make coverage |
 | mutant rows killed or proved equivalent | every row, at most two waived | 84 rows: 76 killed, 7 proved, 1 waived | make mutants |
 
 The synthesis figures are the synthesis tool's estimate before layout, with
-10% of the period held back for layout (`syn/README.rst`), and are from
-the final RTL. The placement figures are from the RTL of two landings back
-(`syn/README.rst`, Placement). The
+10% of the period held back for layout, and the layout, proof and gate-level
+figures come from one run of `make synth` and then `make pnr` on a clean
+checkout of the final RTL (`syn/README.rst`, Layout). The
 latency, bandwidth, proof, coverage and mutant figures are from the
 `.ci/run` described under Running, on the final RTL, and the large build's
 idle figures from the run of `make regress` on the same RTL (test plan,
@@ -125,8 +127,8 @@ What has been run).
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/waivers.vlt` |
-| `make test` | CI's tier (`TESTS_CI`, 399 tests): every unit test in both builds, every directed top-level test in the small build, one seed of each of the six random mixes in each build, and the large-build tests named in `dv/tiers.mk`, each with the reason it needs the large build. The unit tests and the small top-level tests run on the coverage builds, the large top-level tests, the snoop engine's bench and two small random mixes in the simulator. Summary line at the end |
-| `make regress` | every unit and top-level test of both builds with every seed (`TESTS`, 558 tests), in the simulator, outside CI |
+| `make test` | CI's tier (`TESTS_CI`, 409 tests): every unit test in both builds, every directed top-level test in the small build, one seed of each of the six random mixes in each build, and the large-build tests named in `dv/tiers.mk`, each with the reason it needs the large build. The unit tests and the small top-level tests run on the coverage builds, the large top-level tests, the snoop engine's bench and two small random mixes in the simulator. Summary line at the end |
+| `make regress` | every unit and top-level test of both builds with every seed (`TESTS`, 568 tests), in the simulator, outside CI |
 | `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the proofs of stage 5, the trackers, the release pulses and the snoop engine at 4 trackers and 2 sets, the lock-drop proof of one bank, the bounded replay check of one bank, and the proof of the wait buffer's replay order with its cover (`dv/formal`) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree; a row with an equivalence proof runs its proof first, and its tests only when the proof fails |
@@ -168,32 +170,24 @@ Every test of `make test` passes except those listed in
 
 Targets missed and features not complete:
 
-- Timing. Neither build meets 1876 ps at the slow corner. On the final RTL
-  `make synth-small` gives a layout estimate of -42 ps and a netlist slack
-  of -77.8 ps with 186 failing endpoints. Its worst paths are the urgent
-  release pulses' order into their round-robin pick (-77.8 ps), a tag
-  pipeline's free index into stage 5 (-61.4 ps), the reorder buffer's
-  bypass slot (-50.7 ps) and the snoop engine's issue queue (-49.6 ps, 111
-  endpoints). The round before registered the wait buffer's stage-5 free
-  as masks applied a cycle later, registered the data array's error flags
-  in the syndrome stage, registered the maintenance range cursors, took the
-  host memory engine's picks off wide enables and sums, and gave woken
-  snoops and their release pulses priority. A delayed tag write (the tag
-  row written the cycle after stage 5 decides it) and the line-buffer offer
-  built on it were tried and taken out again, because the large build's
-  stalled mixed random test returned a stale line under them
-  (`doc/design_review.rst`, review of the third timing round of the bank).
-  `make synth-large` gives a layout estimate of -25 ps and a netlist slack
-  of -312.4 ps with 1,822 failing endpoints. Its worst path, far past the
-  earlier tree's worst of -154.4 ps, runs from the flip sequencer's state
-  into an address pin of the bias cache's RAM macro (11 levels), and is not
-  analysed. The next are the host
-  memory engine's line order (-150.5 ps), the snoop data buffer's read pick
-  (-135.8 ps), the urgent release pulses (-124.8 ps) and a tag pipeline's
-  free index into stage 5 (-119.4 ps). Placed unit by unit
-  (`make place-unit`, `syn/README.rst`), layout follows the layout
-  estimate rather than the netlist slack once the clock tree is built. The
-  small build was not placed or routed as one block.
+- Synthesis estimate. Neither build meets 1876 ps at the slow corner in
+  synthesis, which holds back 10% of the period for layout. On the final
+  RTL `make synth-small` gives a layout estimate of -35 ps and a netlist
+  slack of -116.5 ps with 221 failing endpoints. Its worst paths are a
+  bank's stage-5 record into its data array's read row (-116.5 ps), the
+  wait buffer's tail from the data stages (-88.6 ps), the second ingress
+  port's write gather (-68.5 ps) and the tag pipeline's free index into its
+  RAM address (-61.0 ps). `make synth-large` gives a layout estimate of
+  -78 ps and a netlist slack of -192.2 ps with 4,477 failing endpoints,
+  led by the reorder buffer's bypass slot of the fourth port (-192.2 ps),
+  the snoop engine's answer register (-180.0 ps) and the urgent release
+  pulses (-171.7 ps). The units of the small build, laid out one by one
+  with the layout's own margin, meet every target (`make pnr`). The large
+  build and the small block as one layout were not laid out.
+- Layout margins. The thinnest setup margin is 9.9 ps at the slow corner in
+  `hdc_bank_1`, on the path from its snoop input through the arbiter into
+  stage 1, and the two banks, alike but for their index, differ by 33 ps of
+  setup slack, so a small change to the bank can tip its layout.
 - CI time on two cores. The final `.ci/run` took 818 s and 5,756 s of CPU
   on 8 cores, about 48 minutes of CPU on two, but no run on two cores has
   been made.
@@ -246,9 +240,6 @@ Targets missed and features not complete:
   on at stage 5 has no live entry of its line), which the check of one
   whole bank holds only to depth 12 (`replay-bmc`), so that rule is not
   proved.
-- Layout, equivalence of the netlist and gate-level simulation
-  (`make pnr`) are not built. `make place-unit` takes one unit through
-  placement only.
 
 Weaknesses found and not yet mended:
 
