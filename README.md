@@ -145,11 +145,12 @@ What has been run).
 CI runs `.ci/run`, which calls `make lint elab formal` in one make, then
 `make test`, `make mutants` and `make coverage`, with one job a core, and
 prints the wall and CPU time of each target. On a clean clone of the final
-tree with an empty HOME on an 8-core machine it took 818 s and 5,756 s of
-CPU: lint, elab and formal 99 s (330 s of CPU), the 399 tests 511 s
-(3,962 s), the 84 mutant rows 180 s (1,356 s) and coverage 28 s (108 s).
-That is about 48 minutes of CPU on two cores; no two-core run was made
-(test plan, Continuous integration and What has been run).
+tree with an empty HOME on an 8-core machine it passed in 1,712 s with
+8,447 s of CPU: lint, elab and formal 156 s, the 409 tests 1,275 s (5,996 s
+of CPU), the 84 mutant rows 245 s (76 killed, 7 proved, 1 waived) and
+coverage 36 s. A second copy of the run shared the machine for its first
+20 minutes, which stretched the test time. That is about 70 minutes of CPU
+on two cores; no two-core run was made.
 The tools and their versions are listed in `tools/README.rst`.
 
 ## Documents
